@@ -1,0 +1,244 @@
+Chinook-SGM architecture
+========================
+
+The engine is a streaming pipeline with one job inside it at a time. Two DMA
+units sit at the ends, the registers and the job sequencer sit beside it, and
+everything between them moves pixels in raster order under valid/ready or
+credit flow control. The whole block runs on one 425 MHz clock.
+
+::
+
+   APB4 --> cnk_csr <----> cnk_safe (sequencer, CRCs, ECC counters, watchdog)
+                               | desc, start, clear, stop_issue
+                               v
+   AXI AR/R  cnk_rdma --> cnk_mesh L --> cnk_rect L --+
+             4 streams    cnk_mesh R --> cnk_rect R --+--> cnk_cost --> cnk_dsi
+                                                                          |
+   AXI AW/W/B  cnk_wdma <-- cnk_post <-- cnk_sel <-- cnk_sgm <------------+
+
+Rates and the lagged-pair schedule
+----------------------------------
+
+The core evaluates 64 disparities per cycle, so a pixel occupies a slot of
+three cycles, one cycle per group of 64 disparities, at every range. At 64 and
+128 levels the unused group cycles stay empty. A 1920x1280 frame needs 7.37
+million slot cycles, which is 17.3 ms or 57 frames per second before
+overheads.
+
+The left path needs the minimum over all disparities of pixel x before it can
+start pixel x + 1. Three cycles are not enough for that loop, so rows are
+processed in lagged pairs. Lane A takes the even rows and lane B the odd rows,
+and the slot scheduler in cnk_dsi gives even slots to lane A and odd slots to
+lane B. Each lane then sees its next pixel six cycles after the previous one,
+and the loop from the group-2 path costs of pixel x to the group-0 recurrence
+of pixel x + 1 has four cycles. Slots always start on phase 0 of a free
+running modulo-3 counter, and group g always uses phase g.
+
+The upper paths need the row above. Row r may issue pixel x only after row r -
+1 has written back pixel x + 1, or all of its pixels. cnk_sgm exports each
+lane's written-back progress for this check. At the start of a frame lane B
+waits for the fifth rectified row (its census window reaches row 4), which
+puts it about 160 pixels behind lane A. When a lane finishes row r it starts
+row r + 2 at once. A lane that cannot issue leaves its slot empty, and an
+empty slot never changes a result.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - work
+     - storage
+   * - cnk_csr
+     - APB4 registers, descriptor queue with check, status queue,
+       interrupt, error log
+     - flops
+   * - cnk_safe
+     - job sequencer and drain, watchdog, ECC counters, the three CRC-32
+       signatures
+     - flops
+   * - cnk_rdma
+     - four 2D read streams, credits from each consumer, at least eight
+       bursts outstanding
+     - burst trackers
+   * - cnk_mesh (two)
+     - node rows, vertical then horizontal interpolation, source-row
+       bounds of each output row
+     - three node rows, two interpolated rows
+   * - cnk_rect (two)
+     - 64-row line cache filled from read beats, window base, bilinear
+       sampler at up to two samples per cycle
+     - 4 banks of 32 x 1920 bytes
+   * - cnk_cost
+     - rectified-row buffers of both images, census, SAD columns and P2
+       pixels per lane
+     - at least 10 rows per image
+   * - cnk_dsi
+     - slot scheduler, left window and right shift window per lane, 64 cost
+       leaves
+     - window flops
+   * - cnk_sgm
+     - four aggregation paths, path buffer, row minimum, path sums
+     - path buffer and row minimum, SECDED
+   * - cnk_sel
+     - argmin, then sub-pixel, uniqueness and right-view winners
+     - cost vectors, winner windows
+   * - cnk_post
+     - per-lane buffers and credits, left-right check, median, codes,
+       packing
+     - 4 disparity rows, SECDED
+   * - cnk_wdma
+     - map bursts per row, histogram in flops
+     - burst buffers
+
+Unit interfaces
+---------------
+
+The types are in ``cnk_pkg``. Every datapath unit gets the active descriptor
+(``i_desc``), a one-cycle ``i_start`` and a one-cycle ``i_clear``.
+``i_desc`` is stable from ``i_start`` until ``i_clear``. ``i_clear`` returns
+the unit to its idle state in the next cycle, and ``i_start`` of the next job
+can follow in the cycle after ``i_clear``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from, to
+     - signals
+     - rules
+   * - cnk_rdma to cnk_rect and cnk_mesh
+     - ``cnk_beat_t`` (row, word, 128 data bits), ``rows_allowed``
+     - A consumer accepts every beat, so there is no ready. It allows rows
+       by raising ``rows_allowed``, the number of rows from row 0 that it
+       has room for, which never falls during a job and is 0 after clear.
+       cnk_rdma issues a burst only for a row below ``rows_allowed``. Beats
+       of one stream arrive in order.
+   * - cnk_mesh to cnk_rect
+     - ``cnk_bounds_t`` and ``cnk_pos_t``, valid/ready each
+     - For each output row one bounds transfer and W / 2 position transfers
+       (pixels 2k and 2k + 1), the last one flagged. The bounds of a row
+       are sent before its positions, and may be sent while the previous
+       row's positions are still flowing.
+   * - cnk_rect to cnk_cost
+     - ``cnk_rpix_t``, valid/ready
+     - One or two pixels per transfer in raster order. A pair is always an
+       even pixel and the odd one after it.
+   * - cnk_cost to cnk_dsi
+     - ``cnk_feat_t`` per lane, valid/ready
+     - Lane A gets the even rows, lane B the odd rows, each row in column
+       order. The first entry of a row carries the four left columns
+       -2 to 1 and the four right columns -DMIN-2 to -DMIN+1 (clamped)
+       that prime the windows. An entry for column x carries the left SAD
+       column x + 2 and the right SAD column x - DMIN + 2 (clamped), the
+       censuses and flags of left column x and right column x - DMIN, and
+       the five P2 pixels.
+   * - cnk_dsi to cnk_sgm
+     - ``cnk_dsi_out_t`` every cycle
+     - For each issued pixel ``GROUPS`` consecutive cycles with group 0
+       upwards, starting on phase 0. No backpressure.
+   * - cnk_sgm to cnk_dsi
+     - ``cnk_wb_t`` per lane
+     - Row and number of columns of that row whose path costs and minimum
+       are both written back.
+   * - cnk_sgm to cnk_sel
+     - ``cnk_sgm_out_t`` every cycle
+     - Same group sequence as its input, fixed latency.
+   * - cnk_sel to cnk_post
+     - ``cnk_disp_t`` and ``cnk_rwin_t``
+     - One transfer per pixel, fixed latency, no backpressure.
+   * - cnk_post to cnk_dsi
+     - one credit pulse per lane
+     - cnk_dsi starts each job with ``POST_CREDITS`` per lane and issues a
+       pixel only while its lane holds a credit. cnk_post returns the credit
+       when the pixel's buffer place is free again.
+   * - cnk_post to cnk_wdma
+     - ``cnk_opix_t``, valid/ready
+     - Each row in column order, at most two rows interleaved.
+   * - cnk_rdma, cnk_wdma to cnk_safe
+     - ``o_idle``, ``o_err``, ``o_done``
+     - ``o_idle`` is set when no transaction is outstanding or waiting for
+       its handshake. ``o_err`` reports each error beat with its address.
+       ``o_done`` (cnk_wdma) stays set from the last response of the map
+       and histogram until clear.
+
+``i_stop_issue`` tells both DMA units to start no new burst. A raised valid
+stays up until its handshake, and cnk_wdma completes every burst whose address
+or any data beat was presented.
+
+Job sequencing
+--------------
+
+cnk_safe takes a descriptor from cnk_csr when the engine is idle, the status
+queue has room and ``CTRL.STOP`` is clear. A failed check gives a status at
+once. Otherwise it drives ``o_start`` with the descriptor. When cnk_wdma
+reports done, cnk_safe raises ``o_stop_issue`` so cnk_rdma drops the reads it
+has not issued, waits until cnk_rdma is idle, pushes the status and pulses
+``o_clear``. An error, the watchdog or a software abort take the same drain
+path earlier.
+
+Rectification window
+--------------------
+
+cnk_mesh computes the bounds of output row y one row ahead, while the
+positions of row y - 1 are being sent, so cnk_rect knows the window base of a
+row before it samples it. cnk_rect moves its base to base(y), frees every
+cached row below it and raises ``rows_allowed`` to base(y) + 64. Before it
+samples row y it waits until every source row up to min(hi(y), base(y) + 63,
+H - 1) is in the cache. Samples that need a row outside the window are
+flagged, never stalled.
+
+Memories
+--------
+
+Every RAM is single-port, sits behind ``cnk_ram_1p`` and is wrapped in SECDED
+by ``cnk_ecc_ram`` (two-cycle read). Arrays above 4,096 bits map to ASAP7
+fakeram macros, smaller ones are flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - organisation
+     - ECC word
+   * - rect line cache, per camera
+     - 4 banks (row parity, 16-byte word parity), 32 rows x 60 words each
+     - 128 data bits
+   * - cost line buffers, per image
+     - at least 10 row slots of 1920 bytes
+     - at least 64 data bits
+   * - sgm path buffer, per upper path
+     - 3 banks by disparity group, 1920 words of 8 granules of 8 costs
+     - 72 data bits
+   * - sgm row minimum, per upper path
+     - 1920 x 9 bits
+     - designer's choice
+   * - post disparity rows
+     - 4 row banks (row mod 4), words of 4 pixels
+     - designer's choice
+
+The path buffer holds one row per upper path. Each cycle reads one group bank
+and writes back a result read L cycles earlier, with L mod 3 = 1, so the read
+and the write always use different banks.
+
+Budget of a 1920x32 job at 192 levels
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles, about
+   * - descriptor, mesh rows and first source rows (200-cycle latency)
+     - 450
+   * - rectified rows 0 to 3 up to column 4, lane A starts
+     - 3,350
+   * - rectified row 4, lane B starts
+     - 4,300
+   * - 16 rows of 1920 pixels per lane at 6 cycles
+     - + 184,320
+   * - tail: median, map and histogram writes and responses
+     - + 600
+   * - total
+     - 189,200, or 3.08 cycles per pixel

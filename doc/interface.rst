@@ -1,0 +1,760 @@
+Chinook-SGM interface specification
+====================================
+
+Chinook-SGM computes a disparity map from a rectified stereo pair. Software
+writes a job descriptor into the staging registers and pushes it into a
+four-deep queue. The engine takes one job at a time, reads the left and right
+8-bit images and the two warp meshes from memory, rectifies both images,
+matches them with census and SAD costs aggregated along four semi-global paths,
+and writes a 16-bit disparity map and a 256-bin histogram back to memory.
+Each job ends with exactly one status entry, which carries the job's tag, its
+end cause and three CRC-32 signatures.
+
+Everything in this document is visible at the ports or the registers, and the
+reference model follows it bit for bit. Widths and codes are also defined in
+the SystemVerilog package ``cnk_pkg``.
+
+Ports
+-----
+
+There is one clock and one synchronous active-low reset. The APB4 slave and
+the AXI4 master run on that clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - direction
+     - meaning
+   * - ``i_clk``
+     - 1
+     - in
+     - clock, 425 MHz target
+   * - ``i_rst_n``
+     - 1
+     - in
+     - synchronous reset, active low
+   * - ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``
+     - 1 each
+     - in
+     - APB4 control
+   * - ``i_apb_paddr``
+     - 12
+     - in
+     - byte address, bits 1:0 ignored
+   * - ``i_apb_pwdata``, ``o_apb_prdata``
+     - 32
+     - in, out
+     - APB4 data
+   * - ``i_apb_pstrb``
+     - 4
+     - in
+     - byte strobes, honoured on register fields
+   * - ``i_apb_pprot``
+     - 3
+     - in
+     - ignored
+   * - ``o_apb_pready``, ``o_apb_pslverr``
+     - 1 each
+     - out
+     - APB4 response
+   * - ``o_axi_ar*``
+     - ID 4, address 32, len 8
+     - out
+     - read address: ``arvalid``, ``arid``, ``araddr``, ``arlen``,
+       ``arsize``, ``arburst``, ``arlock``, ``arcache``, ``arprot``,
+       ``arqos``, with ``i_axi_arready``
+   * - ``i_axi_r*``
+     - data 128
+     - in
+     - read data: ``rvalid``, ``rid``, ``rdata``, ``rresp``, ``rlast``,
+       with ``o_axi_rready``
+   * - ``o_axi_aw*``
+     - ID 4, address 32, len 8
+     - out
+     - write address, same fields as the read address, with
+       ``i_axi_awready``
+   * - ``o_axi_w*``
+     - data 128, strobe 16
+     - out
+     - write data: ``wvalid``, ``wdata``, ``wstrb``, ``wlast``, with
+       ``i_axi_wready``
+   * - ``i_axi_b*``
+     - ID 4
+     - in
+     - write response: ``bvalid``, ``bid``, ``bresp``, with
+       ``o_axi_bready``
+   * - ``o_irq``
+     - 1
+     - out
+     - level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` is not zero
+
+Bus behaviour
+~~~~~~~~~~~~~
+
+APB transfers complete with no wait state: ``o_apb_pready`` is high in every
+access phase outside reset. ``o_apb_pslverr`` is set only for a push into a
+full descriptor queue and for a pop of an empty status queue. Unmapped
+addresses read as zero and ignore writes without an error. A write to a
+read-only register is ignored.
+
+On AXI every burst is INCR with 16-byte beats (``arsize`` and ``awsize`` 4),
+at most 16 beats long, and never crosses a 256-byte boundary. ``arlock`` and
+``awlock`` are 0, the cache fields are 0011 and the protection and QoS fields
+are 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - channel
+     - stream
+   * - 0
+     - read
+     - left image
+   * - 1
+     - read
+     - right image
+   * - 2
+     - read
+     - left mesh
+   * - 3
+     - read
+     - right mesh
+   * - 0
+     - write
+     - map and histogram
+
+Data of one read ID returns in order, so each stream is read in order. A
+raised ``arvalid``, ``awvalid`` or ``wvalid`` stays high with stable payload
+until its handshake. ``awvalid`` and ``wvalid`` are raised only for a burst
+whose data is complete in the engine, and W beats may be presented before
+their AW. ``o_axi_rready`` and ``o_axi_bready`` are high whenever the engine
+is out of reset, because every read is issued only after its consumer has
+reserved room for it. At least eight read bursts can be outstanding, and at
+least eight write bursts. ``wstrb`` is always all ones because every write
+covers whole beats.
+
+Clock and reset
+~~~~~~~~~~~~~~~
+
+While ``i_rst_n`` is low, ``o_apb_pready`` is low, every AXI valid and ready
+output is low and no transfer is accepted. Reset returns every register to the
+value in the register map, empties both queues and clears the interrupt. RAM
+contents are not reset and are never read by a job before that job wrote
+them. An APB access in the first cycle after reset is served normally.
+
+Responses to transactions issued before a reset would be taken as responses
+to the next job's requests, because the IDs are fixed. The engine must
+therefore be reset either together with its AXI interconnect and memory, or
+only while ``STATUS.IDLE`` is set. The safe sequence for an engine reset
+alone is: set ``CTRL.STOP``, abort the running job, wait for ``STATUS.IDLE``,
+then assert reset.
+
+Register map
+------------
+
+All registers are 32 bits wide. Reserved bits read as zero. Access types are
+RO (read only), RW (read and write), W1C (write one to clear) and WO (write
+only, reads as zero; the write itself is the action, whatever the data).
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x434E4B53
+     - block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - major 31:16, minor 15:0
+   * - 0x008
+     - ``FEATURES``
+     - RO
+     - build
+     - 0 ``SUBPIX``, 1 ``UNIQUE``, 2 ``LR``, 3 ``MEDIAN``, 4 ``CONF``: the
+       descriptor enables this build implements
+   * - 0x00C
+     - ``CTRL``
+     - RW
+     - 0
+     - 0 ``STOP``: no further descriptor is taken from the queue
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - 0x00000002
+     - 0 ``BUSY``, 1 ``IDLE``, 2 ``HALTED``, 6:4 ``DESC_COUNT``, 10:8
+       ``STAT_COUNT``, 23:16 ``RUN_TAG``
+   * - 0x014
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - 0 ``DONE``, 1 ``ERROR``, 2 ``FATAL``, 3 ``OVERFLOW``, 4 ``ECC``
+   * - 0x018
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits as ``IRQ_STATUS``
+   * - 0x01C
+     - ``ABORT``
+     - WO
+     -
+     - 7:0 tag of the job to abort
+   * - 0x020
+     - ``ERR_CAUSE``
+     - RO
+     - 0
+     - 3:0 cause, 15:8 tag, 31 ``VALID``
+   * - 0x024
+     - ``ERR_ADDR``
+     - RO
+     - 0
+     - first failing address of the logged job
+   * - 0x028
+     - ``ERR_CLEAR``
+     - WO
+     -
+     - bit 0 set clears the error log
+   * - 0x040
+     - ``D_TAG``
+     - RW
+     - 0
+     - 7:0 tag
+   * - 0x044
+     - ``D_SIZE``
+     - RW
+     - 0
+     - 10:0 ``WIDTH``, 26:16 ``HEIGHT``
+   * - 0x048
+     - ``D_DISP``
+     - RW
+     - 0
+     - 7:0 ``DMIN``, 17:16 ``GROUPS`` (1, 2 or 3 groups of 64 levels)
+   * - 0x04C
+     - ``D_MODE``
+     - RW
+     - 0
+     - 0 ``SUBPIX_EN``, 1 ``UNIQ_EN``, 2 ``LR_EN``, 3 ``MEDIAN_EN``, 4
+       ``CONF_EN``, 11:8 ``UNIQ_RATIO``, 13:12 ``LR_THRESH``, 19:16
+       ``CONF_SHIFT``
+   * - 0x050
+     - ``D_COST``
+     - RW
+     - 0
+     - 3:0 ``WC``, 7:4 ``WS``, 11:8 ``SHIFT``
+   * - 0x054
+     - ``D_P1``
+     - RW
+     - 0
+     - 7:0 ``P1``
+   * - 0x058 to 0x064
+     - ``D_P2_0`` to ``D_P2_3``
+     - RW
+     - 0
+     - P2 table, entry 4n+b in byte b of ``D_P2_n``
+   * - 0x068, 0x06C
+     - ``D_LEFT_BASE``, ``D_LEFT_STRIDE``
+     - RW
+     - 0
+     - left image
+   * - 0x070, 0x074
+     - ``D_RIGHT_BASE``, ``D_RIGHT_STRIDE``
+     - RW
+     - 0
+     - right image
+   * - 0x078, 0x07C
+     - ``D_LMESH_BASE``, ``D_LMESH_STRIDE``
+     - RW
+     - 0
+     - left mesh
+   * - 0x080, 0x084
+     - ``D_RMESH_BASE``, ``D_RMESH_STRIDE``
+     - RW
+     - 0
+     - right mesh
+   * - 0x088, 0x08C
+     - ``D_MAP_BASE``, ``D_MAP_STRIDE``
+     - RW
+     - 0
+     - output map
+   * - 0x090
+     - ``D_HIST_BASE``
+     - RW
+     - 0
+     - histogram
+   * - 0x094
+     - ``D_WATCHDOG``
+     - RW
+     - 0
+     - cycle limit of the job
+   * - 0x0A0
+     - ``D_PUSH``
+     - WO
+     -
+     - pushes the staged descriptor
+   * - 0x100
+     - ``S_WORD``
+     - RO
+     - 0
+     - head of the status queue: 7:0 tag, 11:8 cause, 12 ``CORRUPT``, 13
+       ``ABORTED``, 31 ``VALID``
+   * - 0x104
+     - ``S_ERR_ADDR``
+     - RO
+     - 0
+     - first failing address of that job, 0 if none
+   * - 0x108
+     - ``S_CRC_LEFT``
+     - RO
+     - 0
+     - CRC-32 of the rectified left image
+   * - 0x10C
+     - ``S_CRC_RIGHT``
+     - RO
+     - 0
+     - CRC-32 of the rectified right image
+   * - 0x110
+     - ``S_CRC_MAP``
+     - RO
+     - 0
+     - folded CRC-32 of the output map
+   * - 0x114
+     - ``S_CYCLES``
+     - RO
+     - 0
+     - cycles from the job's start to its status
+   * - 0x118
+     - ``S_POP``
+     - WO
+     -
+     - removes the head of the status queue
+   * - 0x200 + 8s
+     - ``ECC_CORR_s``
+     - RO
+     - 0
+     - 15:0 corrected single-bit errors of source s, saturating
+   * - 0x204 + 8s
+     - ``ECC_UNCORR_s``
+     - RO
+     - 0
+     - 15:0 double-bit errors of source s, saturating
+   * - 0x240
+     - ``ECC_CLEAR``
+     - WO
+     -
+     - bit 0 set clears every ECC counter
+
+The ECC sources are 0 left line cache, 1 right line cache, 2 cost line
+buffers, 3 path buffer and row minimum, 4 selection storage and 5 disparity
+rows. The counters count since reset or the last clear, over all jobs.
+
+``STATUS.BUSY`` is set from a job's start to its status push. ``STATUS.IDLE``
+is set when no job is running and no AXI transaction is outstanding or
+waiting for its handshake. ``RUN_TAG`` is the tag of the running job or of
+the last job. The status registers at 0x100 to 0x114 show the head of the
+status queue and read as zero while it is empty.
+
+Interrupts
+~~~~~~~~~~
+
+``IRQ_STATUS`` bits are set by events and cleared by writing one. ``DONE`` is
+set at every status push, ``ERROR`` at every status push whose cause is not
+OK or whose ``CORRUPT`` bit is set, ``FATAL`` when the engine halts on a
+drain time-out, ``OVERFLOW`` when an APB access gets ``PSLVERR`` and ``ECC``
+at every corrected or uncorrectable RAM error. ``o_irq`` is the OR of the set
+bits that are enabled.
+
+Job descriptor
+--------------
+
+Writing ``D_PUSH`` copies the staging registers into the descriptor queue as
+one entry. The staging registers keep their values, so software writes only
+the fields that change. Pushing into a full queue is refused with
+``PSLVERR``, sets ``IRQ_STATUS.OVERFLOW`` and leaves the queue unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+     - limit
+   * - ``WIDTH``, ``HEIGHT``
+     - size W x H of both source images, both rectified images and the map
+     - W a multiple of 16 from 16 to 1920, H from 1 to 1280
+   * - ``DMIN``, ``GROUPS``
+     - disparities d = DMIN + k for k from 0 to R-1, R = 64 x ``GROUPS``
+     - ``GROUPS`` 1 to 3, DMIN + R at most 256
+   * - ``WC``, ``WS``, ``SHIFT``
+     - census weight, SAD weight and shift of the cost blend
+     - 4 bits each
+   * - ``P1``, P2 table
+     - SGM penalties
+     - 8 bits each
+   * - ``SUBPIX_EN``
+     - parabolic sub-pixel refinement
+     - needs ``FEATURES.SUBPIX``
+   * - ``UNIQ_EN``, ``UNIQ_RATIO``
+     - uniqueness test with ratio (16 + ``UNIQ_RATIO``) / 16
+     - needs ``FEATURES.UNIQUE``
+   * - ``LR_EN``, ``LR_THRESH``
+     - left-right check with a tolerance of 0 to 3 pixels
+     - needs ``FEATURES.LR``
+   * - ``MEDIAN_EN``
+     - 3x3 median of the checked map
+     - needs ``FEATURES.MEDIAN``
+   * - ``CONF_EN``, ``CONF_SHIFT``
+     - confidence level of valid pixels
+     - needs ``FEATURES.CONF``
+   * - bases and strides
+     - byte addresses of row 0 and distance between rows
+     - multiples of 16
+   * - ``D_WATCHDOG``
+     - cycles a job may run before it is aborted
+     - not zero
+
+The descriptor check is made when a descriptor is taken from the queue. It
+fails when any limit above is broken, when a stride is smaller than the bytes
+of one row (W for the images, 2W for the map, 16 x ceil(NC / 4) for a mesh,
+NC defined below), or when a region wraps past the top of the 32-bit address
+space (base + stride x (rows - 1) + row bytes above 2^32, and
+``D_HIST_BASE`` + 1024 above 2^32). A descriptor that fails ends its job at
+once with cause ``BAD_DESC`` and no bus transaction. Regions that overlap are
+not detected, and the map then written is unspecified, but the job still ends
+with exactly one status.
+
+Memory layout
+-------------
+
+Image pixel (x, y) is the byte at base + y x stride + x. Mesh node (i, j), for
+node rows i from 0 to NR - 1 and node columns j from 0 to NC - 1, is the
+32-bit little-endian word at base + i x stride + 4j, with NC = ceil(W / 32) +
+1 and NR = ceil(H / 32) + 1. Bits 15:0 hold u and bits 31:16 hold v, each a
+two's complement number with 4 fractional bits (1/16 pixel). Node (i, j) gives
+the source position of output pixel (32j, 32i). A mesh row is read as ceil(NC
+/ 4) whole beats, and the unused nodes of the last beat are ignored.
+
+Map pixel (x, y) is the 16-bit little-endian word at map base + y x map
+stride + 2x. Histogram bin b is the 32-bit little-endian word at histogram
+base + 4b, for b from 0 to 255.
+
+Each source image, each mesh and the map is accessed exactly once per job in
+rows. Image rows and mesh rows are read in increasing row order per stream.
+Each map row is written in increasing column order, and up to two map rows can
+be in progress at once. The histogram is written after the last map burst has
+been issued.
+
+Rectification
+-------------
+
+Both cameras are rectified the same way with their own mesh. All arithmetic
+below is on integers, with ``>>`` an arithmetic shift (floor division by a
+power of two).
+
+Position of a pixel
+~~~~~~~~~~~~~~~~~~~
+
+For output pixel (x, y) let i = y >> 5, f = y & 31, j = x >> 5 and g = x & 31.
+With N(i, j) the u or the v value of a node in 1/16 pixel:
+
+::
+
+   A(j) = N(i, j) x (32 - f) + N(i + 1, j) x f          (1/512 pixel)
+   P    = A(j) x (32 - g) + A(j + 1) x g                (1/16384 pixel)
+   q    = (P + 512) >> 10                               (1/16 pixel)
+
+u and v are computed separately. The nodes i + 1 and j + 1 always exist. The
+result fits in 16 signed bits because it is a convex combination of the node
+values. Then ``ui = qu >> 4``, ``au = qu & 15``, ``vi = qv >> 4`` and
+``av = qv & 15``.
+
+Outside the image
+~~~~~~~~~~~~~~~~~
+
+A position lies outside the image when ui < 0, vi < 0, ui > W - 1, vi > H - 1,
+au is not zero and ui = W - 1, or av is not zero and vi = H - 1. Its pixel is
+flagged with value 0. A position inside the image uses source rows vi and,
+when av is not zero, vi + 1. Its low row is vi and its high row is vi + (av
+!= 0).
+
+Line-cache window
+~~~~~~~~~~~~~~~~~
+
+The rectifier keeps a window of 64 consecutive source rows starting at a base
+row. For output row y, let lo(y) and hi(y) be the lowest low row and the
+highest high row over the positions of row y that lie inside the image. If row
+y has no such position, lo(y) and hi(y) do not exist. The base before row 0 is
+0, and
+
+::
+
+   base(y) = max(base(y - 1), lo(y))   if lo(y) exists
+   base(y) = base(y - 1)                otherwise
+
+A position inside the image whose low row is below base(y), or whose high row
+is above base(y) + 63, is flagged with value 0. Taking the bounds over
+positions inside the image only keeps a mesh whose edge nodes point far
+outside from dragging the window away from the rows the rest of the image
+needs. The window never moves backwards, and source rows are fetched exactly
+once in raster order.
+
+Bilinear sample
+~~~~~~~~~~~~~~~
+
+A position inside the window gives
+
+::
+
+   p = ((16 - au)(16 - av) S(ui, vi) + au (16 - av) S(ui + 1, vi)
+        + (16 - au) av S(ui, vi + 1) + au av S(ui + 1, vi + 1) + 128) >> 8
+
+where S is the source image. Terms with a zero weight read no pixel. The
+rectified images L and R are W x H, each pixel with its value and its flag.
+
+Matching
+--------
+
+Coordinates outside the image are clamped to the nearest row or column in
+every window below. Flagged pixels take part with value 0.
+
+Census and SAD
+~~~~~~~~~~~~~~
+
+The census of pixel (x, y) is 62 bits over the 9x7 window of columns x - 4 to
+x + 4 and rows y - 3 to y + 3. Bit b is set when the neighbour is less than
+the centre, with b counting the neighbours in raster order (row by row from
+the top, left to right) and skipping the centre.
+
+For disparity d at pixel (x, y) of the left image, the right pixel is (x - d,
+y). H is the Hamming distance between the census of L at (x, y) and of R at
+(x - d, y). SAD is the sum over dy and dx from -2 to 2 of |L(x + dx, y + dy)
+- R(x - d + dx, y + dy)|, each coordinate clamped on its own. The cost is
+
+::
+
+   C(x, y, d) = min(255, (WC x H + WS x SAD) >> SHIFT)
+
+Disparity d is invalid at (x, y) when x - d < 0, when L(x, y) is flagged or
+when R(x - d, y) is flagged.
+
+Aggregation
+~~~~~~~~~~~
+
+Four paths r run left to right (predecessor (x - 1, y)), up-left (x - 1, y -
+1), up (x, y - 1) and up-right (x + 1, y - 1). Let C'(p, k) be C(p, DMIN + k)
+for valid disparities and 255 for invalid ones. When the predecessor q of p
+lies outside the image, L_r(p, k) = C'(p, k). Otherwise, with m the minimum of
+L_r(q, k) over all R values of k,
+
+::
+
+   L_r(p, k) = C'(p, k) + min(L_r(q, k), L_r(q, k - 1) + P1,
+                             L_r(q, k + 1) + P1, m + P2_r(p)) - m
+   P2_r(p)   = P2[|L(p) - L(q)| >> 4]
+
+where the terms for k - 1 and k + 1 are left out at the ends of the range.
+Path costs never exceed 255 + P2 and fit in 9 bits. The sum S(p, k) of the
+four paths fits in 11 bits.
+
+Selection and codes
+-------------------
+
+Let V be the set of valid k at pixel p. The winner k* is the lowest k in V
+with the smallest S(p, k), and the integer disparity is dint = DMIN + k*. The
+pixel's code is decided in this order:
+
+1. ``OUTSIDE`` (9) when L(p) is flagged.
+2. ``NO_MATCH`` (8) when V is empty.
+3. ``UNIQUE`` (10) when ``UNIQ_EN`` is set and a second cost exists with
+   16 x second < (16 + ``UNIQ_RATIO``) x S(p, k*). The second cost is the
+   smallest S(p, k) over k in V with |k - k*| > 1.
+4. ``LR`` (11) when ``LR_EN`` is set and the left-right check fails.
+5. Otherwise the pixel is valid and its code is its confidence level.
+
+The disparity field is 16 x dint for a valid pixel without sub-pixel
+refinement, and 0 for an invalid one. Codes 12 to 15 are never produced.
+
+Sub-pixel refinement
+~~~~~~~~~~~~~~~~~~~~
+
+With ``SUBPIX_EN`` set, when k* - 1 and k* + 1 are both in V, let c0, c1 and
+c2 be S at k* - 1, k* and k* + 1 and den = c0 + c2 - 2 c1. The offset is 0 if
+den is 0 and otherwise
+
+::
+
+   off = floor((16 (c0 - c2) + den) / (2 den))
+
+which lies between -8 and 8. The disparity field becomes 16 x dint + off. In
+every other case the offset is 0.
+
+Left-right check
+~~~~~~~~~~~~~~~~
+
+The right-view winner of right pixel xr in row y is taken over the candidate
+pairs (x, k) with x = xr + DMIN + k, x at most W - 1 and k valid at (x, y).
+dR(xr) is DMIN plus the lowest k among the candidates with the smallest S(x,
+k). A left pixel that is still valid after the uniqueness test fails the check
+when |dint - dR(x - dint)| > ``LR_THRESH``. Its own winner is a candidate, so
+dR(x - dint) always exists.
+
+Confidence
+~~~~~~~~~~
+
+With ``CONF_EN`` set, the code of a valid pixel is min(7, margin >>
+``CONF_SHIFT``), where margin is the second cost of the uniqueness test minus
+S(p, k*), or 2047 when no second cost exists. Higher codes mean a clearer
+minimum. With ``CONF_EN`` clear the code of a valid pixel is 0.
+
+Median
+~~~~~~
+
+With ``MEDIAN_EN`` set, every valid pixel takes the median (the fifth of nine
+sorted values) of the disparity fields of its 3x3 neighbourhood after the
+left-right check, with clamped coordinates. An invalid neighbour counts with
+the centre's value. The code is kept. Invalid pixels are not changed.
+
+Output pixel and histogram
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A map pixel holds the code in bits 15:12 and the disparity field in bits
+11:0. Histogram bin b counts the valid map pixels (code 0 to 7) whose
+disparity field shifted right by 4 equals b.
+
+Signatures
+----------
+
+All three signatures use the IEEE 802.3 CRC-32 (reflected polynomial
+0xEDB88320, initial value 0xFFFFFFFF, final inversion, bytes taken least
+significant bit first). ``S_CRC_LEFT`` and ``S_CRC_RIGHT`` cover the
+rectified pixel values of L and R, one byte each, in raster order.
+``S_CRC_MAP`` is computed in two steps because two rows are written at once:
+the CRC of each map row over its 2W bytes in address order, then the CRC over
+these row values, four bytes each, least significant byte first, in row order.
+The signatures of a job that did not end with cause OK cover the data
+processed until the end and carry no meaning. A job that fails the descriptor
+check reports zero signatures.
+
+Jobs and status
+---------------
+
+A descriptor is taken from the queue when no job is running, the status queue
+has room, ``CTRL.STOP`` is clear and the engine is not halted. The job starts
+in the same cycle if its descriptor passes the check. It ends when every map
+and histogram write has its response and every read that was issued has its
+last beat. Reads not issued by then are never issued. Exactly one status entry
+is then pushed, and the next descriptor can be taken in the following cycle.
+``S_CYCLES`` counts the cycles from the descriptor's removal from the queue to
+the status push.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - value
+     - event
+   * - ``OK``
+     - 0
+     - the job completed
+   * - ``SLVERR``
+     - 1
+     - a read beat or write response with SLVERR
+   * - ``DECERR``
+     - 2
+     - a read beat or write response with DECERR
+   * - ``WATCHDOG``
+     - 3
+     - the job ran ``D_WATCHDOG`` cycles without ending
+   * - ``BAD_DESC``
+     - 4
+     - the descriptor check failed
+   * - ``ABORT``
+     - 5
+     - a software abort for the job's tag
+   * - ``DRAIN_TIMEOUT``
+     - 6
+     - the abort drain did not finish within 16,384 cycles
+   * - ``NOT_STARTED``
+     - 7
+     - the job was still queued when the engine halted
+
+The first event of a job sets its cause. For an error response the first
+failing address is the address of the failing read beat, or the start
+address of the write burst whose response failed. It goes into that job's
+status entry, so the address always belongs to the job reported with it. The
+error log (``ERR_CAUSE``, ``ERR_ADDR``) holds the first entry with a cause
+other than OK that was pushed since reset or the last ``ERR_CLEAR``, with its
+tag. A double-bit RAM error does not end the job. It sets ``CORRUPT`` in the
+job's status, and the map of such a job must not be used.
+
+Abort and errors
+~~~~~~~~~~~~~~~~
+
+Writing ``ABORT`` with the running job's tag aborts it, and ``ABORTED`` is set
+in its status. An abort whose tag does not match the running job, or that is
+written while no job runs, is ignored and has no later effect. Software must
+give jobs distinct tags, because an abort always applies to the running job
+with that tag. An abort written in the same cycle as the job's completion wins
+and the job ends with cause ``ABORT``.
+
+Every event except ``BAD_DESC`` and ``NOT_STARTED`` ends the job through the
+same drain. No new read or write burst is started. Every burst already
+presented or accepted is completed: each outstanding read is taken to its last
+beat and dropped, and each write burst with a presented or accepted address or
+data beat is finished with all its beats and its response. Then the datapath
+is cleared, the status is pushed and the next job can start. From the event to
+the status push takes at most 4,000 cycles with memory latency up to 850
+cycles. A second event during the drain does not change the cause, but a
+matching abort still sets ``ABORTED``.
+
+If the drain does not finish within 16,384 cycles, the engine pushes a
+``DRAIN_TIMEOUT`` status, sets ``STATUS.HALTED`` and ``IRQ_STATUS.FATAL`` and
+starts no further job. Each descriptor that is queued then, or pushed later,
+is removed with a ``NOT_STARTED`` status as the status queue has room,
+whatever ``CTRL.STOP`` says. Only a reset of the engine together with its AXI
+interconnect leaves this state.
+
+Same-cycle rules
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests that meet
+     - outcome
+   * - ``D_PUSH`` into a full queue while a descriptor is taken
+     - refused, the count before the cycle decides
+   * - ``S_POP`` of an empty queue while a status is pushed
+     - refused, the count before the cycle decides
+   * - ``IRQ_STATUS`` write-one-to-clear and a new event on the same bit
+     - the bit stays set
+   * - ``ERR_CLEAR`` and a new error entry
+     - the log holds the new entry
+   * - ``ECC_CLEAR`` and a new event
+     - the counter holds this cycle's events only
+   * - ``ABORT`` and the job's completion
+     - the abort wins
+   * - ``ABORT`` and a descriptor being taken with the same tag
+     - ignored, the job was not running when the abort was written
+   * - a staging write and ``D_PUSH``
+     - one APB transfer per cycle, so they never meet
+   * - ``CTRL.STOP`` set while a job runs
+     - the job completes, no further job starts
+
+Performance
+-----------
+
+A pixel takes three cycles of the core at every range, so a W x H job needs
+about 3 W H cycles plus start-up and tail. The required figure is at most 3.2
+cycles per output pixel for a 1920x32 job at 192 levels, counted from the
+first descriptor write to the status push, with 200 cycles of memory latency
+and random backpressure, and 30 frame pairs per second at 1920x1280 and 425
+MHz.
