@@ -1,0 +1,682 @@
+// Register block and sequencer bench. cnk_csr and cnk_safe run against a
+// stand-in for the datapath whose behaviour for each job is read from the
+// job's P2 table (layout in cnk_csr_bench.h), while C sequences drive
+// the registers through cnk_apb_host. The bench computes its own signatures
+// and ECC counts and checks every status entry that the sequencer pushes.
+// Bench processes hand values to each other in the same time step on purpose,
+// and the stand-in reads only a few descriptor fields.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_csr;
+
+  import cnk_pkg::*;
+
+  // Stand-in modes, P2 byte 2
+  localparam int MODE_NORMAL = 0;
+  localparam int MODE_RD_SLVERR = 1;
+  localparam int MODE_RD_DECERR = 2;
+  localparam int MODE_WR_SLVERR = 3;
+  localparam int MODE_WR_DECERR = 4;
+  localparam int MODE_HANG = 5;
+  localparam int MODE_STUCK = 6;
+  localparam int MODE_MEET_ABORT = 7;
+  localparam int MODE_ECC = 8;
+
+  // Bench commands from the C side
+  localparam int CMD_RESET = 1;
+  localparam int CMD_IRQ = 2;
+  localparam int CMD_CYCLE = 3;
+  localparam int CMD_RESET_ACCESS = 4;
+  localparam int CMD_ABORT_AT_PUSH = 5;
+  localparam int CMD_ABORT_AT_POP = 6;
+  localparam int CMD_PUSHES = 7;
+  localparam int CMD_RELEASE = 8;
+
+  localparam logic [11:0] ABORT_OFFSET = 12'h01C;
+  localparam int MAX_TAP_BYTES = 64;
+  localparam int MAX_MAP_ROWS = 6;
+  localparam int MAX_MAP_COLS = 8;
+
+  import "DPI-C" context function int cnk_hal_bench_poll(
+    output int code,
+    output int arg
+  );
+  import "DPI-C" context function void cnk_hal_bench_complete(input int result);
+
+  logic selected;
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  int errors;
+  int max_cycles;
+  int seed;
+  string test_name;
+  string vectors;
+
+  // APB
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  // Between the units
+  logic head_valid;
+  cnk_desc_t head_desc;
+  logic head_ok;
+  logic head_pop;
+  logic stop;
+  logic abort_req;
+  logic [7:0] abort_tag;
+  logic stat_room;
+  logic stat_push;
+  cnk_status_t stat_entry;
+  logic busy;
+  logic idle;
+  logic halted;
+  logic [7:0] run_tag;
+  logic [ECC_SOURCES-1:0][ECC_COUNT_W-1:0] ecc_corr_count;
+  logic [ECC_SOURCES-1:0][ECC_COUNT_W-1:0] ecc_uncorr_count;
+  logic ecc_clear;
+  cnk_desc_t desc;
+  logic start;
+  logic clear;
+  logic stop_issue;
+
+  // Stand-in outputs
+  logic rd_idle;
+  cnk_axi_err_t rd_err;
+  logic wr_idle;
+  cnk_axi_err_t wr_err;
+  logic map_done;
+  cnk_ecc_evt_t [ECC_SOURCES-1:0] ecc;
+  logic left_fire;
+  cnk_rpix_t left_pix;
+  logic right_fire;
+  cnk_rpix_t right_pix;
+  logic opix_fire;
+  cnk_opix_t opix;
+
+  cnk_apb_host u_host (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .o_psel   (psel),
+      .o_penable(penable),
+      .o_pwrite (pwrite),
+      .o_paddr  (paddr),
+      .o_pwdata (pwdata),
+      .o_pstrb  (pstrb),
+      .o_pprot  (pprot),
+      .i_prdata (prdata),
+      .i_pready (pready),
+      .i_pslverr(pslverr)
+  );
+
+  cnk_csr u_csr (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_psel            (psel),
+      .i_penable         (penable),
+      .i_pwrite          (pwrite),
+      .i_paddr           (paddr),
+      .i_pwdata          (pwdata),
+      .i_pstrb           (pstrb),
+      .i_pprot           (pprot),
+      .o_prdata          (prdata),
+      .o_pready          (pready),
+      .o_pslverr         (pslverr),
+      .o_head_valid      (head_valid),
+      .o_head_desc       (head_desc),
+      .o_head_ok         (head_ok),
+      .i_head_pop        (head_pop),
+      .o_stop            (stop),
+      .o_abort_req       (abort_req),
+      .o_abort_tag       (abort_tag),
+      .o_stat_room       (stat_room),
+      .i_stat_push       (stat_push),
+      .i_stat_entry      (stat_entry),
+      .i_busy            (busy),
+      .i_idle            (idle),
+      .i_halted          (halted),
+      .i_run_tag         (run_tag),
+      .i_ecc_corr_count  (ecc_corr_count),
+      .i_ecc_uncorr_count(ecc_uncorr_count),
+      .o_ecc_clear       (ecc_clear),
+      .o_irq             (irq)
+  );
+
+  cnk_safe u_safe (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_head_valid      (head_valid),
+      .i_head_desc       (head_desc),
+      .i_head_ok         (head_ok),
+      .o_head_pop        (head_pop),
+      .i_stop            (stop),
+      .i_abort_req       (abort_req),
+      .i_abort_tag       (abort_tag),
+      .i_stat_room       (stat_room),
+      .o_stat_push       (stat_push),
+      .o_stat_entry      (stat_entry),
+      .o_busy            (busy),
+      .o_idle            (idle),
+      .o_halted          (halted),
+      .o_run_tag         (run_tag),
+      .o_desc            (desc),
+      .o_start           (start),
+      .o_clear           (clear),
+      .o_stop_issue      (stop_issue),
+      .i_rd_idle         (rd_idle),
+      .i_rd_err          (rd_err),
+      .i_wr_idle         (wr_idle),
+      .i_wr_err          (wr_err),
+      .i_map_done        (map_done),
+      .i_ecc             (ecc),
+      .i_ecc_clear       (ecc_clear),
+      .o_ecc_corr_count  (ecc_corr_count),
+      .o_ecc_uncorr_count(ecc_uncorr_count),
+      .i_rect_left_fire  (left_fire),
+      .i_rect_left_pix   (left_pix),
+      .i_rect_right_fire (right_fire),
+      .i_rect_right_pix  (right_pix),
+      .i_opix_fire       (opix_fire),
+      .i_opix            (opix)
+  );
+
+  // Reference CRC, bit by bit
+  function automatic logic [31:0] crc_byte(logic [31:0] crc, logic [7:0] data);
+    crc = crc ^ {24'b0, data};
+    for (int bit_index = 0; bit_index < 8; bit_index++) begin
+      crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+    end
+    return crc;
+  endfunction
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 10) begin
+      $display("bench error at cycle %0d (test %s, seed %0d): %s", cycle, test_name, seed, what);
+    end
+  endtask
+
+  // Clock, only for this bench
+  initial begin
+    clk = 1'b0;
+    selected = $test$plusargs("bench=csr");
+    if (selected) begin
+      forever #1 clk = ~clk;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > longint'(max_cycles)) begin
+      $display("TEST FAILED csr %s seed %0d: cycle watchdog, no end after %0d cycles", test_name,
+               seed, max_cycles);
+      $finish;
+    end
+  end
+
+  // Reset from the bench or from a C command
+  int   reset_left;
+  int   reset_requests;
+  int   reset_served;
+  int   reset_length;
+  logic rst_prev;
+  logic reset_access_hit;
+
+  always @(posedge clk) begin
+    if (reset_requests != reset_served) begin
+      reset_served <= reset_requests;
+      reset_left   <= reset_length;
+      rst_n        <= 1'b0;
+    end else if (reset_left > 0) begin
+      rst_n <= 1'b0;
+      reset_left <= reset_left - 1;
+    end else begin
+      rst_n <= 1'b1;
+    end
+    rst_prev <= rst_n;
+  end
+
+  // The access phase that ends in the first cycle out of reset
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      reset_access_hit <= 1'b0;
+    end else if (!rst_prev && psel && penable && pready) begin
+      reset_access_hit <= 1'b1;
+    end
+    if (!rst_n && pready) begin
+      fail("PREADY high during reset");
+    end
+  end
+
+  // Stand-in for the datapath and the DMA units
+  logic active;
+  int job_cycle;
+  int run_length;
+  int mode;
+  int event_cycle;
+  int drain_cycles;
+  int drain_count;
+  int meet_offset;
+  int ecc_source;
+  logic [ECC_EVT_W-1:0] ecc_corr;
+  logic [ECC_EVT_W-1:0] ecc_uncorr;
+  logic [31:0] err_addr;
+  logic second_error;
+  logic dma_busy;
+  logic release_pending;
+  logic release_command;
+  logic abort_setup;
+  logic abort_access;
+  logic meet_release;
+  logic [31:0] left_crc;
+  logic [31:0] right_crc;
+  int left_left;
+  int right_left;
+  int map_rows;
+  int map_cols;
+  int row_next_col[MAX_MAP_ROWS];
+  logic [31:0] row_crc[MAX_MAP_ROWS];
+  int low_row;
+  logic taps_done;
+
+  // Expected values of the job that ends next
+  logic [7:0] expect_tag;
+  logic [31:0] expect_crc_left;
+  logic [31:0] expect_crc_right;
+  logic [31:0] expect_crc_map;
+  logic [31:0] expect_err_addr;
+  logic expect_corrupt;
+
+  function automatic logic [31:0] fold_rows(int rows);
+    logic [31:0] crc = '1;
+    for (int r = 0; r < rows; r++) begin
+      for (int b = 0; b < 4; b++) begin
+        crc = crc_byte(crc, row_crc[r][8*b+:8]);
+      end
+    end
+    return ~crc;
+  endfunction
+
+  always @(posedge clk) begin
+    left_fire <= 1'b0;
+    right_fire <= 1'b0;
+    opix_fire <= 1'b0;
+    rd_err <= '0;
+    wr_err <= '0;
+    ecc <= '0;
+    if (!rst_n) begin
+      active <= 1'b0;
+      dma_busy <= 1'b0;
+      map_done <= 1'b0;
+      release_pending <= 1'b0;
+    end else if (start) begin
+      active <= 1'b1;
+      dma_busy <= 1'b1;
+      map_done <= 1'b0;
+      job_cycle <= 0;
+      run_length <= int'({desc.p2[1], desc.p2[0]});
+      mode <= int'(desc.p2[2]);
+      event_cycle <= int'({desc.p2[4], desc.p2[3]});
+      drain_cycles <= int'(desc.p2[5]);
+      drain_count <= 0;
+      meet_offset <= int'(signed'(desc.p2[6]));
+      err_addr <= {desc.p2[11], desc.p2[10], desc.p2[9], desc.p2[8]};
+      second_error <= desc.p2[12] != 0;
+      ecc_source <= int'(desc.p2[13]) % ECC_SOURCES;
+      ecc_corr <= desc.p2[14][ECC_EVT_W-1:0];
+      ecc_uncorr <= desc.p2[15][ECC_EVT_W-1:0];
+      release_pending <= 1'b0;
+      left_crc <= '1;
+      right_crc <= '1;
+      left_left <= $urandom_range(MAX_TAP_BYTES);
+      right_left <= $urandom_range(MAX_TAP_BYTES);
+      map_rows <= $urandom_range(MAX_MAP_ROWS, 1);
+      map_cols <= $urandom_range(MAX_MAP_COLS, 1);
+      for (int r = 0; r < MAX_MAP_ROWS; r++) begin
+        row_next_col[r] <= 0;
+        row_crc[r] <= '1;
+      end
+      low_row <= 0;
+      taps_done <= 1'b0;
+      expect_tag <= desc.tag;
+      expect_err_addr <= 0;
+      expect_corrupt <= 1'b0;
+    end else if (clear) begin
+      active   <= 1'b0;
+      dma_busy <= 1'b0;
+      map_done <= 1'b0;
+    end else if (active) begin
+      job_cycle <= job_cycle + 1;
+
+      // Signature taps while the job streams
+      if (!stop_issue && !taps_done) begin
+        if (left_left > 0 && $urandom_range(1) == 1) begin
+          automatic logic two = (left_left > 1) && ($urandom_range(1) == 1);
+          automatic logic [7:0] pix0 = 8'($urandom);
+          automatic logic [7:0] pix1 = 8'($urandom);
+          automatic logic [31:0] crc = crc_byte(left_crc, pix0);
+          if (two) crc = crc_byte(crc, pix1);
+          left_fire <= 1'b1;
+          left_pix  <= '{two: two, flag0: 1'b0, pix0: pix0, flag1: 1'b0, pix1: pix1};
+          left_crc  <= crc;
+          left_left <= left_left - (two ? 2 : 1);
+        end
+        if (right_left > 0 && $urandom_range(1) == 1) begin
+          automatic logic two = (right_left > 1) && ($urandom_range(1) == 1);
+          automatic logic [7:0] pix0 = 8'($urandom);
+          automatic logic [7:0] pix1 = 8'($urandom);
+          automatic logic [31:0] crc = crc_byte(right_crc, pix0);
+          if (two) crc = crc_byte(crc, pix1);
+          right_fire <= 1'b1;
+          right_pix  <= '{two: two, flag0: 1'b0, pix0: pix0, flag1: 1'b0, pix1: pix1};
+          right_crc  <= crc;
+          right_left <= right_left - (two ? 2 : 1);
+        end
+
+        // Output pixels: rows low_row and low_row + 1 in flight, either may lead
+        if ($urandom_range(1) == 1 && low_row < map_rows) begin
+          automatic int row = low_row;
+          automatic logic [15:0] data = 16'($urandom);
+          automatic logic [31:0] crc;
+          if (low_row + 1 < map_rows && row_next_col[low_row+1] < map_cols && ($urandom_range(
+                  1
+              ) == 1 || row_next_col[low_row] >= map_cols)) begin
+            row = low_row + 1;
+          end
+          if (row_next_col[row] < map_cols) begin
+            crc = crc_byte(crc_byte(row_crc[row], data[7:0]), data[15:8]);
+            opix_fire <= 1'b1;
+            opix <= '{
+                row: ROW_W'(row),
+                col: COL_W'(row_next_col[row]),
+                last: row_next_col[row] == map_cols - 1,
+                data: data
+            };
+            row_next_col[row] <= row_next_col[row] + 1;
+            row_crc[row] <= (row_next_col[row] == map_cols - 1) ? ~crc : crc;
+            if (row == low_row && row_next_col[row] == map_cols - 1) begin
+              low_row <= low_row + 1;
+            end
+          end
+        end else if (low_row < map_rows && row_next_col[low_row] >= map_cols) begin
+          low_row <= low_row + 1;
+        end
+        if (left_left == 0 && right_left == 0 && low_row >= map_rows) begin
+          taps_done <= 1'b1;
+          expect_crc_left <= ~left_crc;
+          expect_crc_right <= ~right_crc;
+          expect_crc_map <= fold_rows(map_rows);
+        end
+      end
+
+      // Completion
+      if (taps_done && job_cycle >= run_length && mode != MODE_HANG) begin
+        map_done <= 1'b1;
+      end
+
+      // Injected events
+      if (job_cycle == event_cycle) begin
+        case (mode)
+          MODE_RD_SLVERR, MODE_RD_DECERR: begin
+            rd_err <= '{
+                valid: 1'b1,
+                resp: (mode == MODE_RD_SLVERR) ? AXI_RESP_SLVERR : AXI_RESP_DECERR,
+                addr: err_addr
+            };
+            expect_err_addr <= err_addr;
+          end
+          MODE_WR_SLVERR, MODE_WR_DECERR: begin
+            wr_err <= '{
+                valid: 1'b1,
+                resp: (mode == MODE_WR_SLVERR) ? AXI_RESP_SLVERR : AXI_RESP_DECERR,
+                addr: err_addr
+            };
+            expect_err_addr <= err_addr;
+          end
+          MODE_ECC: begin
+            ecc[ecc_source] <= '{corr: ecc_corr, uncorr: ecc_uncorr};
+            expect_corrupt  <= ecc_uncorr != 0;
+          end
+          default: ;
+        endcase
+      end
+
+      // Drain of the DMA stand-in
+      if (stop_issue && dma_busy) begin
+        drain_count <= drain_count + 1;
+        if (second_error && drain_count == 0) begin
+          rd_err <= '{valid: 1'b1, resp: AXI_RESP_DECERR, addr: err_addr + 32'h100};
+        end
+        if (mode == MODE_MEET_ABORT) begin
+          if (meet_release || release_pending || release_command) begin
+            dma_busy <= 1'b0;
+          end else if (meet_offset == 1 && abort_access) begin
+            release_pending <= 1'b1;
+          end
+        end else if (mode != MODE_STUCK && drain_count >= drain_cycles) begin
+          dma_busy <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // An abort meeting completion. Offset -1 lets the DMA units go idle in the
+  // ABORT setup phase, 0 in its access phase, 1 one cycle after it and 2 only
+  // on a bench command.
+  assign abort_setup = psel && !penable && pwrite && paddr == ABORT_OFFSET;
+  assign abort_access = psel && penable && pwrite && paddr == ABORT_OFFSET;
+  assign meet_release = active && dma_busy && stop_issue && mode == MODE_MEET_ABORT &&
+      ((meet_offset == -1 && abort_setup) || (meet_offset == 0 && abort_access));
+  assign rd_idle = !dma_busy || meet_release;
+  assign wr_idle = rd_idle;
+
+  // Status checks against the bench's own record
+  int pushes;
+  int abort_at_push;
+  int abort_at_pop;
+
+  always @(negedge clk) begin
+    if (rst_n && stat_push) begin
+      pushes++;
+      if (abort_req && abort_tag == stat_entry.tag) begin
+        abort_at_push++;
+      end
+      case (stat_entry.cause)
+        CAUSE_BAD_DESC, CAUSE_NOT_STARTED: begin
+          if (stat_entry.crc_left != 0 || stat_entry.crc_right != 0 || stat_entry.crc_map != 0 ||
+              stat_entry.err_addr != 0 || stat_entry.corrupt || stat_entry.abort_applied) begin
+            fail($sformatf(
+                 "tag %0d cause %0d: entry not zero (err_addr 0x%08h crc 0x%08h)",
+                 stat_entry.tag,
+                 stat_entry.cause,
+                 stat_entry.err_addr,
+                 stat_entry.crc_left
+                 ));
+          end
+        end
+        default: begin
+          if (stat_entry.tag != expect_tag) begin
+            fail($sformatf("status tag expected %0d got %0d", expect_tag, stat_entry.tag));
+          end
+          if (stat_entry.corrupt != expect_corrupt) begin
+            fail($sformatf(
+                 "tag %0d corrupt expected %0d got %0d",
+                 expect_tag,
+                 expect_corrupt,
+                 stat_entry.corrupt
+                 ));
+          end
+          if (stat_entry.cause == CAUSE_OK) begin
+            if (stat_entry.crc_left != expect_crc_left) begin
+              fail($sformatf(
+                   "tag %0d crc_left expected 0x%08h got 0x%08h",
+                   expect_tag,
+                   expect_crc_left,
+                   stat_entry.crc_left
+                   ));
+            end
+            if (stat_entry.crc_right != expect_crc_right) begin
+              fail($sformatf(
+                   "tag %0d crc_right expected 0x%08h got 0x%08h",
+                   expect_tag,
+                   expect_crc_right,
+                   stat_entry.crc_right
+                   ));
+            end
+            if (stat_entry.crc_map != expect_crc_map) begin
+              fail($sformatf(
+                   "tag %0d crc_map expected 0x%08h got 0x%08h",
+                   expect_tag,
+                   expect_crc_map,
+                   stat_entry.crc_map
+                   ));
+            end
+          end
+          if ((stat_entry.cause == CAUSE_SLVERR || stat_entry.cause == CAUSE_DECERR) &&
+              stat_entry.err_addr != expect_err_addr) begin
+            fail($sformatf(
+                 "tag %0d err_addr expected 0x%08h got 0x%08h",
+                 expect_tag,
+                 expect_err_addr,
+                 stat_entry.err_addr
+                 ));
+          end
+        end
+      endcase
+    end
+    if (rst_n && head_pop && abort_req && abort_tag == head_desc.tag) begin
+      abort_at_pop++;
+    end
+  end
+
+  // ECC counters against a bench model
+  int ecc_model_corr  [ECC_SOURCES];
+  int ecc_model_uncorr[ECC_SOURCES];
+
+  always @(posedge clk) begin
+    for (int s = 0; s < ECC_SOURCES; s++) begin
+      if (!rst_n) begin
+        ecc_model_corr[s]   <= 0;
+        ecc_model_uncorr[s] <= 0;
+      end else begin
+        if (ecc_clear) begin
+          ecc_model_corr[s]   <= int'(ecc[s].corr);
+          ecc_model_uncorr[s] <= int'(ecc[s].uncorr);
+        end else begin
+          ecc_model_corr[s] <= (ecc_model_corr[s] + int'(ecc[s].corr) > 65535) ? 65535 :
+              ecc_model_corr[s] + int'(ecc[s].corr);
+          ecc_model_uncorr[s] <= (ecc_model_uncorr[s] + int'(ecc[s].uncorr) > 65535) ? 65535 :
+              ecc_model_uncorr[s] + int'(ecc[s].uncorr);
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < ECC_SOURCES; s++) begin
+        if (int'(ecc_corr_count[s]) != ecc_model_corr[s] ||
+            int'(ecc_uncorr_count[s]) != ecc_model_uncorr[s]) begin
+          fail($sformatf(
+               "ECC source %0d expected %0d/%0d got %0d/%0d",
+               s,
+               ecc_model_corr[s],
+               ecc_model_uncorr[s],
+               ecc_corr_count[s],
+               ecc_uncorr_count[s]
+               ));
+        end
+      end
+    end
+  end
+
+  // Commands from the C sequence
+  always @(posedge clk) begin
+    int code;
+    int arg;
+    if (start || !rst_n) begin
+      release_command <= 1'b0;
+    end
+    if (selected && cnk_hal_bench_poll(code, arg) != 0) begin
+      case (code)
+        CMD_RESET: begin
+          reset_length = (arg > 1) ? arg - 1 : 0;
+          reset_requests++;
+          cnk_hal_bench_complete(0);
+        end
+        CMD_IRQ: cnk_hal_bench_complete(int'(irq));
+        CMD_CYCLE: cnk_hal_bench_complete(int'(cycle));
+        CMD_RESET_ACCESS: cnk_hal_bench_complete(int'(reset_access_hit));
+        CMD_ABORT_AT_PUSH: cnk_hal_bench_complete(abort_at_push);
+        CMD_ABORT_AT_POP: cnk_hal_bench_complete(abort_at_pop);
+        CMD_PUSHES: cnk_hal_bench_complete(pushes);
+        CMD_RELEASE: begin
+          release_command <= 1'b1;
+          cnk_hal_bench_complete(0);
+        end
+        default: begin
+          fail($sformatf("unknown bench command %0d", code));
+          cnk_hal_bench_complete(-1);
+        end
+      endcase
+    end
+  end
+
+  // Test sequence
+  initial begin
+    int sequence_errors;
+    string sequence_name;
+    string sequence_arg;
+    rst_n = 1'b0;
+    reset_left = 4;
+    reset_requests = 0;
+    reset_served = 0;
+    reset_length = 0;
+    rst_prev = 1'b0;
+    reset_access_hit = 1'b0;
+    cycle = 0;
+    errors = 0;
+    pushes = 0;
+    abort_at_push = 0;
+    abort_at_pop = 0;
+    if ($test$plusargs("bench=csr")) begin
+      if (!$value$plusargs("test=%s", test_name)) test_name = "regmap";
+      if (!$value$plusargs("seed=%d", seed)) seed = 1;
+      if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+      if (!$value$plusargs("vectors=%s", vectors)) vectors = "";
+      void'($urandom(seed));
+
+      // Sequence name and argument from the test name
+      sequence_name = test_name;
+      sequence_arg  = "";
+      if (test_name == "regmap") begin
+        sequence_arg = $sformatf("features=%0d", FEATURES_BUILT);
+      end
+      if (vectors != "") begin
+        sequence_name = "run_jobs";
+        sequence_arg  = {vectors, "/jobs.txt"};
+      end
+      wait (rst_n === 1'b1);
+      @(posedge clk);
+      u_host.run_sequence(sequence_name, sequence_arg, sequence_errors);
+      repeat (4) @(posedge clk);
+      if (sequence_errors != 0 || errors != 0) begin
+        $display("TEST FAILED csr %s seed %0d: %0d sequence errors, %0d bench errors", test_name,
+                 seed, sequence_errors, errors);
+      end else begin
+        $display("TEST PASSED csr %s seed %0d: %0d statuses checked", test_name, seed, pushes);
+      end
+      $finish;
+    end
+  end
+
+endmodule

@@ -1,0 +1,252 @@
+// Descriptor check in three stages, one descriptor accepted per cycle. The
+// first stage evaluates the field limits and splits each region's
+// stride x (rows - 1) into two 16 x 11 products, the second adds them to the
+// region's base and row bytes, and the third compares every end address with
+// the top of the address space. The slot index travels with the descriptor.
+module cnk_csr_desc_check
+  import cnk_pkg::*;
+#(
+    parameter int unsigned SLOT_W = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                   i_valid,
+    input logic      [SLOT_W-1:0] i_slot,
+    input cnk_desc_t              i_desc,
+
+    output logic              o_valid,
+    output logic [SLOT_W-1:0] o_slot,
+    output logic              o_ok
+);
+
+  localparam int unsigned REGIONS = 5;
+  localparam int unsigned REGION_LEFT = 0;
+  localparam int unsigned REGION_RIGHT = 1;
+  localparam int unsigned REGION_LMESH = 2;
+  localparam int unsigned REGION_RMESH = 3;
+  localparam int unsigned REGION_MAP = 4;
+  localparam int unsigned HALF_W = AXI_ADDR_W / 2;
+  localparam int unsigned FACTOR_W = ROW_W;
+  localparam int unsigned HALF_PRODUCT_W = HALF_W + FACTOR_W;
+  localparam int unsigned PRODUCT_W = AXI_ADDR_W + FACTOR_W;
+  localparam int unsigned END_W = PRODUCT_W + 1;
+  localparam int unsigned ROW_BYTES_W = COL_W + 2;
+  localparam int unsigned MESH_COL_W = COL_W - 4;
+  localparam int unsigned ALIGN_BITS = 4;
+  localparam logic [END_W-1:0] ADDR_SPACE = END_W'(64'h1_0000_0000);
+  localparam int unsigned DISP_SUM_W = DINT_W + 2;
+
+  typedef struct packed {
+    cnk_addr_t base;
+    cnk_addr_t stride;
+    logic [FACTOR_W-1:0] rows_minus_one;
+    logic [ROW_BYTES_W-1:0] row_bytes;
+  } region_t;
+
+  // Derived sizes
+  logic      [ MESH_COL_W-1:0]                     mesh_cols;
+  logic      [ MESH_COL_W-1:0]                     mesh_beats;
+  logic      [ROW_BYTES_W-1:0]                     image_row_bytes;
+  logic      [ROW_BYTES_W-1:0]                     map_row_bytes;
+  logic      [ROW_BYTES_W-1:0]                     mesh_row_bytes;
+  logic      [   FACTOR_W-1:0]                     image_rows_minus_one;
+  logic      [   FACTOR_W-1:0]                     mesh_rows_minus_one;
+  region_t   [    REGIONS-1:0]                     region;
+
+  // Field limits
+  logic                                            size_ok;
+  logic                                            range_ok;
+  logic                                            feature_ok;
+  logic                                            align_ok;
+  logic                                            stride_ok;
+  logic                                            watchdog_ok;
+  logic      [ DISP_SUM_W-1:0]                     disp_end;
+  logic      [     FEAT_W-1:0]                     feature_enables;
+  cnk_addr_t [           10:0]                     aligned_field;
+  logic      [    REGIONS-1:0]                     stride_fits;
+  logic      [ AXI_ADDR_W : 0]                     hist_end;
+
+  // Stage 1 registers
+  logic                                            s1_valid_r;
+  logic      [     SLOT_W-1:0]                     s1_slot_r;
+  logic                                            s1_rules_ok_r;
+  logic      [ AXI_ADDR_W : 0]                     s1_hist_end_r;
+  logic      [    REGIONS-1:0][HALF_PRODUCT_W-1:0] s1_low_product_r;
+  logic      [    REGIONS-1:0][HALF_PRODUCT_W-1:0] s1_high_product_r;
+  logic      [    REGIONS-1:0][    AXI_ADDR_W : 0] s1_base_end_r;
+
+  // Stage 2 registers
+  logic                                            s2_valid_r;
+  logic      [     SLOT_W-1:0]                     s2_slot_r;
+  logic                                            s2_rules_ok_r;
+  logic      [ AXI_ADDR_W : 0]                     s2_hist_end_r;
+  logic      [    REGIONS-1:0][         END_W-1:0] s2_end_r;
+  logic      [    REGIONS-1:0][         END_W-1:0] region_end;
+
+  // Stage 3
+  logic      [    REGIONS-1:0]                     region_fits;
+  logic                                            hist_fits;
+
+  // Mesh geometry: NC = ceil(W / 32) + 1, a mesh row is ceil(NC / 4) beats
+  assign mesh_cols = MESH_COL_W'(({1'b0, i_desc.width} + (COL_W + 1)'(MESH_SPACING - 1)) >> 5) +
+      MESH_COL_W'(1);
+  assign mesh_beats = (mesh_cols + MESH_COL_W'(3)) >> 2;
+  assign mesh_row_bytes = ROW_BYTES_W'(mesh_beats) << 4;
+  assign mesh_rows_minus_one = FACTOR_W'(({1'b0, i_desc.height} + (ROW_W + 1)'(MESH_SPACING - 1)) >> 5);
+  assign image_row_bytes = ROW_BYTES_W'(i_desc.width);
+  assign map_row_bytes = ROW_BYTES_W'(i_desc.width) << 1;
+  assign image_rows_minus_one = i_desc.height - ROW_W'(1);
+
+  // Region table
+  assign region[REGION_LEFT] = '{
+          base: i_desc.left_base,
+          stride: i_desc.left_stride,
+          rows_minus_one: image_rows_minus_one,
+          row_bytes: image_row_bytes
+      };
+  assign region[REGION_RIGHT] = '{
+          base: i_desc.right_base,
+          stride: i_desc.right_stride,
+          rows_minus_one: image_rows_minus_one,
+          row_bytes: image_row_bytes
+      };
+  assign region[REGION_LMESH] = '{
+          base: i_desc.lmesh_base,
+          stride: i_desc.lmesh_stride,
+          rows_minus_one: mesh_rows_minus_one,
+          row_bytes: mesh_row_bytes
+      };
+  assign region[REGION_RMESH] = '{
+          base: i_desc.rmesh_base,
+          stride: i_desc.rmesh_stride,
+          rows_minus_one: mesh_rows_minus_one,
+          row_bytes: mesh_row_bytes
+      };
+  assign region[REGION_MAP] = '{
+          base: i_desc.map_base,
+          stride: i_desc.map_stride,
+          rows_minus_one: image_rows_minus_one,
+          row_bytes: map_row_bytes
+      };
+
+  // Size, range and features
+  assign size_ok = (i_desc.width[3:0] == '0) &&
+      (i_desc.width >= COL_W'(MIN_WIDTH)) &&
+      (i_desc.width <= COL_W'(MAX_WIDTH)) &&
+      (i_desc.height != '0) &&
+      (i_desc.height <= ROW_W'(MAX_HEIGHT));
+
+  assign disp_end = DISP_SUM_W'(i_desc.dmin) + (DISP_SUM_W'(i_desc.groups) << 6);
+  assign range_ok = (i_desc.groups != '0) && (disp_end <= DISP_SUM_W'(DISP_LIMIT));
+
+  assign feature_enables[FEAT_SUBPIX] = i_desc.subpix_en;
+  assign feature_enables[FEAT_UNIQUE] = i_desc.uniq_en;
+  assign feature_enables[FEAT_LR] = i_desc.lr_en;
+  assign feature_enables[FEAT_MEDIAN] = i_desc.median_en;
+  assign feature_enables[FEAT_CONF] = i_desc.conf_en;
+  assign feature_ok = (feature_enables & ~FEATURES_BUILT) == '0;
+
+  assign watchdog_ok = i_desc.watchdog != '0;
+
+  // Alignment of every base and stride
+  assign aligned_field = {
+    i_desc.left_base,
+    i_desc.left_stride,
+    i_desc.right_base,
+    i_desc.right_stride,
+    i_desc.lmesh_base,
+    i_desc.lmesh_stride,
+    i_desc.rmesh_base,
+    i_desc.rmesh_stride,
+    i_desc.map_base,
+    i_desc.map_stride,
+    i_desc.hist_base
+  };
+
+  always_comb begin
+    align_ok = 1'b1;
+    for (int index = 0; index < 11; index++) begin
+      if (aligned_field[index][ALIGN_BITS-1:0] != '0) begin
+        align_ok = 1'b0;
+      end
+    end
+  end
+
+  // Stride against row bytes
+  for (genvar r = 0; r < REGIONS; r++) begin : g_stride
+    assign stride_fits[r] = region[r].stride >= AXI_ADDR_W'(region[r].row_bytes);
+  end
+  assign stride_ok = &stride_fits;
+
+  assign hist_end  = {1'b0, i_desc.hist_base} + (AXI_ADDR_W + 1)'(HIST_BYTES);
+
+  // Stage 1: limits, split products, base plus row bytes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_slot_r <= i_slot;
+    s1_rules_ok_r <= size_ok & range_ok & feature_ok & align_ok & stride_ok & watchdog_ok;
+    s1_hist_end_r <= hist_end;
+    for (int r = 0; r < REGIONS; r++) begin
+      s1_low_product_r[r] <= HALF_PRODUCT_W'(region[r].stride[HALF_W-1:0]) *
+          HALF_PRODUCT_W'(region[r].rows_minus_one);
+      s1_high_product_r[r] <= HALF_PRODUCT_W'(region[r].stride[AXI_ADDR_W-1:HALF_W]) *
+          HALF_PRODUCT_W'(region[r].rows_minus_one);
+      s1_base_end_r[r] <= {1'b0, region[r].base} + (AXI_ADDR_W + 1)'(region[r].row_bytes);
+    end
+  end
+
+  // Stage 2: end address of each region
+  for (genvar r = 0; r < REGIONS; r++) begin : g_end
+    assign region_end[r] = END_W'(s1_low_product_r[r]) +
+        (END_W'(s1_high_product_r[r]) << HALF_W) +
+        END_W'(s1_base_end_r[r]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_slot_r <= s1_slot_r;
+    s2_rules_ok_r <= s1_rules_ok_r;
+    s2_hist_end_r <= s1_hist_end_r;
+    s2_end_r <= region_end;
+  end
+
+  // Stage 3: wrap compare
+  for (genvar r = 0; r < REGIONS; r++) begin : g_fits
+    assign region_fits[r] = s2_end_r[r] <= ADDR_SPACE;
+  end
+  assign hist_fits = END_W'(s2_hist_end_r) <= ADDR_SPACE;
+
+  assign o_valid = s2_valid_r;
+  assign o_slot = s2_slot_r;
+  assign o_ok = s2_rules_ok_r & hist_fits & (&region_fits);
+
+  // Fields without a limit
+  logic unused_fields;
+  assign unused_fields = ^{
+    i_desc.tag,
+    i_desc.uniq_ratio,
+    i_desc.lr_thresh,
+    i_desc.conf_shift,
+    i_desc.weight_census,
+    i_desc.weight_sad,
+    i_desc.cost_shift,
+    i_desc.p1,
+    i_desc.p2
+  };
+
+endmodule

@@ -1,0 +1,347 @@
+// Job sequencer of the engine. It takes a checked descriptor from the queue,
+// starts the datapath, and ends every job through one drain: stop issuing
+// bursts, wait for both DMA units to go idle, push exactly one status and clear
+// the datapath. The first error, watchdog expiry or matching abort sets the
+// cause, and a drain that outlasts the drain limit halts the engine, after
+// which every queued descriptor is returned with a not-started status.
+module cnk_safe
+  import cnk_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Descriptor queue head
+    input  logic      i_head_valid,
+    input  cnk_desc_t i_head_desc,
+    input  logic      i_head_ok,
+    output logic      o_head_pop,
+
+    // Control from the registers
+    input logic       i_stop,
+    input logic       i_abort_req,
+    input logic [7:0] i_abort_tag,
+
+    // Status queue
+    input  logic        i_stat_room,
+    output logic        o_stat_push,
+    output cnk_status_t o_stat_entry,
+
+    // Engine state
+    output logic       o_busy,
+    output logic       o_idle,
+    output logic       o_halted,
+    output logic [7:0] o_run_tag,
+
+    // Job control to the datapath
+    output cnk_desc_t o_desc,
+    output logic      o_start,
+    output logic      o_clear,
+    output logic      o_stop_issue,
+
+    // DMA state
+    input logic         i_rd_idle,
+    input cnk_axi_err_t i_rd_err,
+    input logic         i_wr_idle,
+    input cnk_axi_err_t i_wr_err,
+    input logic         i_map_done,
+
+    // ECC events
+    input  cnk_ecc_evt_t [ECC_SOURCES-1:0]                  i_ecc,
+    input  logic                                            i_ecc_clear,
+    output logic         [ECC_SOURCES-1:0][ECC_COUNT_W-1:0] o_ecc_corr_count,
+    output logic         [ECC_SOURCES-1:0][ECC_COUNT_W-1:0] o_ecc_uncorr_count,
+
+    // Signature taps
+    input logic      i_rect_left_fire,
+    input cnk_rpix_t i_rect_left_pix,
+    input logic      i_rect_right_fire,
+    input cnk_rpix_t i_rect_right_pix,
+    input logic      i_opix_fire,
+    input cnk_opix_t i_opix
+);
+
+  localparam int unsigned CYCLES_W = 32;
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_LIMIT + 1);
+  localparam logic [CYCLES_W-1:0] CYCLES_MAX = '1;
+
+  typedef enum logic [2:0] {
+    ST_IDLE  = 3'd0,
+    ST_RUN   = 3'd1,
+    ST_DRAIN = 3'd2,
+    ST_CLEAR = 3'd3,
+    ST_HALT  = 3'd4
+  } state_e;
+
+  state_e                    state_r;
+  state_e                    state_nxt;
+  cnk_desc_t                 desc_r;
+  logic                      start_r;
+  logic       [         7:0] run_tag_r;
+  logic       [CYCLES_W-1:0] cycles_r;
+  logic       [ DRAIN_W-1:0] drain_count_r;
+
+  // Job outcome so far
+  logic                      cause_set_r;
+  cnk_cause_e                cause_r;
+  cnk_addr_t                 err_addr_r;
+  logic                      aborted_r;
+  logic                      corrupt_r;
+
+  // This cycle
+  logic                      running;
+  logic                      take;
+  logic                      launch;
+  logic                      refuse;
+  logic                      finish;
+  logic                      drain_expired;
+  logic                      rd_fault;
+  logic                      wr_fault;
+  logic                      watchdog_fault;
+  logic                      abort_match;
+  logic                      fault;
+  cnk_cause_e                fault_cause;
+  cnk_addr_t                 fault_addr;
+  cnk_cause_e                cause_now;
+  cnk_addr_t                 err_addr_now;
+  logic                      uncorr_any;
+  logic       [        31:0] crc_left;
+  logic       [        31:0] crc_right;
+  logic       [        31:0] crc_map;
+
+  assign running = (state_r == ST_RUN) || (state_r == ST_DRAIN);
+
+  // Taking the head. A halted engine returns every descriptor, whatever STOP says.
+  assign take = i_head_valid & i_stat_room &
+      (((state_r == ST_IDLE) & ~i_stop) | (state_r == ST_HALT));
+  assign launch = take & (state_r == ST_IDLE) & i_head_ok;
+  assign refuse = take & ~launch;
+
+  // Events of the running job
+  function automatic cnk_cause_e resp_cause(logic [1:0] resp);
+    return (resp == AXI_RESP_DECERR) ? CAUSE_DECERR : CAUSE_SLVERR;
+  endfunction
+
+  assign rd_fault = i_rd_err.valid & i_rd_err.resp[1];
+  assign wr_fault = i_wr_err.valid & i_wr_err.resp[1];
+  assign watchdog_fault = cycles_r == desc_r.watchdog;
+  assign abort_match = i_abort_req & (i_abort_tag == desc_r.tag);
+  assign fault = running & (rd_fault | wr_fault | watchdog_fault | abort_match);
+
+  // Same-cycle events are ranked read error, write error, watchdog, abort
+  always_comb begin
+    fault_cause = CAUSE_ABORT;
+    fault_addr  = '0;
+    if (rd_fault) begin
+      fault_cause = resp_cause(i_rd_err.resp);
+      fault_addr  = i_rd_err.addr;
+    end else if (wr_fault) begin
+      fault_cause = resp_cause(i_wr_err.resp);
+      fault_addr  = i_wr_err.addr;
+    end else if (watchdog_fault) begin
+      fault_cause = CAUSE_WATCHDOG;
+    end
+  end
+
+  // An event in the cycle of the push still counts, so an abort meeting the
+  // completion wins.
+  assign cause_now = cause_set_r ? cause_r : (fault ? fault_cause : CAUSE_OK);
+  assign err_addr_now = cause_set_r ? err_addr_r : (fault ? fault_addr : '0);
+
+  // Drain
+  assign finish = (state_r == ST_DRAIN) & i_rd_idle & i_wr_idle;
+  assign drain_expired = (state_r == ST_DRAIN) & ~finish & (drain_count_r == DRAIN_W'(DRAIN_LIMIT));
+
+  always_comb begin
+    state_nxt = state_r;
+    unique case (state_r)
+      ST_IDLE: begin
+        if (launch) begin
+          state_nxt = ST_RUN;
+        end
+      end
+      ST_RUN: begin
+        if (fault || i_map_done) begin
+          state_nxt = ST_DRAIN;
+        end
+      end
+      ST_DRAIN: begin
+        if (finish) begin
+          state_nxt = ST_CLEAR;
+        end else if (drain_expired) begin
+          state_nxt = ST_HALT;
+        end
+      end
+      ST_CLEAR: state_nxt = ST_IDLE;
+      ST_HALT:  state_nxt = ST_HALT;
+      default:  state_nxt = ST_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      start_r <= 1'b0;
+      run_tag_r <= '0;
+      cycles_r <= '0;
+      drain_count_r <= '0;
+      cause_set_r <= 1'b0;
+      cause_r <= CAUSE_OK;
+      err_addr_r <= '0;
+      aborted_r <= 1'b0;
+      corrupt_r <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      start_r <= launch;
+
+      if (take) begin
+        run_tag_r <= i_head_desc.tag;
+      end
+
+      // Job cycle count from the pop, saturating
+      if (launch) begin
+        cycles_r <= CYCLES_W'(1);
+      end else if (running && cycles_r != CYCLES_MAX) begin
+        cycles_r <= cycles_r + CYCLES_W'(1);
+      end
+
+      if (state_r != ST_DRAIN) begin
+        drain_count_r <= '0;
+      end else if (drain_count_r != DRAIN_W'(DRAIN_LIMIT)) begin
+        drain_count_r <= drain_count_r + DRAIN_W'(1);
+      end
+
+      // Outcome
+      if (launch) begin
+        cause_set_r <= 1'b0;
+        cause_r <= CAUSE_OK;
+        err_addr_r <= '0;
+        aborted_r <= 1'b0;
+        corrupt_r <= 1'b0;
+      end else if (running) begin
+        if (fault && !cause_set_r) begin
+          cause_set_r <= 1'b1;
+          cause_r <= fault_cause;
+          err_addr_r <= fault_addr;
+        end
+        if (abort_match) begin
+          aborted_r <= 1'b1;
+        end
+        if (uncorr_any) begin
+          corrupt_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (launch) begin
+      desc_r <= i_head_desc;
+    end
+  end
+
+  // Status entry
+  always_comb begin
+    o_stat_entry = '0;
+    if (running) begin
+      o_stat_entry.tag = desc_r.tag;
+      o_stat_entry.cause = drain_expired ? CAUSE_DRAIN_TIMEOUT : cause_now;
+      o_stat_entry.corrupt = corrupt_r | uncorr_any;
+      o_stat_entry.abort_applied = aborted_r | abort_match;
+      o_stat_entry.err_addr = err_addr_now;
+      o_stat_entry.crc_left = crc_left;
+      o_stat_entry.crc_right = crc_right;
+      o_stat_entry.crc_map = crc_map;
+      o_stat_entry.cycles = cycles_r;
+    end else begin
+      o_stat_entry.tag   = i_head_desc.tag;
+      o_stat_entry.cause = (state_r == ST_HALT) ? CAUSE_NOT_STARTED : CAUSE_BAD_DESC;
+    end
+  end
+
+  assign o_stat_push = refuse | finish | drain_expired;
+  assign o_head_pop = take;
+
+  // Outputs
+  assign o_desc = desc_r;
+  assign o_start = start_r;
+  assign o_clear = state_r == ST_CLEAR;
+  assign o_stop_issue = (state_r == ST_DRAIN) || (state_r == ST_HALT);
+  assign o_busy = running;
+  assign o_idle = ~running & i_rd_idle & i_wr_idle;
+  assign o_halted = state_r == ST_HALT;
+  assign o_run_tag = run_tag_r;
+
+  // ECC counters
+  cnk_safe_ecc u_ecc (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ecc         (i_ecc),
+      .i_clear       (i_ecc_clear),
+      .o_corr_count  (o_ecc_corr_count),
+      .o_uncorr_count(o_ecc_uncorr_count),
+      .o_uncorr_any  (uncorr_any)
+  );
+
+  // Signatures
+  cnk_safe_sig u_sig (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_restart   (launch),
+      .i_left_fire (i_rect_left_fire),
+      .i_left_pix  (i_rect_left_pix),
+      .i_right_fire(i_rect_right_fire),
+      .i_right_pix (i_rect_right_pix),
+      .i_opix_fire (i_opix_fire),
+      .i_opix      (i_opix),
+      .o_crc_left  (crc_left),
+      .o_crc_right (crc_right),
+      .o_crc_map   (crc_map)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [31:0] pops_r;
+  logic [31:0] pushes_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pops_r   <= '0;
+      pushes_r <= '0;
+    end else begin
+      pops_r   <= pops_r + 32'(o_head_pop);
+      pushes_r <= pushes_r + 32'(o_stat_push);
+    end
+  end
+
+  // Exactly one status per descriptor taken
+  a_one_status_per_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pops_r - pushes_r == 32'(running));
+
+  a_push_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stat_push |-> i_stat_room);
+
+  a_pop_needs_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_head_pop |-> i_head_valid);
+
+  a_start_after_idle_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start |-> $past(
+      state_r == ST_IDLE && launch
+  ));
+
+  a_start_with_dma_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start |-> i_rd_idle && i_wr_idle);
+
+  a_clear_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clear |=> !o_clear);
+
+  a_desc_stable_while_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) running && !o_start |-> $stable(desc_r));
+
+  a_no_start_when_halted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_halted |-> !o_start && !launch);
+
+  a_drain_within_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(drain_count_r) <= DRAIN_LIMIT);
+`endif
+
+endmodule
