@@ -1,0 +1,591 @@
+// Bench of cnk_mesh and cnk_rect, both cameras, against the reference model
+module tb_rect;
+  import cnk_pkg::*;
+
+  localparam int unsigned CAMERAS = 2;
+  localparam int unsigned STREAMS = 2;
+  localparam int unsigned MESH_STREAM = 0;
+  localparam int unsigned IMAGE_STREAM = 1;
+  localparam int unsigned NODES_PER_BEAT = 4;
+  localparam int unsigned MAX_PAIRS = MAX_WIDTH * MAX_HEIGHT / 2;
+  localparam int unsigned MAX_IMAGE_BEATS = MAX_WIDTH / BEAT_BYTES * MAX_HEIGHT;
+  localparam int unsigned MAX_MESH_BEATS = (MESH_MAX_COLS + NODES_PER_BEAT - 1) / NODES_PER_BEAT
+      * MESH_MAX_ROWS;
+  localparam int unsigned HISTORY = 256;
+  localparam int unsigned HISTORY_W = $clog2(HISTORY);
+  localparam int unsigned RESET_CYCLES = 8;
+  localparam int unsigned DRAIN_CYCLES = 64;
+  localparam int unsigned PERCENT = 100;
+  localparam int unsigned BANK_ADDR_W = 11;
+
+  logic             clk;
+  logic             rst_n;
+  logic             selected;
+  logic             running;
+  logic             bench_clear;
+  cnk_desc_t        desc;
+  logic             start;
+  logic             clear;
+  longint           cycle;
+  longint           start_cycle;
+
+  // Test settings
+  string            vectors;
+  int               seed;
+  int               fill_pct;
+  int               gap_max;
+  int               latency;
+  int               ready_pct;
+  int               inject;
+  int               inject_at;
+  longint           clear_at;
+  longint           reset_at;
+  longint           max_cycles;
+  real              min_rate;
+  int               width;
+  int               height;
+  int               node_rows;
+  int               beats_per_row    [STREAMS];
+  int               rows_total       [STREAMS];
+
+  // Results
+  int               error_count;
+  string            first_error;
+  int               pixels_total     [CAMERAS];
+  int               pairs_total      [CAMERAS];
+  int               bounds_total     [CAMERAS];
+  longint           first_cycle      [CAMERAS];
+  longint           last_cycle       [CAMERAS];
+  longint           corrected_total  [CAMERAS];
+  longint           uncorrected_total[CAMERAS];
+  longint           yield_total      [CAMERAS];
+  longint           split_total      [CAMERAS];
+  logic      [23:0] config_words     [      2];
+
+  function automatic void fail(string message);
+    if (error_count == 0) begin
+      first_error = message;
+    end
+    if (error_count < 10) begin
+      $display("mismatch: %s", message);
+    end
+    error_count++;
+  endfunction
+
+  // Small reproducible random source per stream
+  function automatic logic [31:0] xorshift(logic [31:0] state);
+    logic [31:0] next;
+    next = state ^ (state << 13);
+    next = next ^ (next >> 17);
+    next = next ^ (next << 5);
+    return next;
+  endfunction
+
+  for (genvar cam = 0; cam < CAMERAS; cam++) begin : g_cam
+    logic         [AXI_DATA_W-1:0] mesh_mem          [ MAX_MESH_BEATS];
+    logic         [AXI_DATA_W-1:0] image_mem         [MAX_IMAGE_BEATS];
+    logic         [          23:0] exp_pix           [      MAX_PAIRS];
+    logic         [          63:0] exp_pos           [      MAX_PAIRS];
+    logic         [          27:0] exp_bounds        [     MAX_HEIGHT];
+
+    cnk_beat_t                     beat              [        STREAMS];
+    cnk_rowcnt_t                   allowed           [        STREAMS];
+    logic                          bounds_valid;
+    logic                          bounds_ready;
+    cnk_bounds_t                   bounds;
+    logic                          pos_valid;
+    logic                          pos_ready;
+    cnk_pos_t                      pos;
+    logic                          pix_valid;
+    logic                          pix_ready;
+    cnk_rpix_t                     pix;
+    cnk_ecc_evt_t                  ecc;
+    logic         [          31:0] sink_random;
+    int                            pixels_seen;
+    int                            pairs_seen;
+    int                            bounds_seen;
+    longint                        first_pixel_cycle;
+    longint                        last_pixel_cycle;
+    longint                        corrected;
+    longint                        uncorrectable;
+    longint                        yield_cycles;
+    longint                        split_pairs;
+
+    assign pixels_total[cam] = pixels_seen;
+    assign pairs_total[cam] = pairs_seen;
+    assign bounds_total[cam] = bounds_seen;
+    assign first_cycle[cam] = first_pixel_cycle;
+    assign last_cycle[cam] = last_pixel_cycle;
+    assign corrected_total[cam] = corrected;
+    assign uncorrected_total[cam] = uncorrectable;
+    assign yield_total[cam] = yield_cycles;
+    assign split_total[cam] = split_pairs;
+
+    cnk_mesh u_mesh (
+        .i_clk         (clk),
+        .i_rst_n       (rst_n),
+        .i_desc        (desc),
+        .i_start       (start),
+        .i_clear       (clear),
+        .i_beat        (beat[MESH_STREAM]),
+        .o_rows_allowed(allowed[MESH_STREAM]),
+        .o_bounds_valid(bounds_valid),
+        .i_bounds_ready(bounds_ready),
+        .o_bounds      (bounds),
+        .o_pos_valid   (pos_valid),
+        .i_pos_ready   (pos_ready),
+        .o_pos         (pos)
+    );
+
+    cnk_rect u_rect (
+        .i_clk         (clk),
+        .i_rst_n       (rst_n),
+        .i_desc        (desc),
+        .i_start       (start),
+        .i_clear       (clear),
+        .i_beat        (beat[IMAGE_STREAM]),
+        .o_rows_allowed(allowed[IMAGE_STREAM]),
+        .i_bounds_valid(bounds_valid),
+        .o_bounds_ready(bounds_ready),
+        .i_bounds      (bounds),
+        .i_pos_valid   (pos_valid),
+        .o_pos_ready   (pos_ready),
+        .i_pos         (pos),
+        .o_pix_valid   (pix_valid),
+        .i_pix_ready   (pix_ready),
+        .o_pix         (pix),
+        .o_ecc         (ecc)
+    );
+
+    // Beat sources standing in for cnk_rdma: rows in order, each only once the
+    // credit for it has been visible for the read latency
+    for (genvar stream = 0; stream < STREAMS; stream++) begin : g_source
+      cnk_rowcnt_t        history      [HISTORY];
+      cnk_rowcnt_t        seen_allowed;
+      cnk_rowcnt_t        last_allowed;
+      int                 row;
+      int                 word;
+      int                 gap;
+      logic        [31:0] random_state;
+
+      assign seen_allowed = (cycle - longint'(latency) <= start_cycle) ? '0 :
+          history[HISTORY_W'(cycle)-HISTORY_W'(latency)];
+
+      always @(posedge clk) begin
+        history[HISTORY_W'(cycle)] <= running ? allowed[stream] : '0;
+        beat[stream].valid <= 1'b0;
+        if (!running || bench_clear) begin
+          row          <= 0;
+          word         <= 0;
+          gap          <= 0;
+          last_allowed <= '0;
+          random_state <= 32'(seed) * 32'd2654435761 + 32'(cam * 2 + stream + 1) * 32'd40503;
+        end else begin
+          random_state <= xorshift(random_state);
+          if (allowed[stream] < last_allowed) begin
+            fail($sformatf(
+                 "camera %0d stream %0d: rows_allowed fell from %0d to %0d",
+                 cam,
+                 stream,
+                 last_allowed,
+                 allowed[stream]
+                 ));
+          end
+          last_allowed <= allowed[stream];
+          if (gap > 0) begin
+            gap <= gap - 1;
+          end else if (row < rows_total[stream] && row < int'(seen_allowed)
+                       && random_state % PERCENT < 32'(fill_pct)) begin
+            beat[stream].valid <= 1'b1;
+            beat[stream].row   <= ROW_W'(row);
+            beat[stream].word  <= WORD_W'(word);
+            if (stream == MESH_STREAM) begin
+              beat[stream].data <= mesh_mem[row*beats_per_row[stream]+word];
+            end else begin
+              beat[stream].data <= image_mem[row*beats_per_row[stream]+word];
+            end
+            if (word == beats_per_row[stream] - 1) begin
+              row  <= row + 1;
+              word <= 0;
+              gap  <= (gap_max > 0) ? int'((random_state >> 8) % (32'(gap_max) + 1)) : 0;
+            end else begin
+              word <= word + 1;
+              if ((word + 1) % MAX_BURST_BEATS == 0) begin
+                gap <= (gap_max > 0) ? int'((random_state >> 8) % (32'(gap_max) + 1)) : 0;
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // Interface monitors and the pixel sink
+    assign pix_ready = running && (sink_random % PERCENT < 32'(ready_pct));
+
+    always @(posedge clk) begin
+      if (!running || bench_clear) begin
+        sink_random       <= 32'(seed) * 32'd747796405 + 32'(cam + 11);
+        pixels_seen       <= 0;
+        pairs_seen        <= 0;
+        bounds_seen       <= 0;
+        first_pixel_cycle <= -1;
+        last_pixel_cycle  <= -1;
+        corrected         <= 0;
+        uncorrectable     <= 0;
+        yield_cycles      <= 0;
+        split_pairs       <= 0;
+      end else begin
+        sink_random <= xorshift(sink_random);
+        corrected <= corrected + longint'(ecc.corr);
+        uncorrectable <= uncorrectable + longint'(ecc.uncorr);
+        yield_cycles <= yield_cycles + longint'(u_rect.yield);
+        split_pairs <= split_pairs + longint'(u_rect.issue.valid && u_rect.issue.serves == 2'b01);
+
+        if (bounds_valid && bounds_ready) begin
+          logic [27:0] expected;
+          logic [27:0] got;
+          expected = exp_bounds[bounds_seen];
+          got = {3'b000, bounds.any, 1'b0, bounds.lo, 1'b0, bounds.hi};
+          if (bounds_seen >= height) begin
+            fail($sformatf("camera %0d: bounds beyond row %0d", cam, height - 1));
+          end else if (got != expected) begin
+            fail($sformatf(
+                 "camera %0d seed %0d signal bounds row %0d: expected %07h, got %07h",
+                 cam,
+                 seed,
+                 bounds_seen,
+                 expected,
+                 got
+                 ));
+          end
+          bounds_seen <= bounds_seen + 1;
+        end
+
+        if (pos_valid && pos_ready) begin
+          logic [63:0] expected;
+          logic        last_expected;
+          expected = exp_pos[pairs_seen];
+          last_expected = (pairs_seen % (width / 2)) == (width / 2 - 1);
+          if (pairs_seen >= (width / 2 * height)) begin
+            fail($sformatf("camera %0d: positions beyond the last pair", cam));
+          end else if ({pos.u0, pos.v0, pos.u1, pos.v1} != expected || pos.last != last_expected)
+          begin
+            fail($sformatf(
+                 "camera %0d seed %0d signal pos pair %0d (row %0d): expected %016h last %0d, got %016h last %0d",
+                 cam,
+                 seed,
+                 pairs_seen,
+                 pairs_seen / (width / 2),
+                 expected,
+                 last_expected,
+                 {
+                   pos.u0, pos.v0, pos.u1, pos.v1
+                 },
+                 pos.last
+                 ));
+          end
+          if (bounds_seen <= pairs_seen / (width / 2)) begin
+            fail($sformatf(
+                 "camera %0d: positions of row %0d before its bounds", cam, pairs_seen / (width / 2)
+                 ));
+          end
+          pairs_seen <= pairs_seen + 1;
+        end
+
+        if (pix_valid && pix_ready) begin
+          // The upper bits of each flag digit are always zero
+          /* verilator lint_off UNUSEDSIGNAL */
+          logic [23:0] expected_pair;
+          /* verilator lint_on UNUSEDSIGNAL */
+          logic [ 8:0] got0;
+          logic [ 8:0] got1;
+          logic [ 8:0] expected0;
+          logic [ 8:0] expected1;
+          int          index;
+          index = pixels_seen;
+          expected_pair = exp_pix[index/2];
+          // Pair entries are {flag0, pix0, flag1, pix1} with each flag in a hex digit
+          expected0 = (index % 2 == 0) ? {expected_pair[20], expected_pair[19:12]} :
+              {expected_pair[8], expected_pair[7:0]};
+          expected1 = {expected_pair[8], expected_pair[7:0]};
+          got0 = {pix.flag0, pix.pix0};
+          got1 = {pix.flag1, pix.pix1};
+          if (first_pixel_cycle < 0) begin
+            first_pixel_cycle <= cycle;
+          end
+          last_pixel_cycle <= cycle;
+          if (index + (pix.two ? 2 : 1) > (width * height)) begin
+            fail($sformatf("camera %0d: pixels beyond the last one", cam));
+          end else if (pix.two && index % 2 != 0) begin
+            fail($sformatf("camera %0d: pair starts at odd pixel %0d", cam, index));
+          end else if (!(inject == 2 && cam == 0)) begin
+            if (got0 != expected0) begin
+              fail($sformatf(
+                   "camera %0d seed %0d signal pix0 x %0d y %0d: expected flag %0d pix %0d, got flag %0d pix %0d",
+                   cam,
+                   seed,
+                   index % width,
+                   index / width,
+                   expected0[8],
+                   expected0[7:0],
+                   got0[8],
+                   got0[7:0]
+                   ));
+            end
+            if (pix.two && got1 != expected1) begin
+              fail($sformatf(
+                   "camera %0d seed %0d signal pix1 x %0d y %0d: expected flag %0d pix %0d, got flag %0d pix %0d",
+                   cam,
+                   seed,
+                   (index + 1) % width,
+                   (index + 1) / width,
+                   expected1[8],
+                   expected1[7:0],
+                   got1[8],
+                   got1[7:0]
+                   ));
+            end
+          end
+          pixels_seen <= index + (pix.two ? 2 : 1);
+        end
+      end
+    end
+  end
+
+  // Cycle count and watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (max_cycles > 0 && cycle >= max_cycles) begin
+      $display(
+          "TEST FAILED rect cycle watchdog: no end after %0d cycles (vectors %s, seed %0d, %0d of %0d pixels)",
+          cycle, vectors, seed, pixels_total[0], width * height);
+      $finish;
+    end
+  end
+
+  // Error injection into the left line cache, bank 0. The write seen at a
+  // falling edge lands on the next rising edge, so the flip follows one cycle on.
+  int                     bank_writes;
+  logic                   flip_pending;
+  logic [BANK_ADDR_W-1:0] flip_addr;
+  always @(negedge clk) begin
+    if (!running || bench_clear) begin
+      bank_writes  <= 0;
+      flip_pending <= 1'b0;
+    end else if (inject > 0) begin
+      flip_pending <= 1'b0;
+      if (flip_pending) begin
+        g_cam[0].u_rect.u_cache.g_bank[0].u_bank.u_ram.flip_bit(int'(flip_addr), 5);
+        if (inject == 2) begin
+          g_cam[0].u_rect.u_cache.g_bank[0].u_bank.u_ram.flip_bit(int'(flip_addr), 70);
+        end
+      end
+      if (g_cam[0].u_rect.u_cache.bank_we[0]) begin
+        bank_writes <= bank_writes + 1;
+        if (bank_writes == inject_at) begin
+          flip_pending <= 1'b1;
+          flip_addr    <= g_cam[0].u_rect.u_cache.bank_addr[0];
+        end
+      end
+    end
+  end
+
+  function automatic bit all_done();
+    for (int cam = 0; cam < CAMERAS; cam++) begin
+      if (pixels_total[cam] < (width * height)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Nothing offered or accepted between jobs
+  task automatic check_quiet(string when);
+    if (g_cam[0].allowed[MESH_STREAM] != '0 || g_cam[0].allowed[IMAGE_STREAM] != '0
+        || g_cam[1].allowed[MESH_STREAM] != '0 || g_cam[1].allowed[IMAGE_STREAM] != '0) begin
+      fail($sformatf("rows_allowed not 0 %s", when));
+    end
+    if (g_cam[0].bounds_valid || g_cam[1].bounds_valid || g_cam[0].bounds_ready
+        || g_cam[1].bounds_ready || g_cam[0].pos_valid || g_cam[1].pos_valid
+        || g_cam[0].pix_valid || g_cam[1].pix_valid) begin
+      fail($sformatf("a bounds, position or pixel handshake signal is high %s", when));
+    end
+  endtask
+
+  task automatic start_job();
+    @(negedge clk);
+    start = 1'b1;
+    running = 1'b1;
+    start_cycle = cycle;
+    @(negedge clk);
+    start = 1'b0;
+  endtask
+
+  task automatic run_test();
+    string path;
+    real   rate;
+    real   rate_from_start;
+
+    if (!$value$plusargs("vectors=%s", vectors)) begin
+      $display("TEST FAILED no +vectors=<folder> given");
+      $finish;
+    end
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("fill_pct=%d", fill_pct)) fill_pct = 100;
+    if (!$value$plusargs("gap_max=%d", gap_max)) gap_max = 0;
+    if (!$value$plusargs("latency=%d", latency)) latency = 20;
+    if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 100;
+    if (!$value$plusargs("inject=%d", inject)) inject = 0;
+    if (!$value$plusargs("inject_at=%d", inject_at)) inject_at = 40;
+    if (!$value$plusargs("clear_at=%d", clear_at)) clear_at = 0;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("min_rate=%f", min_rate)) min_rate = 0.0;
+    if (latency < 1 || latency >= int'(HISTORY)) begin
+      $display("TEST FAILED +latency=%0d outside 1 to %0d", latency, HISTORY - 1);
+      $finish;
+    end
+
+    // Vectors
+    config_words[0] = 'x;
+    config_words[1] = 'x;
+    path = {vectors, "/config.hex"};
+    $readmemh(path, config_words);
+    if ($isunknown(config_words[0]) || $isunknown(config_words[1])) begin
+      $display("TEST FAILED cannot read %s", path);
+      $finish;
+    end
+    width = int'(config_words[0]);
+    height = int'(config_words[1]);
+    node_rows = (height + 31) / 32 + 1;
+    beats_per_row[MESH_STREAM] = ((width + 31) / 32 + 1 + NODES_PER_BEAT - 1) / NODES_PER_BEAT;
+    beats_per_row[IMAGE_STREAM] = width / BEAT_BYTES;
+    rows_total[MESH_STREAM] = node_rows;
+    rows_total[IMAGE_STREAM] = height;
+    $readmemh({vectors, "/mesh0.hex"}, g_cam[0].mesh_mem);
+    $readmemh({vectors, "/image0.hex"}, g_cam[0].image_mem);
+    $readmemh({vectors, "/pix0.hex"}, g_cam[0].exp_pix);
+    $readmemh({vectors, "/pos0.hex"}, g_cam[0].exp_pos);
+    $readmemh({vectors, "/bounds0.hex"}, g_cam[0].exp_bounds);
+    $readmemh({vectors, "/mesh1.hex"}, g_cam[1].mesh_mem);
+    $readmemh({vectors, "/image1.hex"}, g_cam[1].image_mem);
+    $readmemh({vectors, "/pix1.hex"}, g_cam[1].exp_pix);
+    $readmemh({vectors, "/pos1.hex"}, g_cam[1].exp_pos);
+    $readmemh({vectors, "/bounds1.hex"}, g_cam[1].exp_bounds);
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
+      max_cycles = 64'(40 * width * height + 200000);
+    end
+
+    desc = '0;
+    desc.width = COL_W'(width);
+    desc.height = ROW_W'(height);
+
+    // Reset
+    rst_n = 1'b0;
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+
+    // A clear or a reset part-way through, then the whole job again
+    start_job();
+    if (clear_at > 0 || reset_at > 0) begin
+      while (cycle < start_cycle + ((clear_at > 0) ? clear_at : reset_at)) @(negedge clk);
+      bench_clear = 1'b1;
+      if (clear_at > 0) begin
+        clear = 1'b1;
+        @(negedge clk);
+        clear = 1'b0;
+      end else begin
+        rst_n = 1'b0;
+        repeat (RESET_CYCLES) begin
+          @(negedge clk);
+          check_quiet("during reset");
+        end
+        rst_n = 1'b1;
+      end
+      bench_clear = 1'b0;
+      running = 1'b0;
+      check_quiet((clear_at > 0) ? "in the cycle after clear" : "in the cycle after reset");
+      start_job();
+    end
+
+    while (!all_done()) @(negedge clk);
+    repeat (DRAIN_CYCLES) @(negedge clk);
+
+    // Completeness and ECC events
+    for (int cam = 0; cam < CAMERAS; cam++) begin
+      if (bounds_total[cam] != height) begin
+        fail($sformatf("camera %0d: %0d bounds for %0d rows", cam, bounds_total[cam], height));
+      end
+      if (pairs_total[cam] != (width / 2 * height)) begin
+        fail($sformatf(
+             "camera %0d: %0d position pairs, expected %0d",
+             cam,
+             pairs_total[cam],
+             width / 2 * height
+             ));
+      end
+      if (pixels_total[cam] != (width * height)) begin
+        fail($sformatf(
+             "camera %0d: %0d pixels, expected %0d", cam, pixels_total[cam], width * height));
+      end
+      if (!(inject > 0 && cam == 0) && (corrected_total[cam] != 0 || uncorrected_total[cam] != 0)) begin
+        fail($sformatf(
+             "camera %0d: unexpected ECC events, %0d corrected, %0d uncorrectable",
+             cam,
+             corrected_total[cam],
+             uncorrected_total[cam]
+             ));
+      end
+    end
+    if (inject == 1 && (corrected_total[0] == 0 || uncorrected_total[0] != 0)) begin
+      fail($sformatf(
+           "single-bit injection: expected corrected events only, got %0d corrected, %0d uncorrectable",
+           corrected_total[0],
+           uncorrected_total[0]
+           ));
+    end
+    if (inject == 2 && uncorrected_total[0] == 0) begin
+      fail($sformatf(
+           "double-bit injection: no uncorrectable event (%0d corrected)", corrected_total[0]));
+    end
+
+    // Rate
+    for (int cam = 0; cam < CAMERAS; cam++) begin
+      rate = real'(width * height) / real'(last_cycle[cam] - first_cycle[cam] + 1);
+      rate_from_start = real'(width * height) / real'(last_cycle[cam] - start_cycle + 1);
+      $display(
+          "rect samples per cycle: camera %0d %0.3f from first to last pixel, %0.3f from start (%0dx%0d, ready %0d%%, %0d split pairs, %0d yield cycles)",
+          cam, rate, rate_from_start, width, height, ready_pct, split_total[cam], yield_total[cam]);
+      if (min_rate > 0.0 && rate < min_rate) begin
+        fail($sformatf(
+             "camera %0d: %0.3f samples per cycle, target above %0.2f", cam, rate, min_rate));
+      end
+    end
+
+    if (error_count == 0) begin
+      $display("TEST PASSED rect %s (%0dx%0d, seed %0d)", vectors, width, height, seed);
+    end else begin
+      $display("TEST FAILED rect %s: %s (%0d errors)", vectors, first_error, error_count);
+    end
+    $finish;
+  endtask
+
+  initial begin
+    string bench;
+    selected = 1'b0;
+    if ($value$plusargs("bench=%s", bench) && bench == "rect") selected = 1'b1;
+    if (selected) begin
+      clk = 1'b0;
+      cycle = 0;
+      error_count = 0;
+      running = 1'b0;
+      bench_clear = 1'b0;
+      start = 1'b0;
+      clear = 1'b0;
+      rst_n = 1'b0;
+      desc = '0;
+      fork
+        forever #1 clk = ~clk;
+      join_none
+      run_test();
+    end
+  end
+
+endmodule

@@ -1,0 +1,322 @@
+// Expands one camera's warp mesh into a source position per output pixel. Node
+// rows arrive from cnk_rdma into a four-row store. A scan walker runs ahead of
+// the send walker and reports each row's source-row bounds, so cnk_rect gets
+// bounds(y) before the positions of row y, which the send walker produces at two
+// per cycle.
+module cnk_mesh
+  import cnk_pkg::*;
+  import cnk_mesh_pkg::*;
+(
+    input logic      i_clk,
+    input logic      i_rst_n,
+    // Only the image size is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cnk_desc_t i_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      i_start,
+    input logic      i_clear,
+
+    // Mesh nodes from cnk_rdma
+    input  cnk_beat_t   i_beat,
+    output cnk_rowcnt_t o_rows_allowed,
+
+    // Row bounds and positions to cnk_rect
+    output logic        o_bounds_valid,
+    input  logic        i_bounds_ready,
+    output cnk_bounds_t o_bounds,
+    output logic        o_pos_valid,
+    input  logic        i_pos_ready,
+    output cnk_pos_t    o_pos
+);
+
+  localparam int unsigned NODE_ROW_CNT_W = MESH_ROW_W + 1;
+  localparam int unsigned BOUNDS_COUNT_W = $clog2(BOUNDS_DEPTH + 1);
+  localparam int unsigned ROW_SHIFT = $clog2(MESH_SPACING);
+  localparam int unsigned SCAN = 0;
+  localparam int unsigned SEND = 1;
+
+  // Job set-up
+  logic                                         running_r;
+  cnk_col_t                                     width_r;
+  cnk_row_t                                     height_r;
+  logic        [        NODE_W-1:0]             node_cols_r;
+  logic        [NODE_ROW_CNT_W-1:0]             node_rows_r;
+  logic        [        WORD_W-1:0]             last_word_r;
+  logic        [        PAIR_W-1:0]             tail_pairs_minus1_r;
+  logic        [        NODE_W-1:0]             node_cols;
+  logic        [NODE_ROW_CNT_W-1:0]             node_rows;
+
+  // Row progress
+  logic        [NODE_ROW_CNT_W-1:0]             node_rows_in_r;
+  cnk_rowcnt_t                                  scan_row_r;
+  cnk_rowcnt_t                                  send_row_r;
+  cnk_rowcnt_t                                  send_fetched_r;
+  cnk_rowcnt_t                                  bounds_sent_r;
+  cnk_rowcnt_t                                  rows_allowed_r;
+  cnk_rowcnt_t                                  rows_allowed_nxt;
+  logic        [NODE_ROW_CNT_W-1:0]             scan_need;
+  cnk_rowcnt_t                                  scan_pending;
+  logic                                         scan_go;
+  logic                                         send_go;
+
+  // Walkers and node store
+  logic        [               1:0]             cmd_ready;
+  logic        [               1:0]             fetch_done;
+  logic        [               1:0][SLOT_W-1:0] node_slot;
+  logic        [               1:0][NODE_W-1:0] node_index;
+  cnk_node_t   [               1:0]             node_top;
+  cnk_node_t   [               1:0]             node_bottom;
+  logic                                         scan_valid;
+  cnk_pos_t                                     scan_pos;
+  logic                                         send_valid;
+  logic                                         send_ready;
+  cnk_pos_t                                     send_pos;
+
+  // Bounds queue
+  logic                                         bounds_push;
+  cnk_bounds_t                                  bounds_in;
+  logic                                         bounds_full;
+  logic                                         bounds_empty;
+  logic        [BOUNDS_COUNT_W-1:0]             bounds_count;
+  logic                                         bounds_fire;
+
+  // Job set-up
+  assign node_cols = NODE_W'((32'(i_desc.width) + MESH_SPACING - 1) >> ROW_SHIFT) + NODE_W'(1'b1);
+  assign node_rows = NODE_ROW_CNT_W'((32'(i_desc.height) + MESH_SPACING - 1) >> ROW_SHIFT)
+      + NODE_ROW_CNT_W'(1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      running_r <= 1'b0;
+    end else if (i_start) begin
+      running_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      width_r             <= '0;
+      height_r            <= '0;
+      node_cols_r         <= '0;
+      node_rows_r         <= '0;
+      last_word_r         <= '0;
+      tail_pairs_minus1_r <= '0;
+    end else if (i_start) begin
+      width_r <= i_desc.width;
+      height_r <= i_desc.height;
+      node_cols_r <= node_cols;
+      node_rows_r <= node_rows;
+      last_word_r <= WORD_W'((node_cols + NODE_W'(NODES_PER_BEAT - 1)) >> 2) - WORD_W'(1'b1);
+      tail_pairs_minus1_r <= i_desc.width[4] ? PAIR_W'(SPAN_PAIRS / 2 - 1) : PAIR_W'(SPAN_PAIRS - 1);
+    end
+  end
+
+  // Node rows in, in order
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      node_rows_in_r <= '0;
+    end else if (i_beat.valid && i_beat.word == last_word_r) begin
+      node_rows_in_r <= node_rows_in_r + NODE_ROW_CNT_W'(1'b1);
+    end
+  end
+
+  // Row sequencing
+  // The scan walker stays within SCAN_AHEAD rows of the send walker's fetch, so
+  // it never reads past the node row after next and the four slots suffice.
+  assign scan_need = NODE_ROW_CNT_W'(scan_row_r >> ROW_SHIFT) + NODE_ROW_CNT_W'(2'd2);
+  assign scan_pending = scan_row_r - bounds_sent_r;
+  assign scan_go = running_r && cmd_ready[SCAN] && (scan_row_r < ROWCNT_W'(height_r))
+      && (node_rows_in_r >= scan_need) && (scan_pending < ROWCNT_W'(BOUNDS_DEPTH))
+      && (scan_row_r < send_fetched_r + ROWCNT_W'(SCAN_AHEAD));
+  assign send_go = running_r && cmd_ready[SEND] && (send_row_r < ROWCNT_W'(height_r))
+      && (bounds_sent_r > send_row_r);
+  assign bounds_fire = o_bounds_valid && i_bounds_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      scan_row_r     <= '0;
+      send_row_r     <= '0;
+      send_fetched_r <= '0;
+      bounds_sent_r  <= '0;
+    end else begin
+      if (scan_go) begin
+        scan_row_r <= scan_row_r + ROWCNT_W'(1'b1);
+      end
+      if (send_go) begin
+        send_row_r <= send_row_r + ROWCNT_W'(1'b1);
+      end
+      if (fetch_done[SEND]) begin
+        send_fetched_r <= send_fetched_r + ROWCNT_W'(1'b1);
+      end
+      if (bounds_fire) begin
+        bounds_sent_r <= bounds_sent_r + ROWCNT_W'(1'b1);
+      end
+    end
+  end
+
+  // Node row credits
+  always_comb begin
+    rows_allowed_nxt = ROWCNT_W'(send_fetched_r >> ROW_SHIFT) + ROWCNT_W'(NODE_SLOTS);
+    if (rows_allowed_nxt > ROWCNT_W'(node_rows_r)) begin
+      rows_allowed_nxt = ROWCNT_W'(node_rows_r);
+    end
+    if (!running_r) begin
+      rows_allowed_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      rows_allowed_r <= '0;
+    end else begin
+      rows_allowed_r <= rows_allowed_nxt;
+    end
+  end
+
+  assign o_rows_allowed = rows_allowed_r;
+
+  // Node store
+  cnk_mesh_nodes #(
+      .READS(2)
+  ) u_nodes (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_beat  (i_beat),
+      .i_slot  (node_slot),
+      .i_index (node_index),
+      .o_top   (node_top),
+      .o_bottom(node_bottom)
+  );
+
+  // Scan walker
+  cnk_mesh_walk u_scan (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_clear            (i_clear),
+      .i_node_cols        (node_cols_r),
+      .i_tail_pairs_minus1(tail_pairs_minus1_r),
+      .i_cmd_valid        (scan_go),
+      .o_cmd_ready        (cmd_ready[SCAN]),
+      .i_cmd_slot         (scan_row_r[FRAC_W+:SLOT_W]),
+      .i_cmd_frac         (scan_row_r[FRAC_W-1:0]),
+      .o_fetch_done       (fetch_done[SCAN]),
+      .o_node_slot        (node_slot[SCAN]),
+      .o_node_index       (node_index[SCAN]),
+      .i_node_top         (node_top[SCAN]),
+      .i_node_bottom      (node_bottom[SCAN]),
+      .o_valid            (scan_valid),
+      .i_ready            (1'b1),
+      .o_pos              (scan_pos)
+  );
+
+  cnk_mesh_bounds u_bounds (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (i_clear),
+      .i_width (width_r),
+      .i_height(height_r),
+      .i_valid (scan_valid),
+      .i_pos   (scan_pos),
+      .o_valid (bounds_push),
+      .o_bounds(bounds_in)
+  );
+
+  cnk_fifo #(
+      .WIDTH($bits(cnk_bounds_t)),
+      .DEPTH(BOUNDS_DEPTH)
+  ) u_bounds_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_clear),
+      .i_push (bounds_push),
+      .i_wdata(bounds_in),
+      .o_full (bounds_full),
+      .i_pop  (bounds_fire),
+      .o_rdata(o_bounds),
+      .o_empty(bounds_empty),
+      .o_count(bounds_count)
+  );
+
+  assign o_bounds_valid = !bounds_empty;
+
+  // Send walker
+  cnk_mesh_walk u_send (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_clear            (i_clear),
+      .i_node_cols        (node_cols_r),
+      .i_tail_pairs_minus1(tail_pairs_minus1_r),
+      .i_cmd_valid        (send_go),
+      .o_cmd_ready        (cmd_ready[SEND]),
+      .i_cmd_slot         (send_row_r[FRAC_W+:SLOT_W]),
+      .i_cmd_frac         (send_row_r[FRAC_W-1:0]),
+      .o_fetch_done       (fetch_done[SEND]),
+      .o_node_slot        (node_slot[SEND]),
+      .o_node_index       (node_index[SEND]),
+      .i_node_top         (node_top[SEND]),
+      .i_node_bottom      (node_bottom[SEND]),
+      .o_valid            (send_valid),
+      .i_ready            (send_ready),
+      .o_pos              (send_pos)
+  );
+
+  cnk_skid #(
+      .WIDTH($bits(cnk_pos_t))
+  ) u_pos_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_clear),
+      .i_valid(send_valid),
+      .o_ready(send_ready),
+      .i_data (send_pos),
+      .o_valid(o_pos_valid),
+      .i_ready(i_pos_ready),
+      .o_data (o_pos)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_credit_never_falls :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   running_r && !i_clear |=> o_rows_allowed >= $past(
+      o_rows_allowed
+  ));
+
+  a_credit_zero_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !running_r |=> o_rows_allowed == '0);
+
+  a_beat_within_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_beat.valid |-> running_r && ROWCNT_W'(i_beat.row) < o_rows_allowed);
+
+  a_beat_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_beat.valid |-> NODE_ROW_CNT_W'(i_beat.row) == node_rows_in_r);
+
+  a_bounds_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bounds_push |-> !bounds_full);
+
+  a_bounds_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ROWCNT_W'(bounds_count) <= scan_pending);
+
+  a_bounds_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   o_bounds_valid && !i_bounds_ready |=> o_bounds_valid && $stable(
+      o_bounds
+  ));
+
+  a_pos_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   o_pos_valid && !i_pos_ready |=> o_pos_valid && $stable(
+      o_pos
+  ));
+
+  a_bounds_before_positions :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) send_go |-> bounds_sent_r > send_row_r);
+
+  a_scan_rows_stored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   scan_go |-> node_rows_in_r >= scan_need && scan_need <= node_rows_r);
+`endif
+
+endmodule

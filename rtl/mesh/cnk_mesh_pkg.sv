@@ -1,0 +1,38 @@
+// Types and widths local to cnk_mesh
+package cnk_mesh_pkg;
+
+  import cnk_pkg::*;
+
+  // Node row storage
+  localparam int unsigned NODE_SLOTS = 4;
+  localparam int unsigned SLOT_W = 2;
+  localparam int unsigned NODE_W = 6;
+  localparam int unsigned NODES_PER_BEAT = AXI_DATA_W / 32;
+
+  // Interpolation widths: node in 1/16, vertical in 1/512, horizontal in 1/16384 pixel
+  localparam int unsigned VERT_W = COORD_W + 5;
+  localparam int unsigned DIFF_W = VERT_W + 1;
+  localparam int unsigned ACC_W = VERT_W + 7;
+  localparam int unsigned SPAN_PAIRS = MESH_SPACING / 2;
+  localparam int unsigned PAIR_W = 4;
+  localparam int unsigned FRAC_W = 5;
+
+  // How far the scan may run ahead of the node fetch of the send walker, in rows
+  localparam int unsigned SCAN_AHEAD = 4;
+  localparam int unsigned BOUNDS_DEPTH = 4;
+
+  typedef struct packed {
+    cnk_coord_t v;
+    cnk_coord_t u;
+  } cnk_node_t;
+
+  typedef struct packed {
+    logic signed [ACC_W-1:0]  start_u;
+    logic signed [DIFF_W-1:0] step_u;
+    logic signed [ACC_W-1:0]  start_v;
+    logic signed [DIFF_W-1:0] step_v;
+    logic                     last;
+    logic [PAIR_W-1:0]        pairs_minus1;
+  } cnk_span_t;
+
+endpackage

@@ -1,0 +1,72 @@
+// Types and sizes local to cnk_rect
+package cnk_rect_pkg;
+
+  import cnk_pkg::*;
+
+  // Line cache, banked by {row parity, word parity}
+  localparam int unsigned BANKS = 4;
+  localparam int unsigned SLOT_W = $clog2(CACHE_ROWS);
+  localparam int unsigned ROW_WORDS = MAX_WIDTH / BEAT_BYTES;
+  localparam int unsigned BANK_ROWS = CACHE_ROWS / 2;
+  localparam int unsigned BANK_WORDS = ROW_WORDS / 2;
+  localparam int unsigned BANK_DEPTH = BANK_ROWS * BANK_WORDS;
+  localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int unsigned HALF_ROW_W = SLOT_W - 1;
+  localparam int unsigned HALF_WORD_W = WORD_W - 1;
+  localparam int unsigned BYTE_SEL_W = $clog2(BEAT_BYTES);
+
+  // Beat buffer, one burst plus the yield margin
+  localparam int unsigned FILL_DEPTH = 24;
+  localparam int unsigned FILL_COUNT_W = $clog2(FILL_DEPTH + 1);
+  localparam int unsigned YIELD_LEVEL = FILL_DEPTH - 4;
+
+  // Output queue, covers every pair between issue and output
+  localparam int unsigned OUT_DEPTH = 10;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  localparam int unsigned FRAC_W = COORD_FRAC;
+  localparam int unsigned WEIGHT_ONE = 16;
+
+  typedef logic [BANKS-1:0] cnk_bank_mask_t;
+  typedef logic [BANKS-1:0][BANK_ADDR_W-1:0] cnk_bank_addr_t;
+
+  // Beat waiting for its bank
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [WORD_W-1:0] word;
+    logic row_end;
+    logic [AXI_DATA_W-1:0] data;
+  } cnk_fill_t;
+
+  // One position after the window check
+  typedef struct packed {
+    logic flag;
+    logic [FRAC_W-1:0] au;
+    logic [FRAC_W-1:0] av;
+    cnk_col_t ui;
+    cnk_row_t vi;
+  } cnk_rect_dec_t;
+
+  // What the blend stage needs to pick a position's four pixels
+  typedef struct packed {
+    logic flag;
+    logic [FRAC_W-1:0] au;
+    logic [FRAC_W-1:0] av;
+    logic [BYTE_SEL_W-1:0] byte_sel;
+    logic row_parity;
+    logic word_parity;
+  } cnk_rect_tap_t;
+
+  // Reads issued in one cycle, for one or both positions of a pair
+  typedef struct packed {
+    logic valid;
+    logic [1:0] serves;
+    cnk_rect_tap_t [1:0] tap;
+  } cnk_rect_issue_t;
+
+  // Bank index of a row parity and word parity
+  function automatic int unsigned bank_of(logic row_parity, logic word_parity);
+    return 32'({row_parity, word_parity});
+  endfunction
+
+endpackage
