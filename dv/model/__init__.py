@@ -1,0 +1,1 @@
+"""Chinook-SGM reference model and test inputs."""

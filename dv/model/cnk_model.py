@@ -1,0 +1,925 @@
+"""Bit-exact transaction-level model of a Chinook-SGM job."""
+
+from __future__ import annotations
+
+import dataclasses
+import struct
+import zlib
+from dataclasses import dataclass, field
+from typing import NamedTuple
+
+import numpy as np
+
+try:
+    from . import cnk_inputs as _inputs
+except ImportError:
+    import cnk_inputs as _inputs
+
+# Limits and codes, as in cnk_pkg
+MAX_WIDTH = 1920
+MAX_HEIGHT = 1280
+MIN_WIDTH = 16
+WIDTH_STEP = 16
+GROUP_DISP = 64
+MAX_GROUPS = 3
+DISP_LIMIT = 256
+COST_MAX = 255
+P2_ENTRIES = 16
+MESH_SPACING = 32
+CACHE_ROWS = 64
+BEAT_BYTES = 16
+HIST_BINS = 256
+HIST_BYTES = HIST_BINS * 4
+ADDR_SPACE = 1 << 32
+NO_SECOND_MARGIN = 2047
+CONF_MAX = 7
+
+CODE_NO_MATCH = 8
+CODE_OUTSIDE = 9
+CODE_UNIQUE = 10
+CODE_LR = 11
+CODE_FIRST_INVALID = 8
+
+CAUSE_OK = 0
+CAUSE_SLVERR = 1
+CAUSE_DECERR = 2
+CAUSE_WATCHDOG = 3
+CAUSE_BAD_DESC = 4
+CAUSE_ABORT = 5
+CAUSE_DRAIN_TIMEOUT = 6
+CAUSE_NOT_STARTED = 7
+
+FEAT_SUBPIX = 1 << 0
+FEAT_UNIQUE = 1 << 1
+FEAT_LR = 1 << 2
+FEAT_MEDIAN = 1 << 3
+FEAT_CONF = 1 << 4
+FEATURES_ALL = 0x1F
+
+PATH_LEFT = 0
+PATH_UP_LEFT = 1
+PATH_UP = 2
+PATH_UP_RIGHT = 3
+PATHS = 4
+
+# A sum that can never win, above every 11-bit sum
+_NEVER = 1 << 20
+
+DEFAULT_P2 = [64, 56, 48, 44, 40, 36, 32, 32, 28, 28, 24, 24, 24, 20, 20, 20]
+
+
+# Descriptor
+@dataclass
+class Desc:
+    tag: int = 1
+    width: int = 64
+    height: int = 32
+    dmin: int = 0
+    groups: int = 1
+    subpix_en: int = 0
+    uniq_en: int = 0
+    lr_en: int = 0
+    median_en: int = 0
+    conf_en: int = 0
+    uniq_ratio: int = 0
+    lr_thresh: int = 1
+    conf_shift: int = 0
+    weight_census: int = 2
+    weight_sad: int = 1
+    cost_shift: int = 3
+    p1: int = 8
+    p2: list = field(default_factory=lambda: list(DEFAULT_P2))
+    left_base: int = 0
+    left_stride: int = 0
+    right_base: int = 0
+    right_stride: int = 0
+    lmesh_base: int = 0
+    lmesh_stride: int = 0
+    rmesh_base: int = 0
+    rmesh_stride: int = 0
+    map_base: int = 0
+    map_stride: int = 0
+    hist_base: int = 0
+    watchdog: int = 0x0400_0000
+
+    @property
+    def levels(self) -> int:
+        return GROUP_DISP * self.groups
+
+    def copy(self, **changes) -> "Desc":
+        new = dataclasses.replace(self, **changes)
+        new.p2 = list(new.p2)
+        return new
+
+
+# Register field widths of every descriptor field
+FIELD_BITS = {
+    "tag": 8, "width": 11, "height": 11, "dmin": 8, "groups": 2,
+    "subpix_en": 1, "uniq_en": 1, "lr_en": 1, "median_en": 1, "conf_en": 1,
+    "uniq_ratio": 4, "lr_thresh": 2, "conf_shift": 4,
+    "weight_census": 4, "weight_sad": 4, "cost_shift": 4, "p1": 8,
+    "left_base": 32, "left_stride": 32, "right_base": 32, "right_stride": 32,
+    "lmesh_base": 32, "lmesh_stride": 32, "rmesh_base": 32,
+    "rmesh_stride": 32, "map_base": 32, "map_stride": 32, "hist_base": 32,
+    "watchdog": 32,
+}
+
+ADDRESS_FIELDS = [
+    "left_base", "left_stride", "right_base", "right_stride",
+    "lmesh_base", "lmesh_stride", "rmesh_base", "rmesh_stride",
+    "map_base", "map_stride", "hist_base",
+]
+
+
+def check_fields(desc: Desc) -> None:
+    """Raise ValueError when a field does not fit its register field."""
+    for name, bits in FIELD_BITS.items():
+        value = getattr(desc, name)
+        if not 0 <= int(value) < (1 << bits):
+            raise ValueError(f"{name}={value} does not fit in {bits} bits")
+    if len(desc.p2) != P2_ENTRIES:
+        raise ValueError("p2 needs 16 entries")
+    for value in desc.p2:
+        if not 0 <= int(value) <= 255:
+            raise ValueError(f"p2 entry {value} does not fit in 8 bits")
+
+
+def desc_registers(desc: Desc) -> dict:
+    """Staging register values, keyed by APB offset."""
+    check_fields(desc)
+    mode = (desc.subpix_en | desc.uniq_en << 1 | desc.lr_en << 2
+            | desc.median_en << 3 | desc.conf_en << 4 | desc.uniq_ratio << 8
+            | desc.lr_thresh << 12 | desc.conf_shift << 16)
+    regs = {
+        0x040: desc.tag,
+        0x044: desc.width | desc.height << 16,
+        0x048: desc.dmin | desc.groups << 16,
+        0x04C: mode,
+        0x050: desc.weight_census | desc.weight_sad << 4 | desc.cost_shift << 8,
+        0x054: desc.p1,
+    }
+    for n in range(4):
+        regs[0x058 + 4 * n] = sum(int(desc.p2[4 * n + b]) << (8 * b) for b in range(4))
+    for offset, name in zip(range(0x068, 0x094, 4), ADDRESS_FIELDS):
+        regs[offset] = getattr(desc, name)
+    regs[0x094] = desc.watchdog
+    return regs
+
+
+def mesh_dims(desc: Desc) -> tuple:
+    """Node rows and node columns (NR, NC) of a mesh."""
+    return _inputs.mesh_dims(desc.width, desc.height)
+
+
+def mesh_row_bytes(desc: Desc) -> int:
+    _, cols = mesh_dims(desc)
+    return BEAT_BYTES * -(-cols // 4)
+
+
+def descriptor_errors(desc: Desc, features: int = FEATURES_ALL) -> list:
+    """Every rule of the descriptor check that the descriptor breaks."""
+    check_fields(desc)
+    errors = []
+    width, height = desc.width, desc.height
+
+    # Size and range
+    if width % WIDTH_STEP or not MIN_WIDTH <= width <= MAX_WIDTH:
+        errors.append("width")
+    if not 1 <= height <= MAX_HEIGHT:
+        errors.append("height")
+    if not 1 <= desc.groups <= MAX_GROUPS:
+        errors.append("groups")
+    elif desc.dmin + desc.levels > DISP_LIMIT:
+        errors.append("dmin")
+
+    # Features of this build
+    for enable, bit in (("subpix_en", FEAT_SUBPIX), ("uniq_en", FEAT_UNIQUE),
+                        ("lr_en", FEAT_LR), ("median_en", FEAT_MEDIAN),
+                        ("conf_en", FEAT_CONF)):
+        if getattr(desc, enable) and not features & bit:
+            errors.append(enable)
+
+    # Alignment
+    for name in ADDRESS_FIELDS:
+        if getattr(desc, name) % BEAT_BYTES:
+            errors.append(name + " alignment")
+
+    # Strides and wrap
+    node_rows, _ = mesh_dims(desc)
+    regions = (
+        ("left", desc.left_base, desc.left_stride, height, width),
+        ("right", desc.right_base, desc.right_stride, height, width),
+        ("lmesh", desc.lmesh_base, desc.lmesh_stride, node_rows, mesh_row_bytes(desc)),
+        ("rmesh", desc.rmesh_base, desc.rmesh_stride, node_rows, mesh_row_bytes(desc)),
+        ("map", desc.map_base, desc.map_stride, height, 2 * width),
+    )
+    for name, base, stride, rows, row_bytes in regions:
+        if stride < row_bytes:
+            errors.append(name + " stride")
+        if base + stride * max(rows - 1, 0) + row_bytes > ADDR_SPACE:
+            errors.append(name + " wrap")
+    if desc.hist_base + HIST_BYTES > ADDR_SPACE:
+        errors.append("hist wrap")
+
+    if desc.watchdog == 0:
+        errors.append("watchdog")
+    return errors
+
+
+def check_descriptor(desc: Desc, features: int = FEATURES_ALL) -> bool:
+    return not descriptor_errors(desc, features)
+
+
+def layout(desc: Desc, base: int = 0x0010_0000, gap: int = 0) -> Desc:
+    """Copy of desc with every region placed one after the other from base.
+
+    Strides are the row sizes rounded up to 16 bytes plus gap.
+    """
+    out = desc.copy()
+    node_rows, _ = mesh_dims(desc)
+    image_stride = _round16(desc.width) + gap
+    mesh_stride = mesh_row_bytes(desc) + gap
+    map_stride = _round16(2 * desc.width) + gap
+    cursor = _round16(base)
+    for name, stride, rows in (("left", image_stride, desc.height),
+                               ("right", image_stride, desc.height),
+                               ("lmesh", mesh_stride, node_rows),
+                               ("rmesh", mesh_stride, node_rows),
+                               ("map", map_stride, desc.height)):
+        setattr(out, name + "_base", cursor)
+        setattr(out, name + "_stride", stride)
+        cursor = _round16(cursor + stride * rows)
+    out.hist_base = cursor
+    return out
+
+
+def _round16(value: int) -> int:
+    return (value + BEAT_BYTES - 1) // BEAT_BYTES * BEAT_BYTES
+
+
+# Memory image
+class Memory:
+    """Sparse byte memory with the testbench's $readmemh format."""
+
+    PAGE = 4096
+
+    def __init__(self):
+        self._pages = {}
+
+    def _page(self, index: int, create: bool):
+        page = self._pages.get(index)
+        if page is None and create:
+            page = (np.zeros(self.PAGE, np.uint8), np.zeros(self.PAGE, bool))
+            self._pages[index] = page
+        return page
+
+    def write(self, addr: int, data) -> None:
+        if isinstance(data, np.ndarray):
+            data = np.ascontiguousarray(data).view(np.uint8).reshape(-1)
+        else:
+            data = np.frombuffer(bytes(data), np.uint8)
+        if addr < 0 or addr + data.size > ADDR_SPACE:
+            raise ValueError("write outside the 32-bit address space")
+        done = 0
+        while done < data.size:
+            index, offset = divmod(addr + done, self.PAGE)
+            count = min(self.PAGE - offset, data.size - done)
+            values, written = self._page(index, True)
+            values[offset:offset + count] = data[done:done + count]
+            written[offset:offset + count] = True
+            done += count
+
+    def read_array(self, addr: int, n: int) -> np.ndarray:
+        out = np.zeros(n, np.uint8)
+        done = 0
+        while done < n:
+            index, offset = divmod(addr + done, self.PAGE)
+            count = min(self.PAGE - offset, n - done)
+            page = self._page(index, False)
+            if page is not None:
+                out[done:done + count] = page[0][offset:offset + count]
+            done += count
+        return out
+
+    def read(self, addr: int, n: int) -> bytes:
+        return self.read_array(addr, n).tobytes()
+
+    def written(self, addr: int, n: int) -> np.ndarray:
+        out = np.zeros(n, bool)
+        done = 0
+        while done < n:
+            index, offset = divmod(addr + done, self.PAGE)
+            count = min(self.PAGE - offset, n - done)
+            page = self._page(index, False)
+            if page is not None:
+                out[done:done + count] = page[1][offset:offset + count]
+            done += count
+        return out
+
+    def copy(self) -> "Memory":
+        other = Memory()
+        other._pages = {k: (v.copy(), w.copy()) for k, (v, w) in self._pages.items()}
+        return other
+
+    # 2D regions
+    def write_rows(self, base: int, stride: int, rows: np.ndarray) -> None:
+        rows = np.ascontiguousarray(rows)
+        for y in range(rows.shape[0]):
+            self.write(base + y * stride, rows[y].tobytes())
+
+    def read_rows(self, base: int, stride: int, count: int, row_bytes: int) -> np.ndarray:
+        out = np.zeros((count, row_bytes), np.uint8)
+        for y in range(count):
+            out[y] = self.read_array(base + y * stride, row_bytes)
+        return out
+
+    def place_image(self, base: int, stride: int, image: np.ndarray) -> None:
+        self.write_rows(base, stride, np.asarray(image, np.uint8))
+
+    def place_mesh(self, base: int, stride: int, mesh: np.ndarray) -> None:
+        self.write_rows(base, stride, encode_mesh(mesh))
+
+    def place_job(self, desc: Desc, left, right, lmesh, rmesh) -> None:
+        """Write both images and both meshes into the descriptor's regions."""
+        self.place_image(desc.left_base, desc.left_stride, left)
+        self.place_image(desc.right_base, desc.right_stride, right)
+        self.place_mesh(desc.lmesh_base, desc.lmesh_stride, lmesh)
+        self.place_mesh(desc.rmesh_base, desc.rmesh_stride, rmesh)
+
+    def read_map(self, desc: Desc) -> np.ndarray:
+        rows = self.read_rows(desc.map_base, desc.map_stride, desc.height, 2 * desc.width)
+        return rows.view("<u2").astype(np.uint16)
+
+    def read_hist(self, desc: Desc) -> np.ndarray:
+        return self.read_array(desc.hist_base, HIST_BYTES).view("<u4").astype(np.uint32)
+
+    # $readmemh files
+    def to_hex(self, path, start: int = 0, end: int = ADDR_SPACE) -> None:
+        """Write every written byte in [start, end) as one hex byte a line."""
+        with open(path, "w") as out:
+            out.write("// generated by dv/model/cnk_model.py Memory.to_hex\n")
+            for index in sorted(self._pages):
+                values, written = self._pages[index]
+                page_base = index * self.PAGE
+                if page_base + self.PAGE <= start or page_base >= end:
+                    continue
+                lo = max(start - page_base, 0)
+                hi = min(end - page_base, self.PAGE)
+                mask = written[lo:hi]
+                if not mask.any():
+                    continue
+                edges = np.flatnonzero(np.diff(np.concatenate(([0], mask.astype(np.int8), [0]))))
+                for run_start, run_end in zip(edges[::2], edges[1::2]):
+                    out.write(f"@{page_base + lo + run_start:08x}\n")
+                    chunk = values[lo + run_start:lo + run_end]
+                    out.write("\n".join(f"{v:02x}" for v in chunk.tolist()))
+                    out.write("\n")
+
+    @classmethod
+    def from_hex(cls, path) -> "Memory":
+        memory = cls()
+        addr = 0
+        pending = []
+        with open(path) as source:
+            for line in source:
+                line = line.split("//")[0].strip()
+                if not line:
+                    continue
+                for token in line.split():
+                    if token.startswith("@"):
+                        if pending:
+                            memory.write(addr, bytes(pending))
+                            addr += len(pending)
+                            pending = []
+                        addr = int(token[1:], 16)
+                    else:
+                        pending.append(int(token, 16))
+        if pending:
+            memory.write(addr, bytes(pending))
+        return memory
+
+
+def encode_mesh(mesh: np.ndarray) -> np.ndarray:
+    """Mesh (NR, NC, 2) of (u, v) to rows of 32-bit words, u in bits 15:0."""
+    mesh = np.asarray(mesh, np.int64)
+    if mesh.min(initial=0) < -32768 or mesh.max(initial=0) > 32767:
+        raise ValueError("mesh value does not fit in 16 signed bits")
+    words = (mesh[..., 0] & 0xFFFF) | ((mesh[..., 1] & 0xFFFF) << 16)
+    return words.astype("<u4").view(np.uint8).reshape(mesh.shape[0], -1)
+
+
+def decode_mesh(rows: np.ndarray, cols: int) -> np.ndarray:
+    words = np.ascontiguousarray(rows[:, :4 * cols]).view("<u4").astype(np.int64)
+    u = words & 0xFFFF
+    v = words >> 16
+    u = np.where(u >= 0x8000, u - 0x10000, u)
+    v = np.where(v >= 0x8000, v - 0x10000, v)
+    return np.stack([u, v], axis=-1)
+
+
+# Rectification
+class Rectified(NamedTuple):
+    pix: np.ndarray
+    flag: np.ndarray
+    base: np.ndarray
+    lo: np.ndarray
+    hi: np.ndarray
+    any: np.ndarray
+
+
+def mesh_positions(desc: Desc, mesh: np.ndarray) -> tuple:
+    """Source positions (qu, qv) of every output pixel in 1/16 pixel."""
+    width, height = desc.width, desc.height
+    node_rows, node_cols = mesh_dims(desc)
+    mesh = np.asarray(mesh, np.int64)[:node_rows, :node_cols]
+    y = np.arange(height)
+    x = np.arange(width)
+    i, f = y >> 5, (y & 31)[:, None]
+    j, g = x >> 5, (x & 31)[None, :]
+    out = []
+    for component in range(2):
+        nodes = mesh[..., component]
+        vertical = nodes[i] * (32 - f) + nodes[i + 1] * f
+        blended = vertical[:, j] * (32 - g) + vertical[:, j + 1] * g
+        out.append((blended + 512) >> 10)
+    return out[0], out[1]
+
+
+def rectify(desc: Desc, src: np.ndarray, mesh: np.ndarray) -> Rectified:
+    width, height = desc.width, desc.height
+    src = np.asarray(src, np.int64)
+    qu, qv = mesh_positions(desc, mesh)
+    ui, au = qu >> 4, qu & 15
+    vi, av = qv >> 4, qv & 15
+
+    # Outside the image
+    outside = ((ui < 0) | (vi < 0) | (ui > width - 1) | (vi > height - 1)
+               | ((au != 0) & (ui == width - 1)) | ((av != 0) & (vi == height - 1)))
+    inside = ~outside
+    low = vi
+    high = vi + (av != 0)
+
+    # Row bounds and window base
+    any_inside = inside.any(axis=1)
+    lo = np.where(inside, low, np.iinfo(np.int64).max).min(axis=1)
+    hi = np.where(inside, high, -1).max(axis=1)
+    lo = np.where(any_inside, lo, 0)
+    hi = np.where(any_inside, hi, 0)
+    base = np.zeros(height, np.int64)
+    current = 0
+    for y in range(height):
+        if any_inside[y]:
+            current = max(current, int(lo[y]))
+        base[y] = current
+    out_of_window = inside & ((low < base[:, None]) | (high > base[:, None] + CACHE_ROWS - 1))
+    flag = outside | out_of_window
+
+    # Bilinear sample
+    u0 = np.clip(ui, 0, width - 1)
+    u1 = np.clip(ui + 1, 0, width - 1)
+    v0 = np.clip(vi, 0, height - 1)
+    v1 = np.clip(vi + 1, 0, height - 1)
+    total = ((16 - au) * (16 - av) * src[v0, u0] + au * (16 - av) * src[v0, u1]
+             + (16 - au) * av * src[v1, u0] + au * av * src[v1, u1] + 128) >> 8
+    pix = np.where(flag, 0, total).astype(np.uint8)
+    return Rectified(pix, flag, base, lo, hi, any_inside)
+
+
+# Matching cost
+def census(img: np.ndarray) -> np.ndarray:
+    """62-bit census of every pixel, bit 0 the top-left neighbour."""
+    img = np.asarray(img, np.int16)
+    height, width = img.shape
+    padded = np.pad(img, ((3, 3), (4, 4)), mode="edge")
+    out = np.zeros((height, width), np.uint64)
+    bit = 0
+    for dy in range(-3, 4):
+        for dx in range(-4, 5):
+            if dy == 0 and dx == 0:
+                continue
+            neighbour = padded[3 + dy:3 + dy + height, 4 + dx:4 + dx + width]
+            out |= (neighbour < img).astype(np.uint64) << np.uint64(bit)
+            bit += 1
+    return out
+
+
+def invalid_mask(desc: Desc, lflag: np.ndarray, rflag: np.ndarray) -> np.ndarray:
+    """Invalid disparities (H x W x R): past the left edge or flagged."""
+    height, width = lflag.shape
+    d = desc.dmin + np.arange(desc.levels)
+    x = np.arange(width)
+    xr = x[:, None] - d[None, :]
+    past_edge = xr < 0
+    right_flag = rflag[:, np.clip(xr, 0, width - 1)]
+    return past_edge[None] | lflag[:, :, None] | right_flag
+
+
+def cost_volume(desc: Desc, lpix, lflag, rpix, rflag, rows: tuple = None,
+                left_census=None, right_census=None) -> tuple:
+    """Blended costs C' (H x W x R, 255 where invalid) and the invalid mask.
+
+    rows (y0, y1) limits the result to those image rows. The censuses can be
+    passed in so that a strip does not recompute them.
+    """
+    lpix = np.asarray(lpix, np.uint8)
+    rpix = np.asarray(rpix, np.uint8)
+    height, width = lpix.shape
+    y0, y1 = (0, height) if rows is None else rows
+    count = y1 - y0
+    levels = desc.levels
+    left_census = census(lpix) if left_census is None else left_census
+    right_census = census(rpix) if right_census is None else right_census
+    left_census = left_census[y0:y1]
+    right_census = right_census[y0:y1]
+    invalid = invalid_mask(desc, np.asarray(lflag, bool)[y0:y1], np.asarray(rflag, bool)[y0:y1])
+
+    # SAD window rows, clamped to the image
+    window_rows = np.clip(np.arange(y0 - 2, y1 + 2), 0, height - 1)
+    left_rows = lpix.astype(np.int16)[window_rows]
+    right_rows = rpix.astype(np.int16)[window_rows]
+    wide = np.arange(-2, width + 2)
+    left_wide = left_rows[:, np.clip(wide, 0, width - 1)]
+
+    cost = np.empty((count, width, levels), np.uint8)
+    x = np.arange(width)
+    chunk = 32
+    for k0 in range(0, levels, chunk):
+        d = desc.dmin + np.arange(k0, min(k0 + chunk, levels))
+
+        # Census Hamming distance
+        right_cols = np.clip(x[:, None] - d[None, :], 0, width - 1)
+        hamming = np.bitwise_count(left_census[:, :, None] ^ right_census[:, right_cols]).astype(np.int32)
+
+        # 5x5 SAD, each coordinate clamped on its own
+        right_cols_wide = np.clip(wide[:, None] - d[None, :], 0, width - 1)
+        diff = np.abs(left_wide[:, :, None] - right_rows[:, right_cols_wide]).astype(np.int32)
+        vertical = sum(diff[dy:dy + count] for dy in range(5))
+        sad = sum(vertical[:, dx:dx + width] for dx in range(5))
+
+        blend = (desc.weight_census * hamming + desc.weight_sad * sad) >> desc.cost_shift
+        cost[:, :, k0:k0 + d.size] = np.minimum(blend, COST_MAX)
+    cost[invalid] = COST_MAX
+    return cost, invalid
+
+
+# Aggregation
+def p2_indices(desc: Desc, lpix) -> np.ndarray:
+    """P2 table index of every path (4 x H x W), 0 where the path starts."""
+    lpix = np.asarray(lpix, np.int32)
+    height, width = lpix.shape
+    out = np.zeros((PATHS, height, width), np.int32)
+    out[PATH_LEFT, :, 1:] = np.abs(lpix[:, 1:] - lpix[:, :-1]) >> 4
+    out[PATH_UP_LEFT, 1:, 1:] = np.abs(lpix[1:, 1:] - lpix[:-1, :-1]) >> 4
+    out[PATH_UP, 1:, :] = np.abs(lpix[1:, :] - lpix[:-1, :]) >> 4
+    out[PATH_UP_RIGHT, 1:, :-1] = np.abs(lpix[1:, :-1] - lpix[:-1, 1:]) >> 4
+    return out
+
+
+def _recur(prev: np.ndarray, cost: np.ndarray, p1: int, p2: np.ndarray) -> np.ndarray:
+    """One step of the path recurrence for a batch of (N, R) predecessors."""
+    low = prev.min(axis=1)
+    best = np.minimum(prev, (low + p2)[:, None])
+    best[:, 1:] = np.minimum(best[:, 1:], prev[:, :-1] + p1)
+    best[:, :-1] = np.minimum(best[:, :-1], prev[:, 1:] + p1)
+    return cost + best - low[:, None]
+
+
+def _aggregate(desc: Desc, cost, invalid, lpix, y0: int = 0, above: dict = None,
+               keep_paths: bool = False) -> tuple:
+    """Path sums of image rows y0 onwards, given the upper paths' row y0 - 1.
+
+    Returns (sums, paths or None, the upper paths' last row for the next strip).
+    """
+    cost = np.where(invalid, COST_MAX, np.asarray(cost, np.int32)).astype(np.int32)
+    count, width, levels = cost.shape
+    table = np.asarray(desc.p2, np.int32)
+    first = max(y0 - 1, 0)
+    index = p2_indices(desc, np.asarray(lpix)[first:y0 + count])[:, y0 - first:]
+    p1 = int(desc.p1)
+    paths = np.empty((PATHS, count, width, levels), np.int16) if keep_paths else None
+
+    # Left to right
+    values = np.empty((count, width, levels), np.int16)
+    current = cost[:, 0, :]
+    values[:, 0, :] = current
+    for x in range(1, width):
+        current = _recur(current, cost[:, x, :], p1, table[index[PATH_LEFT, :, x]])
+        values[:, x, :] = current
+    sums = values.astype(np.int32)
+    if keep_paths:
+        paths[PATH_LEFT] = values
+    del values
+
+    # Rows from the top
+    last = {}
+    for path in (PATH_UP_LEFT, PATH_UP, PATH_UP_RIGHT):
+        prev = None if y0 == 0 else above[path]
+        for row in range(count):
+            line = cost[row].copy()
+            if prev is not None:
+                p2 = table[index[path, row]]
+                if path == PATH_UP_LEFT:
+                    line[1:] = _recur(prev[:-1], cost[row, 1:], p1, p2[1:])
+                elif path == PATH_UP:
+                    line = _recur(prev, cost[row], p1, p2)
+                else:
+                    line[:-1] = _recur(prev[1:], cost[row, :-1], p1, p2[:-1])
+            sums[row] += line
+            if keep_paths:
+                paths[path, row] = line
+            prev = line
+        last[path] = prev
+    return sums, paths, last
+
+
+def path_costs(desc: Desc, cost, invalid, lpix) -> np.ndarray:
+    """Path costs (4 x H x W x R) in the order left, up-left, up, up-right."""
+    return _aggregate(desc, cost, invalid, lpix, keep_paths=True)[1]
+
+
+def path_sum(desc: Desc, cost, invalid, lpix) -> np.ndarray:
+    """Sum of the four path costs (H x W x R)."""
+    return _aggregate(desc, cost, invalid, lpix)[0]
+
+
+# Selection
+class Selection(NamedTuple):
+    disp16: np.ndarray
+    dint: np.ndarray
+    code: np.ndarray
+    kstar: np.ndarray
+    best: np.ndarray
+    second: np.ndarray
+    has_second: np.ndarray
+
+
+def select_detail(desc: Desc, sums, invalid, lflag) -> Selection:
+    """Winner, second cost, sub-pixel offset and code before the LR check."""
+    sums = np.asarray(sums, np.int32)
+    invalid = np.asarray(invalid, bool)
+    lflag = np.asarray(lflag, bool)
+    levels = sums.shape[2]
+    masked = np.where(invalid, _NEVER, sums)
+    kstar = masked.argmin(axis=2)
+    best = np.take_along_axis(masked, kstar[..., None], axis=2)[..., 0]
+    any_valid = best < _NEVER
+
+    # Second cost, at least two levels away
+    k = np.arange(levels)
+    far = np.abs(k[None, None, :] - kstar[..., None]) > 1
+    second = np.where(far, masked, _NEVER).min(axis=2)
+    has_second = second < _NEVER
+
+    # Codes in priority order
+    if desc.conf_en:
+        margin = np.where(has_second, second - best, NO_SECOND_MARGIN)
+        code = np.minimum(CONF_MAX, margin >> desc.conf_shift)
+    else:
+        code = np.zeros(kstar.shape, np.int32)
+    if desc.uniq_en:
+        ambiguous = has_second & (16 * second < (16 + desc.uniq_ratio) * best)
+        code = np.where(ambiguous, CODE_UNIQUE, code)
+    code = np.where(~any_valid, CODE_NO_MATCH, code)
+    code = np.where(lflag, CODE_OUTSIDE, code)
+
+    # Sub-pixel offset
+    dint = np.where(any_valid, desc.dmin + kstar, 0)
+    offset = np.zeros(kstar.shape, np.int64)
+    if desc.subpix_en:
+        below = np.clip(kstar - 1, 0, levels - 1)
+        above = np.clip(kstar + 1, 0, levels - 1)
+        c0 = np.take_along_axis(masked, below[..., None], axis=2)[..., 0].astype(np.int64)
+        c2 = np.take_along_axis(masked, above[..., None], axis=2)[..., 0].astype(np.int64)
+        c1 = best.astype(np.int64)
+        fit = any_valid & (kstar >= 1) & (kstar <= levels - 2) & (c0 < _NEVER) & (c2 < _NEVER)
+        den = c0 + c2 - 2 * c1
+        safe = np.where(den == 0, 1, den)
+        offset = np.where(fit & (den != 0), (16 * (c0 - c2) + den) // (2 * safe), 0)
+
+    valid = code < CODE_FIRST_INVALID
+    disp16 = np.where(valid, 16 * dint + offset, 0)
+    return Selection(disp16.astype(np.int32), dint.astype(np.int32), code.astype(np.int32),
+                     kstar.astype(np.int32), best.astype(np.int32), second.astype(np.int32),
+                     has_second)
+
+
+def select(desc: Desc, sums, invalid, lflag) -> tuple:
+    """(disp16, dint, code) of every pixel before the left-right check.
+
+    dint is DMIN + k* wherever a valid disparity exists, 0 otherwise, and
+    disp16 is 0 for every code from 8 up.
+    """
+    result = select_detail(desc, sums, invalid, lflag)
+    return result.disp16, result.dint, result.code
+
+
+def right_winners(desc: Desc, sums, invalid) -> tuple:
+    """(found, dR) of every right pixel, dR the integer disparity."""
+    sums = np.asarray(sums, np.int32)
+    height, width, levels = sums.shape
+    masked = np.where(invalid, _NEVER, sums)
+    k = np.arange(levels)
+    x = np.arange(width)[:, None] + desc.dmin + k[None, :]
+    in_image = x <= width - 1
+    candidates = masked[:, np.minimum(x, width - 1), k[None, :]]
+    candidates = np.where(in_image[None], candidates, _NEVER)
+    winner = candidates.argmin(axis=2)
+    found = np.take_along_axis(candidates, winner[..., None], axis=2)[..., 0] < _NEVER
+    d_right = np.where(found, desc.dmin + winner, 0)
+    return found, d_right.astype(np.int32)
+
+
+def lr_check(desc: Desc, disp16, dint, code, found, d_right) -> tuple:
+    """Apply the left-right check, returning new (disp16, code)."""
+    disp16 = np.array(disp16, np.int32)
+    code = np.array(code, np.int32)
+    if not desc.lr_en:
+        return disp16, code
+    height, width = code.shape
+    valid = code < CODE_FIRST_INVALID
+    xr = np.arange(width)[None, :] - np.asarray(dint)
+    xr_safe = np.clip(xr, 0, width - 1)
+    rows = np.arange(height)[:, None]
+    if np.any(valid & ((xr < 0) | ~np.asarray(found)[rows, xr_safe])):
+        raise AssertionError("a valid left pixel has no right winner")
+    fail = valid & (np.abs(np.asarray(dint) - np.asarray(d_right)[rows, xr_safe]) > desc.lr_thresh)
+    return np.where(fail, 0, disp16), np.where(fail, CODE_LR, code)
+
+
+def median(desc: Desc, disp16, code) -> np.ndarray:
+    """3x3 median of the disparity field of valid pixels."""
+    disp16 = np.asarray(disp16, np.int32)
+    if not desc.median_en:
+        return disp16.copy()
+    height, width = disp16.shape
+    valid = np.asarray(code) < CODE_FIRST_INVALID
+    padded = np.pad(disp16, 1, mode="edge")
+    padded_valid = np.pad(valid, 1, mode="edge")
+    window = []
+    for dy in range(3):
+        for dx in range(3):
+            value = padded[dy:dy + height, dx:dx + width]
+            ok = padded_valid[dy:dy + height, dx:dx + width]
+            window.append(np.where(ok, value, disp16))
+    filtered = np.sort(np.stack(window), axis=0)[4]
+    return np.where(valid, filtered, disp16)
+
+
+def pack_map(disp16, code) -> np.ndarray:
+    return ((np.asarray(code, np.uint32) << 12) | np.asarray(disp16, np.uint32)).astype(np.uint16)
+
+
+def histogram(out_map) -> np.ndarray:
+    out_map = np.asarray(out_map, np.uint16)
+    valid = (out_map >> 12) < CODE_FIRST_INVALID
+    bins = (out_map[valid] & 0xFFF) >> 4
+    return np.bincount(bins.astype(np.int64), minlength=HIST_BINS).astype(np.uint32)
+
+
+# Signatures
+def crc32(data) -> int:
+    """IEEE 802.3 CRC-32 with initial value and final inversion."""
+    return zlib.crc32(bytes(data)) & 0xFFFFFFFF
+
+
+def crc32_step(crc: int, data) -> int:
+    """Raw reflected CRC-32 update with no initial value or final inversion."""
+    return ~zlib.crc32(bytes(data), ~crc & 0xFFFFFFFF) & 0xFFFFFFFF
+
+
+def map_row_crcs(out_map) -> list:
+    out_map = np.asarray(out_map, np.uint16)
+    return [crc32(row.astype("<u2").tobytes()) for row in out_map]
+
+
+def crc_of_map(out_map) -> int:
+    rows = map_row_crcs(out_map)
+    return crc32(b"".join(struct.pack("<I", value) for value in rows))
+
+
+# Whole job
+@dataclass
+class Status:
+    tag: int
+    cause: int
+    corrupt: int = 0
+    aborted: int = 0
+    err_addr: int = 0
+
+    @property
+    def word(self) -> int:
+        """S_WORD with VALID set."""
+        return (self.tag | self.cause << 8 | self.corrupt << 12
+                | self.aborted << 13 | 1 << 31)
+
+
+@dataclass
+class JobResult:
+    desc: Desc
+    status: Status
+    map: np.ndarray = None
+    hist: np.ndarray = None
+    crc_left: int = 0
+    crc_right: int = 0
+    crc_map: int = 0
+    left: Rectified = None
+    right: Rectified = None
+    selection: Selection = None
+    found: np.ndarray = None
+    d_right: np.ndarray = None
+    disp_checked: np.ndarray = None
+    code: np.ndarray = None
+    sums: np.ndarray = None
+    invalid: np.ndarray = None
+
+
+def read_inputs(desc: Desc, memory: Memory) -> tuple:
+    """Both source images and both meshes as the engine reads them."""
+    node_rows, node_cols = mesh_dims(desc)
+    row_bytes = mesh_row_bytes(desc)
+    left = memory.read_rows(desc.left_base, desc.left_stride, desc.height, desc.width)
+    right = memory.read_rows(desc.right_base, desc.right_stride, desc.height, desc.width)
+    lmesh = decode_mesh(memory.read_rows(desc.lmesh_base, desc.lmesh_stride, node_rows, row_bytes), node_cols)
+    rmesh = decode_mesh(memory.read_rows(desc.rmesh_base, desc.rmesh_stride, node_rows, row_bytes), node_cols)
+    return left, right, lmesh, rmesh
+
+
+# Rows per strip, so that a full frame needs about as much memory as a 1920x64 strip
+STRIP_ELEMENTS = 64 * MAX_WIDTH * 3 * GROUP_DISP
+
+
+def run_images(desc: Desc, left, right, lmesh, rmesh, keep: bool = False) -> JobResult:
+    """Process one job from arrays. The descriptor must pass the check.
+
+    The cost volume is built and aggregated in strips of rows, carrying the
+    upper paths from strip to strip, because a full frame does not fit in
+    memory at once. keep holds on to the sums and the invalid mask.
+    """
+    height, width = desc.height, desc.width
+    left_rect = rectify(desc, left, lmesh)
+    right_rect = rectify(desc, right, rmesh)
+    left_census = census(left_rect.pix)
+    right_census = census(right_rect.pix)
+    strip = max(1, STRIP_ELEMENTS // (width * desc.levels))
+
+    parts = {name: [] for name in Selection._fields + ("found", "d_right", "sums", "invalid")}
+    above = None
+    for y0 in range(0, height, strip):
+        y1 = min(y0 + strip, height)
+        cost, invalid = cost_volume(desc, left_rect.pix, left_rect.flag, right_rect.pix, right_rect.flag,
+                                    rows=(y0, y1), left_census=left_census,
+                                    right_census=right_census)
+        sums, _, above = _aggregate(desc, cost, invalid, left_rect.pix, y0, above)
+        del cost
+        chosen = select_detail(desc, sums, invalid, left_rect.flag[y0:y1])
+        found, d_right = right_winners(desc, sums, invalid)
+        for name, value in zip(Selection._fields, chosen):
+            parts[name].append(value)
+        parts["found"].append(found)
+        parts["d_right"].append(d_right)
+        if keep:
+            parts["sums"].append(sums)
+            parts["invalid"].append(invalid)
+    joined = {name: np.concatenate(value) for name, value in parts.items() if value}
+    chosen = Selection(*(joined[name] for name in Selection._fields))
+
+    disp16, code = lr_check(desc, chosen.disp16, chosen.dint, chosen.code,
+                            joined["found"], joined["d_right"])
+    filtered = median(desc, disp16, code)
+    out_map = pack_map(filtered, code)
+    return JobResult(
+        desc=desc, status=Status(desc.tag, CAUSE_OK), map=out_map,
+        hist=histogram(out_map), crc_left=crc32(left_rect.pix.tobytes()),
+        crc_right=crc32(right_rect.pix.tobytes()), crc_map=crc_of_map(out_map),
+        left=left_rect, right=right_rect, selection=chosen, found=joined["found"],
+        d_right=joined["d_right"], disp_checked=disp16, code=code,
+        sums=joined.get("sums"), invalid=joined.get("invalid"))
+
+
+def run_job(desc: Desc, memory: Memory, features: int = FEATURES_ALL,
+            write: bool = True, keep: bool = False) -> JobResult:
+    """Run one job against a memory image, writing map and histogram back."""
+    if not check_descriptor(desc, features):
+        return JobResult(desc=desc, status=Status(desc.tag, CAUSE_BAD_DESC))
+    result = run_images(desc, *read_inputs(desc, memory), keep=keep)
+    if write:
+        memory.write_rows(desc.map_base, desc.map_stride, result.map.astype("<u2").view(np.uint8))
+        memory.write(desc.hist_base, result.hist.astype("<u4").tobytes())
+    return result
+
+
+# Input helpers, re-exported for the generators
+identity_mesh = _inputs.identity_mesh
+shifted_mesh = _inputs.shifted_mesh
+rotated_mesh = _inputs.rotated_mesh
+zoom_mesh = _inputs.zoom_mesh
+barrel_mesh = _inputs.barrel_mesh
+outside_mesh = _inputs.outside_mesh
+far_column_mesh = _inputs.far_column_mesh
+spread_mesh = _inputs.spread_mesh
+random_mesh = _inputs.random_mesh
+Scene = _inputs.Scene
+plane_scene = _inputs.plane_scene
+flat_scene = _inputs.flat_scene
+left_edge_scene = _inputs.left_edge_scene
+constant_scene = _inputs.constant_scene

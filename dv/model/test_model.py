@@ -1,0 +1,856 @@
+"""Self-checks of the reference model. Run with: python3 -m pytest dv/model -q"""
+
+import sys
+import time
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import cnk_model as m  # noqa: E402
+import float_sgm  # noqa: E402
+
+
+# Scalar implementation written straight from the specification with plain
+# loops. It shares no code with the vectorised model on purpose.
+def scalar_crc32(data):
+    crc = 0xFFFFFFFF
+    for byte in data:
+        crc ^= byte
+        for _ in range(8):
+            crc = (crc >> 1) ^ (0xEDB88320 if crc & 1 else 0)
+    return crc ^ 0xFFFFFFFF
+
+
+def scalar_clamp(value, low, high):
+    return low if value < low else high if value > high else value
+
+
+def scalar_position(desc, mesh, x, y):
+    i, f, j, g = y >> 5, y & 31, x >> 5, x & 31
+    out = []
+    for c in range(2):
+        a0 = int(mesh[i][j][c]) * (32 - f) + int(mesh[i + 1][j][c]) * f
+        a1 = int(mesh[i][j + 1][c]) * (32 - f) + int(mesh[i + 1][j + 1][c]) * f
+        p = a0 * (32 - g) + a1 * g
+        out.append((p + 512) >> 10)
+    return out
+
+
+def scalar_rectify(desc, src, mesh):
+    w, h = desc.width, desc.height
+    pos = [[scalar_position(desc, mesh, x, y) for x in range(w)] for y in range(h)]
+    pix = [[0] * w for _ in range(h)]
+    flag = [[False] * w for _ in range(h)]
+    bases, los, his, anys = [], [], [], []
+    base = 0
+    for y in range(h):
+        inside = []
+        for x in range(w):
+            qu, qv = pos[y][x]
+            ui, au, vi, av = qu >> 4, qu & 15, qv >> 4, qv & 15
+            out = (ui < 0 or vi < 0 or ui > w - 1 or vi > h - 1 or (au != 0 and ui == w - 1)
+                   or (av != 0 and vi == h - 1))
+            if out:
+                flag[y][x] = True
+            else:
+                inside.append((x, ui, au, vi, av))
+        if inside:
+            lo = min(vi for _, _, _, vi, _ in inside)
+            hi = max(vi + (1 if av else 0) for _, _, _, vi, av in inside)
+            base = max(base, lo)
+        else:
+            lo = hi = 0
+        bases.append(base)
+        los.append(lo)
+        his.append(hi)
+        anys.append(bool(inside))
+        for x, ui, au, vi, av in inside:
+            if vi < base or vi + (1 if av else 0) > base + 63:
+                flag[y][x] = True
+                continue
+            total = (16 - au) * (16 - av) * int(src[vi][ui]) + 128
+            if au:
+                total += au * (16 - av) * int(src[vi][ui + 1])
+            if av:
+                total += (16 - au) * av * int(src[vi + 1][ui])
+            if au and av:
+                total += au * av * int(src[vi + 1][ui + 1])
+            pix[y][x] = total >> 8
+    return pix, flag, bases, los, his, anys
+
+
+def scalar_census(img, x, y):
+    h, w = len(img), len(img[0])
+    centre = img[y][x]
+    value, bit = 0, 0
+    for yy in range(y - 3, y + 4):
+        for xx in range(x - 4, x + 5):
+            if yy == y and xx == x:
+                continue
+            if img[scalar_clamp(yy, 0, h - 1)][scalar_clamp(xx, 0, w - 1)] < centre:
+                value |= 1 << bit
+            bit += 1
+    return value
+
+
+def scalar_costs(desc, lpix, lflag, rpix, rflag):
+    h, w = len(lpix), len(lpix[0])
+    levels = 64 * desc.groups
+    left_census = [[scalar_census(lpix, x, y) for x in range(w)] for y in range(h)]
+    right_census = [[scalar_census(rpix, x, y) for x in range(w)] for y in range(h)]
+    cost = [[[0] * levels for _ in range(w)] for _ in range(h)]
+    inv = [[[False] * levels for _ in range(w)] for _ in range(h)]
+    for y in range(h):
+        for x in range(w):
+            for k in range(levels):
+                d = desc.dmin + k
+                if x - d < 0 or lflag[y][x] or rflag[y][x - d]:
+                    inv[y][x][k] = True
+                    cost[y][x][k] = 255
+                    continue
+                ham = bin(left_census[y][x] ^ right_census[y][x - d]).count("1")
+                sad = 0
+                for dy in range(-2, 3):
+                    yy = scalar_clamp(y + dy, 0, h - 1)
+                    for dx in range(-2, 3):
+                        a = lpix[yy][scalar_clamp(x + dx, 0, w - 1)]
+                        b = rpix[yy][scalar_clamp(x - d + dx, 0, w - 1)]
+                        sad += abs(a - b)
+                blend = (desc.weight_census * ham + desc.weight_sad * sad) >> desc.cost_shift
+                cost[y][x][k] = min(255, blend)
+    return cost, inv
+
+
+BF_STEPS = [(-1, 0), (-1, -1), (0, -1), (1, -1)]
+
+
+def scalar_paths(desc, cost, lpix):
+    h, w, levels = len(cost), len(cost[0]), len(cost[0][0])
+    paths = []
+    for dx, dy in BF_STEPS:
+        lr = [[None] * w for _ in range(h)]
+        for y in range(h):
+            for x in range(w):
+                qx, qy = x + dx, y + dy
+                if not (0 <= qx < w and 0 <= qy < h):
+                    lr[y][x] = list(cost[y][x])
+                    continue
+                prev = lr[qy][qx]
+                low = min(prev)
+                p2 = desc.p2[abs(lpix[y][x] - lpix[qy][qx]) >> 4]
+                row = []
+                for k in range(levels):
+                    best = min(prev[k], low + p2)
+                    if k > 0:
+                        best = min(best, prev[k - 1] + desc.p1)
+                    if k < levels - 1:
+                        best = min(best, prev[k + 1] + desc.p1)
+                    row.append(cost[y][x][k] + best - low)
+                lr[y][x] = row
+        paths.append(lr)
+    return paths
+
+
+def scalar_select_pixel(desc, s, inv, outside):
+    """(disp16, dint, code) of one pixel before the left-right check."""
+    levels = len(s)
+    valid = [k for k in range(levels) if not inv[k]]
+    if outside:
+        code = 9
+    elif not valid:
+        code = 8
+    else:
+        code = None
+    if not valid:
+        return 0, 0, code
+    kstar = valid[0]
+    for k in valid:
+        if s[k] < s[kstar]:
+            kstar = k
+    dint = desc.dmin + kstar
+    others = [s[k] for k in valid if abs(k - kstar) > 1]
+    second = min(others) if others else None
+    if code is None and desc.uniq_en and second is not None \
+            and 16 * second < (16 + desc.uniq_ratio) * s[kstar]:
+        code = 10
+    if code is not None:
+        return 0, dint, code
+    if desc.conf_en:
+        margin = 2047 if second is None else second - s[kstar]
+        code = min(7, margin >> desc.conf_shift)
+    else:
+        code = 0
+    disp16 = 16 * dint
+    if desc.subpix_en and (kstar - 1) in valid and (kstar + 1) in valid:
+        c0, c1, c2 = s[kstar - 1], s[kstar], s[kstar + 1]
+        den = c0 + c2 - 2 * c1
+        if den != 0:
+            num = 16 * (c0 - c2) + den
+            off = num // (2 * den)
+            assert -8 <= off <= 8
+            disp16 += off
+    return disp16, dint, code
+
+
+def scalar_right_winner(desc, sums, inv, y, xr):
+    w, levels = len(sums[0]), len(sums[0][0])
+    best = None
+    for k in range(levels):
+        x = xr + desc.dmin + k
+        if x > w - 1 or inv[y][x][k]:
+            continue
+        if best is None or sums[y][x][k] < sums[y][best + xr + desc.dmin][best]:
+            best = k
+    return (False, 0) if best is None else (True, desc.dmin + best)
+
+
+def scalar_job(desc, left, right, lmesh, rmesh):
+    """Whole job with plain loops: map, histogram and signatures."""
+    left_rect = scalar_rectify(desc, left.tolist(), lmesh.tolist())
+    right_rect = scalar_rectify(desc, right.tolist(), rmesh.tolist())
+    lpix, lflag = left_rect[0], left_rect[1]
+    cost, inv = scalar_costs(desc, lpix, lflag, right_rect[0], right_rect[1])
+    paths = scalar_paths(desc, cost, lpix)
+    h, w, levels = len(cost), len(cost[0]), len(cost[0][0])
+    sums = [[[sum(p[y][x][k] for p in paths) for k in range(levels)] for x in range(w)]
+            for y in range(h)]
+    sel = [[scalar_select_pixel(desc, sums[y][x], inv[y][x], lflag[y][x]) for x in range(w)]
+           for y in range(h)]
+    disp = [[sel[y][x][0] for x in range(w)] for y in range(h)]
+    code = [[sel[y][x][2] for x in range(w)] for y in range(h)]
+    if desc.lr_en:
+        for y in range(h):
+            for x in range(w):
+                if code[y][x] < 8:
+                    dint = sel[y][x][1]
+                    found, d_right = scalar_right_winner(desc, sums, inv, y, x - dint)
+                    assert found
+                    if abs(dint - d_right) > desc.lr_thresh:
+                        code[y][x], disp[y][x] = 11, 0
+    final = [row[:] for row in disp]
+    if desc.median_en:
+        for y in range(h):
+            for x in range(w):
+                if code[y][x] >= 8:
+                    continue
+                window = []
+                for yy in range(y - 1, y + 2):
+                    for xx in range(x - 1, x + 2):
+                        cy, cx = scalar_clamp(yy, 0, h - 1), scalar_clamp(xx, 0, w - 1)
+                        window.append(disp[cy][cx] if code[cy][cx] < 8 else disp[y][x])
+                final[y][x] = sorted(window)[4]
+    out_map = [[(code[y][x] << 12) | final[y][x] for x in range(w)] for y in range(h)]
+    hist = [0] * 256
+    for row in out_map:
+        for value in row:
+            if (value >> 12) < 8:
+                hist[(value & 0xFFF) >> 4] += 1
+    row_crcs = []
+    for row in out_map:
+        data = []
+        for value in row:
+            data += [value & 0xFF, value >> 8]
+        row_crcs.append(scalar_crc32(data))
+    folded = []
+    for value in row_crcs:
+        folded += [(value >> (8 * b)) & 0xFF for b in range(4)]
+    return dict(left_rect=left_rect, right_rect=right_rect, cost=cost, inv=inv, paths=paths, sums=sums,
+                sel=sel, map=out_map, hist=hist,
+                crc_left=scalar_crc32([v for row in lpix for v in row]),
+                crc_right=scalar_crc32([v for row in right_rect[0] for v in row]),
+                crc_map=scalar_crc32(folded))
+
+
+# Random small cases
+def random_case(seed, groups=1, features=True):
+    rng = np.random.default_rng(seed)
+    width = int(rng.choice([16, 32, 48]))
+    height = int(rng.choice([1, 2, 3, 5, 7, 9]))
+    desc = m.Desc(
+        tag=int(rng.integers(256)), width=width, height=height, groups=groups,
+        dmin=int(rng.choice([0, 1, 3, int(rng.integers(0, 12))])),
+        weight_census=int(rng.integers(16)), weight_sad=int(rng.integers(16)),
+        cost_shift=int(rng.integers(16)), p1=int(rng.integers(256)),
+        p2=[int(v) for v in rng.integers(0, 256, 16)])
+    if rng.random() < 0.5:
+        desc.p1 = int(rng.integers(0, 24))
+        desc.cost_shift = int(rng.integers(2, 7))
+    if features:
+        desc.subpix_en = desc.uniq_en = desc.lr_en = desc.median_en = desc.conf_en = 1
+        desc.uniq_ratio = int(rng.integers(16))
+        desc.lr_thresh = int(rng.integers(4))
+        desc.conf_shift = int(rng.integers(6))
+    desc = m.layout(desc)
+    levels = rng.choice([2, 4, 256])
+    left = (rng.integers(0, levels, (height, width)) * (255 // (levels - 1))).astype(np.uint8)
+    right = np.roll(left, -int(rng.integers(0, 8)), axis=1)
+    noise = rng.integers(-8, 9, right.shape)
+    right = np.clip(right.astype(int) + noise * (levels == 256), 0, 255).astype(np.uint8)
+    lmesh = m.random_mesh(width, height, rng, jitter=float(rng.choice([0.5, 3.0, 12.0])))
+    rmesh = m.random_mesh(width, height, rng, jitter=float(rng.choice([0.5, 3.0, 12.0])))
+    return desc, left, right, lmesh, rmesh
+
+
+BRUTE_SEEDS = list(range(12))
+
+
+@pytest.fixture(scope="module")
+def brute_cases():
+    cases = []
+    for seed in BRUTE_SEEDS:
+        desc, left, right, lmesh, rmesh = random_case(seed, groups=2 if seed == 5 else 1)
+        cases.append((desc, left, right, lmesh, rmesh, scalar_job(desc, left, right, lmesh, rmesh)))
+    return cases
+
+
+def model_intermediates(desc, left, right, lmesh, rmesh):
+    left_rect = m.rectify(desc, left, lmesh)
+    right_rect = m.rectify(desc, right, rmesh)
+    cost, inv = m.cost_volume(desc, left_rect.pix, left_rect.flag, right_rect.pix, right_rect.flag)
+    paths = m.path_costs(desc, cost, inv, left_rect.pix)
+    sums = m.path_sum(desc, cost, inv, left_rect.pix)
+    return left_rect, right_rect, cost, inv, paths, sums
+
+
+def test_brute_force_rectify(brute_cases):
+    for desc, left, right, lmesh, rmesh, scalar in brute_cases:
+        for src, mesh, ref in ((left, lmesh, scalar["left_rect"]), (right, rmesh, scalar["right_rect"])):
+            got = m.rectify(desc, src, mesh)
+            assert got.pix.tolist() == ref[0], desc
+            assert got.flag.tolist() == ref[1]
+            assert got.base.tolist() == ref[2]
+            assert got.any.tolist() == ref[5]
+            assert [lo for lo, a in zip(got.lo.tolist(), ref[5]) if a] == \
+                [lo for lo, a in zip(ref[3], ref[5]) if a]
+            assert [hi for hi, a in zip(got.hi.tolist(), ref[5]) if a] == \
+                [hi for hi, a in zip(ref[4], ref[5]) if a]
+
+
+TALL_MESHES = [
+    ("spread", lambda w, h, rng: m.spread_mesh(w, h, rows=100)),
+    ("zoom", lambda w, h, rng: m.zoom_mesh(w, h, 1.8)),
+    ("flip", lambda w, h, rng: m.zoom_mesh(w, h, -1.0)),
+    ("rotated", lambda w, h, rng: m.rotated_mesh(w, h, 35)),
+    ("jitter", lambda w, h, rng: m.random_mesh(w, h, rng, jitter=40.0)),
+]
+
+
+@pytest.mark.parametrize("name,maker", TALL_MESHES)
+def test_brute_force_rectify_tall(name, maker):
+    # Tall images with meshes that span more than the 64-row window
+    rng = np.random.default_rng(len(name))
+    window_flags = 0
+    for width, height in ((64, 100), (48, 141)):
+        desc = m.Desc(width=width, height=height)
+        src = rng.integers(0, 256, (height, width), dtype=np.uint8)
+        mesh = maker(width, height, rng)
+        got = m.rectify(desc, src, mesh)
+        ref = scalar_rectify(desc, src.tolist(), mesh.tolist())
+        assert got.pix.tolist() == ref[0]
+        assert got.flag.tolist() == ref[1]
+        assert got.base.tolist() == ref[2]
+        window_flags += int(np.sum(got.flag & ~outside_only(desc, mesh)))
+    if name in ("spread", "jitter"):
+        assert window_flags > 0
+
+
+def test_brute_force_flags_present(brute_cases):
+    # The random meshes must exercise flagged pixels, or the checks above prove little
+    flagged = sum(int(np.sum(scalar["left_rect"][1])) for *_, scalar in brute_cases)
+    inside = sum(int(np.size(scalar["left_rect"][1]) - np.sum(scalar["left_rect"][1])) for *_, scalar in brute_cases)
+    assert flagged > 20 and inside > 500
+
+
+def test_brute_force_cost_volume(brute_cases):
+    for desc, left, right, lmesh, rmesh, scalar in brute_cases:
+        left_rect, right_rect, cost, inv, _, _ = model_intermediates(desc, left, right, lmesh, rmesh)
+        assert inv.tolist() == scalar["inv"]
+        assert cost.tolist() == scalar["cost"]
+
+
+def test_brute_force_path_costs(brute_cases):
+    for desc, left, right, lmesh, rmesh, scalar in brute_cases:
+        _, _, _, _, paths, sums = model_intermediates(desc, left, right, lmesh, rmesh)
+        for path in range(4):
+            assert paths[path].tolist() == scalar["paths"][path], (desc, path)
+        assert sums.tolist() == scalar["sums"]
+
+
+def test_brute_force_select(brute_cases):
+    for desc, left, right, lmesh, rmesh, scalar in brute_cases:
+        left_rect, _, _, inv, _, sums = model_intermediates(desc, left, right, lmesh, rmesh)
+        disp16, dint, code = m.select(desc, sums, inv, left_rect.flag)
+        h, w = code.shape
+        for y in range(h):
+            for x in range(w):
+                ref = scalar["sel"][y][x]
+                assert (int(disp16[y, x]), int(code[y, x])) == (ref[0], ref[2]), (desc, x, y)
+                if ref[2] != 8 and ref[2] != 9:
+                    assert int(dint[y, x]) == ref[1]
+
+
+def test_brute_force_right_winners(brute_cases):
+    for desc, left, right, lmesh, rmesh, scalar in brute_cases:
+        _, _, _, inv, _, sums = model_intermediates(desc, left, right, lmesh, rmesh)
+        found, d_right = m.right_winners(desc, sums, inv)
+        h, w = found.shape
+        for y in range(h):
+            for xr in range(w):
+                ref = scalar_right_winner(desc, scalar["sums"], scalar["inv"], y, xr)
+                assert (bool(found[y, xr]), int(d_right[y, xr])) == ref
+
+
+def test_brute_force_whole_job(brute_cases):
+    for desc, left, right, lmesh, rmesh, scalar in brute_cases:
+        memory = m.Memory()
+        memory.place_job(desc, left, right, lmesh, rmesh)
+        result = m.run_job(desc, memory)
+        assert result.status.cause == m.CAUSE_OK
+        assert result.map.tolist() == scalar["map"], desc
+        assert result.hist.tolist() == scalar["hist"]
+        assert (result.crc_left, result.crc_right, result.crc_map) == \
+            (scalar["crc_left"], scalar["crc_right"], scalar["crc_map"])
+        assert memory.read_map(desc).tolist() == scalar["map"]
+        assert memory.read_hist(desc).tolist() == scalar["hist"]
+
+
+@pytest.mark.parametrize("strip_rows", [1, 2, 3])
+def test_strips_match_brute_force(brute_cases, monkeypatch, strip_rows):
+    # Large frames run in strips of rows, which must not change any result
+    for desc, left, right, lmesh, rmesh, scalar in brute_cases:
+        monkeypatch.setattr(m, "STRIP_ELEMENTS", strip_rows * desc.width * desc.levels)
+        result = m.run_images(desc, left, right, lmesh, rmesh, keep=True)
+        assert result.map.tolist() == scalar["map"]
+        assert result.sums.tolist() == scalar["sums"]
+
+
+def test_brute_force_codes_exercised(brute_cases):
+    # Every code the spec defines must appear somewhere in the random cases
+    codes = set()
+    subpixel = 0
+    for *_, scalar in brute_cases:
+        for row in scalar["map"]:
+            for value in row:
+                codes.add(value >> 12)
+                subpixel += (value >> 12) < 8 and (value & 15) != 0
+    assert {8, 9, 10, 11} <= codes
+    assert len(codes & set(range(8))) >= 3
+    assert subpixel > 0
+
+
+def test_brute_force_ties():
+    # Two grey levels make many equal sums, so the lowest-k rule decides
+    for seed in (100, 101):
+        rng = np.random.default_rng(seed)
+        desc = m.layout(m.Desc(width=16, height=3, dmin=int(rng.integers(3)), p1=0,
+                               p2=[0] * 16, weight_census=0, weight_sad=0,
+                               subpix_en=1, uniq_en=1, lr_en=1, median_en=1, conf_en=1))
+        image = (rng.integers(0, 2, (3, 16)) * 200).astype(np.uint8)
+        mesh = m.identity_mesh(16, 3)
+        scalar = scalar_job(desc, image, image, mesh, mesh)
+        memory = m.Memory()
+        memory.place_job(desc, image, image, mesh, mesh)
+        assert m.run_job(desc, memory).map.tolist() == scalar["map"]
+
+
+# Signatures
+def test_crc_check_value():
+    assert m.crc32(b"123456789") == 0xCBF43926
+    assert scalar_crc32(b"123456789") == 0xCBF43926
+
+
+def test_crc_random_and_step():
+    rng = np.random.default_rng(7)
+    for n in (0, 1, 5, 16, 1000):
+        data = rng.integers(0, 256, n, dtype=np.uint8).tobytes()
+        assert m.crc32(data) == scalar_crc32(data)
+        assert m.crc32_step(0xFFFFFFFF, data) ^ 0xFFFFFFFF == scalar_crc32(data)
+
+
+def test_crc_of_map_two_steps():
+    out_map = np.array([[0x1234, 0xABCD], [0x0001, 0x9000]], np.uint16)
+    rows = [scalar_crc32(bytes([0x34, 0x12, 0xCD, 0xAB])), scalar_crc32(bytes([0x01, 0x00, 0x00, 0x90]))]
+    folded = b"".join(v.to_bytes(4, "little") for v in rows)
+    assert m.crc_of_map(out_map) == scalar_crc32(folded)
+
+
+# Rectification
+@pytest.mark.parametrize("width,height", [(16, 1), (48, 33), (64, 64), (1920, 3)])
+def test_identity_mesh_is_transparent(width, height):
+    rng = np.random.default_rng(width + height)
+    src = rng.integers(0, 256, (height, width), dtype=np.uint8)
+    desc = m.Desc(width=width, height=height)
+    out = m.rectify(desc, src, m.identity_mesh(width, height))
+    assert not out.flag.any()
+    assert np.array_equal(out.pix, src)
+
+
+@pytest.mark.parametrize("du,dv", [(5, 0), (-3, 0), (0, 2), (7, -4)])
+def test_shifted_mesh_shifts(du, dv):
+    width, height = 64, 40
+    rng = np.random.default_rng(3)
+    src = rng.integers(0, 256, (height, width), dtype=np.uint8)
+    out = m.rectify(m.Desc(width=width, height=height), src,
+                    m.shifted_mesh(width, height, du, dv))
+    for y in range(height):
+        for x in range(width):
+            sx, sy = x + du, y + dv
+            if 0 <= sx < width and 0 <= sy < height:
+                assert not out.flag[y, x] and out.pix[y, x] == src[sy, sx]
+            else:
+                assert out.flag[y, x] and out.pix[y, x] == 0
+
+
+def test_half_pixel_shift_interpolates():
+    width, height = 32, 4
+    src = np.tile(np.arange(width, dtype=np.uint8) * 4, (height, 1))
+    out = m.rectify(m.Desc(width=width, height=height), src, m.shifted_mesh(width, height, 0.5))
+    # (8 a + 8 b + 128) >> 8 on the 1/16 weights, the last column is outside
+    assert out.pix[0, :-1].tolist() == [(128 * 4 * x + 128 * 4 * (x + 1) + 128) >> 8
+                                          for x in range(width - 1)]
+    assert out.flag[:, -1].all() and not out.flag[:, :-1].any()
+
+
+def test_far_column_keeps_window():
+    # One node column far outside must not move the window away from the image rows
+    width, height = 128, 96
+    rng = np.random.default_rng(4)
+    src = rng.integers(0, 256, (height, width), dtype=np.uint8)
+    out = m.rectify(m.Desc(width=width, height=height), src,
+                    m.far_column_mesh(width, height, column=0))
+    # Only in-image positions set the bounds, so the window follows row y
+    assert np.all(out.base <= np.arange(height))
+    assert np.all(out.base >= np.arange(height) - 63)
+    assert not out.flag[:, 32:].any()
+    assert np.array_equal(out.pix[:, 32:], src[:, 32:])
+    assert out.flag[:, 0].all()
+
+
+def test_spread_mesh_flags_rows_beyond_window():
+    width, height = 256, 128
+    desc = m.Desc(width=width, height=height)
+    mesh = m.spread_mesh(width, height, rows=100)
+    out = m.rectify(desc, np.full((height, width), 77, np.uint8), mesh)
+    assert (out.flag & ~outside_only(desc, mesh)).any()
+    assert np.all(out.pix[~out.flag] == 77)
+
+
+def outside_only(desc, mesh):
+    qu, qv = m.mesh_positions(desc, mesh)
+    ui, au, vi, av = qu >> 4, qu & 15, qv >> 4, qv & 15
+    w, h = desc.width, desc.height
+    return ((ui < 0) | (vi < 0) | (ui > w - 1) | (vi > h - 1) | ((au != 0) & (ui == w - 1))
+            | ((av != 0) & (vi == h - 1)))
+
+
+def test_window_base_never_moves_back():
+    for maker in (lambda w, h: m.rotated_mesh(w, h, 10), lambda w, h: m.barrel_mesh(w, h, 0.2),
+                  lambda w, h: m.zoom_mesh(w, h, 1.8), lambda w, h: m.outside_mesh(w, h)):
+        desc = m.Desc(width=192, height=130)
+        out = m.rectify(desc, np.zeros((130, 192), np.uint8), maker(192, 130))
+        assert np.all(np.diff(out.base) >= 0)
+        assert out.flag.any()
+
+
+# Matching and selection
+@pytest.mark.parametrize("disparity,dmin,groups", [(10, 0, 1), (37, 5, 1), (100, 20, 2)])
+def test_constant_disparity_scene(disparity, dmin, groups):
+    width, height = 256, 24
+    scene = m.constant_scene(width, height, disparity, seed=disparity)
+    desc = m.layout(m.Desc(width=width, height=height, dmin=dmin, groups=groups))
+    memory = m.Memory()
+    mesh = m.identity_mesh(width, height)
+    memory.place_job(desc, scene.left, scene.right, mesh, mesh)
+    result = m.run_job(desc, memory)
+    interior = result.map[4:-4, disparity + 8:-8]
+    assert np.all(interior >> 12 == 0)
+    assert np.all((interior & 0xFFF) == 16 * disparity)
+
+
+def test_flat_scene_lowest_disparity_wins():
+    width, height = 96, 9
+    scene = m.flat_scene(width, height, 90)
+    for dmin in (0, 4):
+        desc = m.layout(m.Desc(width=width, height=height, dmin=dmin, groups=1, p1=10,
+                               p2=[40] * 16))
+        memory = m.Memory()
+        mesh = m.identity_mesh(width, height)
+        memory.place_job(desc, scene.left, scene.right, mesh, mesh)
+        result = m.run_job(desc, memory)
+        codes = result.map >> 12
+        assert np.all(codes[:, :dmin] == m.CODE_NO_MATCH)
+        assert np.all(codes[:, dmin:] == 0)
+        assert np.all((result.map[:, dmin:] & 0xFFF) == 16 * dmin)
+
+
+def test_path_cost_bound():
+    rng = np.random.default_rng(11)
+    for trial in range(6):
+        width, height = 48, 12
+        desc = m.Desc(width=width, height=height, groups=1 + trial % 3 if trial < 3 else 1,
+                      dmin=0, p1=int(rng.integers(256)), p2=[int(v) for v in rng.integers(0, 256, 16)],
+                      weight_census=15, weight_sad=15, cost_shift=int(rng.integers(0, 6)))
+        lpix = rng.integers(0, 256, (height, width), dtype=np.uint8)
+        rpix = rng.integers(0, 256, (height, width), dtype=np.uint8)
+        lflag = rng.random((height, width)) < 0.05
+        rflag = rng.random((height, width)) < 0.05
+        lpix[lflag] = 0
+        rpix[rflag] = 0
+        cost, inv = m.cost_volume(desc, lpix, lflag, rpix, rflag)
+        paths = m.path_costs(desc, cost, inv, lpix).astype(np.int32)
+        limit = 255 + np.asarray(desc.p2)[m.p2_indices(desc, lpix)]
+        assert paths.min() >= 0
+        assert np.all(paths <= limit[..., None])
+        assert paths.max() <= 511
+        assert m.path_sum(desc, cost, inv, lpix).max() <= 2047
+
+
+def test_subpixel_offset_range():
+    rng = np.random.default_rng(12)
+    desc = m.Desc(width=16, height=1, subpix_en=1)
+    sums = rng.integers(0, 2048, (1, 16, 64))
+    inv = np.zeros((1, 16, 64), bool)
+    disp16, dint, code = m.select(desc, sums, inv, np.zeros((1, 16), bool))
+    off = disp16 - 16 * dint
+    assert np.all((off >= -8) & (off <= 8))
+
+
+# Accuracy against ground truth and the float SGM, with the requirements' limits
+BAD_PIXEL_LIMIT = 0.04
+FLOAT_AGREEMENT = 0.99
+
+
+FLAT_PATCH_ISSUE = ("known issue: a textureless quarter of a slanted plane gives about 7.6% "
+                    "bad pixels, because SGM fills it from its borders and the slant does not")
+
+
+@pytest.mark.parametrize("width,height,dmin,groups,flat", [
+    (320, 48, 10, 1, False),
+    (384, 40, 0, 2, False),
+    pytest.param(384, 40, 0, 2, True, marks=pytest.mark.xfail(reason=FLAT_PATCH_ISSUE)),
+])
+def test_accuracy(width, height, dmin, groups, flat):
+    desc = m.layout(m.Desc(width=width, height=height, dmin=dmin, groups=groups, subpix_en=1,
+                           uniq_en=1, lr_en=1, median_en=1, conf_en=1, uniq_ratio=1,
+                           lr_thresh=1, conf_shift=2))
+    scene = m.plane_scene(width, height, seed=width, dmin=dmin, levels=64 * groups, flat=flat)
+    mesh = m.identity_mesh(width, height)
+    memory = m.Memory()
+    memory.place_job(desc, scene.left, scene.right, mesh, mesh)
+    result = m.run_job(desc, memory)
+    bad, bad_valid, valid_share = float_sgm.bad_pixel_rate(result.map, scene.disparity,
+                                                           scene.nonoccluded)
+    agreement = float_sgm.float_agreement(
+        result.map, float_sgm.disparity(desc, scene.left, scene.right, mesh, mesh))
+    print(f"{width}x{height}: bad {bad:.4f} (valid only {bad_valid:.4f}, "
+          f"valid {valid_share:.4f}), float agreement {agreement:.4f}")
+    assert bad <= BAD_PIXEL_LIMIT
+    assert agreement >= FLOAT_AGREEMENT
+    assert valid_share > 0.9
+
+
+def test_bad_pixel_metric():
+    out_map = np.array([[16 * 5, 16 * 7, 8 << 12, 16 * 3 + 8]], np.uint16)
+    truth = np.array([[5.5, 5.0, 4.0, 3.0]])
+    mask = np.array([[True, True, True, False]])
+    # Pixel 1 is off by two and pixel 2 is invalid
+    assert float_sgm.bad_pixel_rate(out_map, truth, mask) == (2 / 3, 1 / 2, 2 / 3)
+    assert float_sgm.float_agreement(out_map, np.array([[5.0, 9.0, 4.0, 3.4]])) == 2 / 3
+
+
+# Descriptor check
+def valid_desc():
+    return m.layout(m.Desc(width=64, height=32, groups=1))
+
+
+LIMIT_CASES = [
+    ("width", 16, True), ("width", 1920, True), ("width", 0, False), ("width", 1936, False),
+    ("width", 24, False), ("height", 1, True), ("height", 1280, True), ("height", 0, False),
+    ("height", 1281, False), ("groups", 1, True), ("groups", 3, True), ("groups", 0, False),
+    ("watchdog", 1, True), ("watchdog", 0, False),
+]
+
+
+@pytest.mark.parametrize("name,value,ok", LIMIT_CASES)
+def test_descriptor_limits(name, value, ok):
+    desc = valid_desc()
+    setattr(desc, name, value)
+    desc = m.layout(desc)
+    if name == "watchdog":
+        desc.watchdog = value
+    assert m.check_descriptor(desc) == ok, m.descriptor_errors(desc)
+
+
+@pytest.mark.parametrize("groups,dmin,ok", [(1, 192, True), (1, 193, False), (3, 64, True),
+                                            (3, 65, False), (2, 128, True), (2, 129, False)])
+def test_descriptor_disparity_limit(groups, dmin, ok):
+    desc = valid_desc()
+    desc.groups, desc.dmin = groups, dmin
+    assert m.check_descriptor(desc) == ok
+
+
+@pytest.mark.parametrize("name", m.ADDRESS_FIELDS)
+def test_descriptor_alignment(name):
+    desc = valid_desc()
+    assert m.check_descriptor(desc)
+    setattr(desc, name, getattr(desc, name) + 16)
+    if name.endswith("_stride") or name == "hist_base":
+        assert m.check_descriptor(desc)
+    setattr(desc, name, getattr(desc, name) + 8)
+    assert not m.check_descriptor(desc)
+
+
+@pytest.mark.parametrize("region,row_bytes", [("left", 64), ("right", 64), ("map", 128),
+                                              ("lmesh", 16), ("rmesh", 16)])
+def test_descriptor_stride_minimum(region, row_bytes):
+    desc = valid_desc()
+    setattr(desc, region + "_stride", row_bytes)
+    assert m.check_descriptor(desc)
+    setattr(desc, region + "_stride", row_bytes - 16)
+    assert not m.check_descriptor(desc)
+
+
+def test_descriptor_mesh_row_bytes():
+    # NC = ceil(W / 32) + 1 nodes of 4 bytes, read as whole beats
+    for width, row_bytes in ((16, 16), (96, 16), (128, 32), (1920, 256)):
+        desc = m.layout(m.Desc(width=width, height=8))
+        assert m.mesh_row_bytes(desc) == row_bytes
+        desc.lmesh_stride = row_bytes
+        assert m.check_descriptor(desc)
+        desc.lmesh_stride = row_bytes - 16
+        assert not m.check_descriptor(desc)
+
+
+@pytest.mark.parametrize("region,rows,row_bytes", [("left", 32, 64), ("right", 32, 64),
+                                                   ("map", 32, 128), ("lmesh", 2, 16),
+                                                   ("rmesh", 2, 16)])
+def test_descriptor_wrap(region, rows, row_bytes):
+    desc = valid_desc()
+    stride = getattr(desc, region + "_stride")
+    last = (1 << 32) - stride * (rows - 1) - row_bytes
+    setattr(desc, region + "_base", last)
+    assert m.check_descriptor(desc), m.descriptor_errors(desc)
+    setattr(desc, region + "_base", last + 16)
+    assert not m.check_descriptor(desc)
+
+
+def test_descriptor_hist_wrap():
+    desc = valid_desc()
+    desc.hist_base = (1 << 32) - 1024
+    assert m.check_descriptor(desc)
+    desc.hist_base += 16
+    assert not m.check_descriptor(desc)
+
+
+@pytest.mark.parametrize("enable,bit", [("subpix_en", m.FEAT_SUBPIX), ("uniq_en", m.FEAT_UNIQUE),
+                                        ("lr_en", m.FEAT_LR), ("median_en", m.FEAT_MEDIAN),
+                                        ("conf_en", m.FEAT_CONF)])
+def test_descriptor_features(enable, bit):
+    desc = valid_desc()
+    setattr(desc, enable, 1)
+    assert m.check_descriptor(desc, features=bit)
+    assert not m.check_descriptor(desc, features=m.FEATURES_ALL & ~bit)
+    assert m.check_descriptor(valid_desc(), features=0)
+
+
+def test_bad_descriptor_job():
+    desc = valid_desc()
+    desc.width = 24
+    memory = m.Memory()
+    result = m.run_job(desc, memory)
+    assert result.status.cause == m.CAUSE_BAD_DESC
+    assert (result.crc_left, result.crc_right, result.crc_map) == (0, 0, 0)
+    assert result.status.word == desc.tag | 4 << 8 | 1 << 31
+    assert not memory.written(desc.map_base, 64).any()
+
+
+def test_field_range_is_enforced():
+    desc = valid_desc()
+    desc.weight_sad = 16
+    with pytest.raises(ValueError):
+        m.check_descriptor(desc)
+
+
+# Case generator
+def test_gen_cases_round_trip(tmp_path):
+    # The written memory image, run again from the hex file, gives the expected files
+    import subprocess
+    root = Path(__file__).resolve().parents[2]
+    out = tmp_path / "case"
+    subprocess.run([sys.executable, str(root / "dv" / "tests" / "gen_cases.py"), "--case",
+                    "back_to_back", "--seed", "4", "--width", "64", "--height", "6",
+                    "--features", "0", "--out", str(out)], check=True, capture_output=True)
+    memory = m.Memory.from_hex(out / "memory.hex")
+    blocks = (out / "jobs.txt").read_text().split("job\n")[1:]
+    assert len(blocks) == 4
+    for index, block in enumerate(blocks):
+        fields = {}
+        for line in block.splitlines():
+            name, *values = line.split()
+            if name == "p2":
+                fields[name] = [int(v, 0) for v in values]
+            elif values and not name.startswith("expect"):
+                fields[name] = int(values[0], 0)
+            elif values:
+                fields[name] = int(values[0], 0)
+        expected = m.Memory.from_hex(out / f"expect_{index}.hex")
+        desc = m.Desc(**{k: v for k, v in fields.items() if not k.startswith("expect")})
+        result = m.run_job(desc, memory, features=0)
+        assert fields["expect_word"] == result.status.word == (1 << 31) | desc.tag
+        assert fields["expect_crc_map"] == result.crc_map
+        assert np.array_equal(expected.read_map(desc), result.map)
+        assert np.array_equal(expected.read_hist(desc), result.hist)
+        assert result.hist.sum() > 0
+
+
+# Memory and registers
+def test_memory_hex_round_trip(tmp_path):
+    memory = m.Memory()
+    memory.write(0x0FFE, bytes([1, 2, 3, 4]))
+    memory.write(0x20000, bytes(range(40)))
+    path = tmp_path / "mem.hex"
+    memory.to_hex(path)
+    lines = path.read_text().split("\n")
+    assert "@00000ffe" in lines and "@00020000" in lines
+    back = m.Memory.from_hex(path)
+    assert back.read(0x0FFE, 4) == bytes([1, 2, 3, 4])
+    assert back.read(0x20000, 40) == bytes(range(40))
+    assert not back.written(0x1002, 1).any()
+
+
+def test_mesh_encoding():
+    mesh = np.array([[[-16, 32767], [-32768, 5]]])
+    rows = m.encode_mesh(mesh)
+    assert rows.tolist() == [[0xF0, 0xFF, 0xFF, 0x7F, 0x00, 0x80, 0x05, 0x00]]
+    assert m.decode_mesh(rows, 2).tolist() == mesh.tolist()
+
+
+def test_desc_registers():
+    desc = valid_desc()
+    desc.p2 = list(range(16))
+    desc.width, desc.height, desc.dmin, desc.groups = 1920, 1280, 7, 3
+    desc.lr_en, desc.uniq_ratio, desc.lr_thresh, desc.conf_shift = 1, 5, 2, 9
+    regs = m.desc_registers(desc)
+    assert regs[0x044] == 1920 | 1280 << 16
+    assert regs[0x048] == 7 | 3 << 16
+    assert regs[0x04C] == 4 | 5 << 8 | 2 << 12 | 9 << 16
+    assert regs[0x058] == 0x03020100 and regs[0x064] == 0x0F0E0D0C
+    assert regs[0x068] == desc.left_base and regs[0x090] == desc.hist_base
+
+
+# Run time of the strips the performance tests use
+@pytest.mark.parametrize("height", [32, 64])
+def test_strip_run_time(height):
+    desc = m.layout(m.Desc(width=1920, height=height, groups=3))
+    scene = m.plane_scene(1920, height, seed=1, levels=192)
+    memory = m.Memory()
+    mesh = m.identity_mesh(1920, height)
+    memory.place_job(desc, scene.left, scene.right, mesh, mesh)
+    start = time.monotonic()
+    result = m.run_job(desc, memory)
+    elapsed = time.monotonic() - start
+    print(f"run_job 1920x{height} at 192 levels: {elapsed:.2f} s")
+    assert result.status.cause == m.CAUSE_OK
+    assert elapsed < 60
