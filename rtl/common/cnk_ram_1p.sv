@@ -1,0 +1,63 @@
+// Single-port synchronous RAM, behavioural model of the SRAM macro
+module cnk_ram_1p #(
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 32
+) (
+    input  logic                     i_clk,
+    input  logic                     i_req,
+    input  logic                     i_we,
+    input  logic [$clog2(DEPTH)-1:0] i_addr,
+    input  logic [        WIDTH-1:0] i_wdata,
+    output logic [        WIDTH-1:0] o_rdata
+);
+
+  logic [WIDTH-1:0] mem_r[DEPTH];
+  logic [WIDTH-1:0] rdata_r;
+
+  // Array write
+  // A plain always block is used on purpose, because the flip_bit task and the
+  // power-up fill also write the array and always_ff forbids other writers.
+  always @(posedge i_clk) begin
+    if (i_req && i_we) begin
+      mem_r[i_addr] <= i_wdata;
+    end
+  end
+
+  // Read port
+  always_ff @(posedge i_clk) begin
+    if (i_req && !i_we) begin
+      rdata_r <= mem_r[i_addr];
+    end
+  end
+
+  assign o_rdata = rdata_r;
+
+`ifndef SYNTHESIS
+  // Random power-up contents
+  initial begin
+    logic [31:0] random_bits;
+    for (int unsigned word = 0; word < DEPTH; word++) begin
+      for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
+        if (bit_index % 32 == 0) begin
+          random_bits = $urandom;
+        end
+        mem_r[word][bit_index] = random_bits[bit_index%32];
+      end
+    end
+  end
+
+  // Error injection from the testbench
+  task automatic flip_bit(input int unsigned addr, input int unsigned bit_index);
+    assert (addr < DEPTH && bit_index < WIDTH)
+    else $error("flip_bit(%0d, %0d) outside the %0d x %0d array", addr, bit_index, DEPTH, WIDTH);
+    mem_r[addr][bit_index] = ~mem_r[addr][bit_index];
+  endtask
+`endif
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_addr_in_range :
+  assert property (@(posedge i_clk) i_req |-> 32'(i_addr) < DEPTH);
+`endif
+
+endmodule
