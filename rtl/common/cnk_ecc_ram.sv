@@ -32,12 +32,15 @@ module cnk_ecc_ram #(
   logic              read_r;
   logic [ADDR_W-1:0] read_addr_r;
   logic              rvalid_r;
+  logic              ram_req;
   logic [DATA_W-1:0] rdata_r;
   logic              corr_r;
   logic              uncorr_r;
   logic [ADDR_W-1:0] err_addr_r;
 
-  assign read_req = i_req & ~i_we;
+  // No access in reset, because the requesting state is not yet defined then
+  assign ram_req  = i_req & i_rst_n;
+  assign read_req = ram_req & ~i_we;
 
   // Encode
   cnk_secded_enc #(
@@ -53,7 +56,7 @@ module cnk_ecc_ram #(
       .WIDTH(CODE_W)
   ) u_ram (
       .i_clk  (i_clk),
-      .i_req  (i_req),
+      .i_req  (ram_req),
       .i_we   (i_we),
       .i_addr (i_addr),
       .i_wdata(write_code),

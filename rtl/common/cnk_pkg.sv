@@ -1,4 +1,7 @@
 // Chinook-SGM shared types, limits and codes
+// Every unit imports the whole package, so a constant that one unit leaves
+// unused is not a fault.
+/* verilator lint_off UNUSEDPARAM */
 package cnk_pkg;
 
   // Image and search limits
@@ -315,3 +318,4 @@ package cnk_pkg;
   } cnk_ecc_evt_t;
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

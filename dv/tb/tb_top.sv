@@ -1,0 +1,1274 @@
+// Top-level testbench: whole jobs through the APB driver, checked at the ports
+module tb_top;
+  import cnk_pkg::*;
+
+  localparam int unsigned MEM_BYTES = 2 ** 24;
+  localparam int unsigned EXPECT_BYTES = 2 ** 22;
+  localparam int unsigned READ_IDS = 4;
+  localparam int unsigned RESET_CYCLES = 8;
+  localparam int unsigned APB_WAIT_LIMIT = 16;
+  localparam int unsigned IDLE_WAIT_LIMIT = 20000;
+  localparam int unsigned MAX_ERRORS_SHOWN = 20;
+  localparam int unsigned MEM_ADDR_W = $clog2(MEM_BYTES);
+  localparam int unsigned EXPECT_ADDR_W = $clog2(EXPECT_BYTES);
+
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_FEATURES = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_STAGE_FIRST = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_STAGE_LAST = 12'h094;
+  localparam logic [APB_ADDR_W-1:0] REG_D_PUSH = 12'h0A0;
+  localparam logic [APB_ADDR_W-1:0] REG_S_WORD = 12'h100;
+  localparam logic [APB_DATA_W-1:0] STATUS_RESET = 32'h0000_0002;
+  localparam logic [APB_DATA_W-1:0] STATUS_QUEUES_MASK = 32'h0000_0777;
+
+  localparam logic [2:0] AXI_SIZE_16 = 3'd4;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [3:0] AXI_CACHE_MODIFIABLE = 4'b0011;
+
+  // One job of the test, from the check list, with what we saw of it. Lint
+  // reports every class member as unused, so it is silenced for the class.
+  /* verilator lint_off DECLFILENAME */
+  /* verilator lint_off UNUSEDSIGNAL */
+  class job_record;
+    int tag;
+    int width;
+    int height;
+    int groups;
+    longint region_low[READ_IDS];
+    longint region_high[READ_IDS];
+    longint map_base;
+    longint map_stride;
+    longint hist_base;
+    int expected_write_beats;
+    bit expect_start;
+    bit expect_status;
+    int expected_cause;
+
+    int starts;
+    int pushes;
+    int cause;
+    longint desc_write;
+    longint start_cycle;
+    longint first_ar;
+    longint first_mesh_beat;
+    longint first_image_beat;
+    longint last_image_beat;
+    longint first_aw;
+    longint hist_aw;
+    longint last_b;
+    longint push_cycle;
+    int read_bursts;
+    int write_bursts;
+    int write_beats;
+    longint next_read_addr[READ_IDS];
+    longint row_next_addr[int];
+    int rows_open;
+    longint map_bytes;
+
+    function new(int job_tag);
+      tag = job_tag;
+      expected_cause = -1;
+      desc_write = -1;
+      start_cycle = -1;
+      first_ar = -1;
+      first_mesh_beat = -1;
+      first_image_beat = -1;
+      last_image_beat = -1;
+      first_aw = -1;
+      hist_aw = -1;
+      last_b = -1;
+      push_cycle = -1;
+      for (int id = 0; id < READ_IDS; id++) begin
+        region_low[id] = 0;
+        region_high[id] = 0;
+        next_read_addr[id] = 0;
+      end
+    endfunction
+  endclass
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on DECLFILENAME */
+
+  typedef struct {
+    int tag;
+    longint base;
+    longint stride;
+    int width;
+    int height;
+    longint offset;
+  } map_check_t;
+
+  typedef struct {
+    int tag;
+    longint base;
+    longint offset;
+  } hist_check_t;
+
+  // Clock, resets and selection
+  logic selected;
+  logic clk;
+  logic rst_n;
+  logic host_rst_n;
+  logic mem_rst_n;
+  longint cycle;
+  longint max_cycles;
+
+  // APB, from the host or driven here
+  logic apb_direct;
+  logic direct_psel;
+  logic direct_penable;
+  logic direct_pwrite;
+  logic [APB_ADDR_W-1:0] direct_paddr;
+  logic [APB_DATA_W-1:0] direct_pwdata;
+  logic host_psel;
+  logic host_penable;
+  logic host_pwrite;
+  logic [APB_ADDR_W-1:0] host_paddr;
+  logic [APB_DATA_W-1:0] host_pwdata;
+  logic [3:0] host_pstrb;
+  logic [2:0] host_pprot;
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [APB_ADDR_W-1:0] apb_paddr;
+  logic [APB_DATA_W-1:0] apb_pwdata;
+  logic [3:0] apb_pstrb;
+  logic [2:0] apb_pprot;
+  logic [APB_DATA_W-1:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+  logic apb_done_q;
+  logic [APB_DATA_W-1:0] apb_rdata_q;
+  logic apb_slverr_q;
+
+  // AXI
+  logic arvalid;
+  logic arready;
+  logic [AXI_ID_W-1:0] arid;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [AXI_LEN_W-1:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic arlock;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic [3:0] arqos;
+  logic rvalid;
+  logic rready;
+  logic [AXI_ID_W-1:0] rid;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic awvalid;
+  logic awready;
+  logic [AXI_ID_W-1:0] awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [AXI_LEN_W-1:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic awlock;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic [3:0] awqos;
+  logic wvalid;
+  logic wready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic wlast;
+  logic bvalid;
+  logic bready;
+  logic [AXI_ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic irq;
+
+  // Test state
+  string vectors;
+  int error_count;
+  string first_error;
+  logic [7:0] expected[EXPECT_BYTES];
+  job_record jobs_by_tag[int];
+  job_record start_order[$];
+  map_check_t map_checks[$];
+  hist_check_t hist_checks[$];
+  int expected_read_bursts;
+  int expected_write_bursts;
+  int next_start;
+  job_record running;
+  longint desc_writes[$];
+  longint pop_cycles[$];
+  bit staging_open;
+  longint staging_first;
+  real max_cycles_per_pixel;
+  bit apb_log;
+
+  // Port monitor counters
+  int reads_open[READ_IDS];
+  int read_bursts_total;
+  int write_bursts_total;
+  int aw_count;
+  int wlast_count;
+  int b_count;
+  int w_beat_in_burst;
+  logic rst_q;
+
+  assign apb_psel = apb_direct ? direct_psel : host_psel;
+  assign apb_penable = apb_direct ? direct_penable : host_penable;
+  assign apb_pwrite = apb_direct ? direct_pwrite : host_pwrite;
+  assign apb_paddr = apb_direct ? direct_paddr : host_paddr;
+  assign apb_pwdata = apb_direct ? direct_pwdata : host_pwdata;
+  assign apb_pstrb = apb_direct ? 4'hF : host_pstrb;
+  assign apb_pprot = apb_direct ? 3'b000 : host_pprot;
+
+  cnk_top u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_apb_psel   (apb_psel),
+      .i_apb_penable(apb_penable),
+      .i_apb_pwrite (apb_pwrite),
+      .i_apb_paddr  (apb_paddr),
+      .i_apb_pwdata (apb_pwdata),
+      .i_apb_pstrb  (apb_pstrb),
+      .i_apb_pprot  (apb_pprot),
+      .o_apb_prdata (apb_prdata),
+      .o_apb_pready (apb_pready),
+      .o_apb_pslverr(apb_pslverr),
+      .o_axi_arvalid(arvalid),
+      .i_axi_arready(arready),
+      .o_axi_arid   (arid),
+      .o_axi_araddr (araddr),
+      .o_axi_arlen  (arlen),
+      .o_axi_arsize (arsize),
+      .o_axi_arburst(arburst),
+      .o_axi_arlock (arlock),
+      .o_axi_arcache(arcache),
+      .o_axi_arprot (arprot),
+      .o_axi_arqos  (arqos),
+      .i_axi_rvalid (rvalid),
+      .o_axi_rready (rready),
+      .i_axi_rid    (rid),
+      .i_axi_rdata  (rdata),
+      .i_axi_rresp  (rresp),
+      .i_axi_rlast  (rlast),
+      .o_axi_awvalid(awvalid),
+      .i_axi_awready(awready),
+      .o_axi_awid   (awid),
+      .o_axi_awaddr (awaddr),
+      .o_axi_awlen  (awlen),
+      .o_axi_awsize (awsize),
+      .o_axi_awburst(awburst),
+      .o_axi_awlock (awlock),
+      .o_axi_awcache(awcache),
+      .o_axi_awprot (awprot),
+      .o_axi_awqos  (awqos),
+      .o_axi_wvalid (wvalid),
+      .i_axi_wready (wready),
+      .o_axi_wdata  (wdata),
+      .o_axi_wstrb  (wstrb),
+      .o_axi_wlast  (wlast),
+      .i_axi_bvalid (bvalid),
+      .o_axi_bready (bready),
+      .i_axi_bid    (bid),
+      .i_axi_bresp  (bresp),
+      .o_irq        (irq)
+  );
+
+  // The memory is reset with the engine, except in the test of an engine
+  // reset while idle, so a reset in mid-frame drops its transactions too.
+  cnk_axi_mem #(
+      .MEM_BYTES(MEM_BYTES)
+  ) u_mem (
+      .i_clk    (clk),
+      .i_rst_n  (mem_rst_n),
+      .i_arvalid(arvalid),
+      .o_arready(arready),
+      .i_arid   (arid),
+      .i_araddr (araddr),
+      .i_arlen  (arlen),
+      .i_arsize (arsize),
+      .i_arburst(arburst),
+      .o_rvalid (rvalid),
+      .i_rready (rready),
+      .o_rid    (rid),
+      .o_rdata  (rdata),
+      .o_rresp  (rresp),
+      .o_rlast  (rlast),
+      .i_awvalid(awvalid),
+      .o_awready(awready),
+      .i_awid   (awid),
+      .i_awaddr (awaddr),
+      .i_awlen  (awlen),
+      .i_awsize (awsize),
+      .i_awburst(awburst),
+      .i_wvalid (wvalid),
+      .o_wready (wready),
+      .i_wdata  (wdata),
+      .i_wstrb  (wstrb),
+      .i_wlast  (wlast),
+      .o_bvalid (bvalid),
+      .i_bready (bready),
+      .o_bid    (bid),
+      .o_bresp  (bresp)
+  );
+
+  cnk_apb_host u_apb (
+      .i_clk    (clk),
+      .i_rst_n  (host_rst_n),
+      .o_psel   (host_psel),
+      .o_penable(host_penable),
+      .o_pwrite (host_pwrite),
+      .o_paddr  (host_paddr),
+      .o_pwdata (host_pwdata),
+      .o_pstrb  (host_pstrb),
+      .o_pprot  (host_pprot),
+      .i_prdata (apb_prdata),
+      .i_pready (apb_pready),
+      .i_pslverr(apb_pslverr)
+  );
+
+  // Error collection
+  function automatic void fail(string message);
+    if (error_count == 0) first_error = message;
+    if (error_count < MAX_ERRORS_SHOWN) $display("[%0d] ERROR %s", cycle, message);
+    error_count++;
+  endfunction
+
+  function automatic job_record job_for_tag(int tag);
+    if (!jobs_by_tag.exists(tag)) jobs_by_tag[tag] = new(tag);
+    return jobs_by_tag[tag];
+  endfunction
+
+  // APB capture, so a task reads what the engine presented before the edge
+  always @(posedge clk) begin
+    apb_done_q   <= apb_psel & apb_penable & apb_pready;
+    apb_rdata_q  <= apb_prdata;
+    apb_slverr_q <= apb_pslverr;
+  end
+
+  // APB trace with +apb_log
+  always @(posedge clk) begin
+    if (apb_log && apb_psel) begin
+      $display("[%0d] APB %s %s %h %h ready %b slverr %b rdata %h", cycle,
+               apb_direct ? "tb" : "host", apb_penable ? (apb_pwrite ? "write" : "read") : "setup",
+               apb_paddr, apb_pwdata, apb_pready, apb_pslverr, apb_prdata);
+    end
+  end
+
+  // Cycle count and watchdog
+  always @(posedge clk) begin
+    cycle <= host_rst_n ? cycle + 1 : 0;
+    if (max_cycles > 0 && cycle >= max_cycles) begin
+      $display("TEST FAILED cycle watchdog: no end after %0d cycles (vectors %s)", cycle, vectors);
+      $finish;
+    end
+  end
+
+  // Reset behaviour at the ports
+  always @(posedge clk) begin
+    rst_q <= rst_n;
+    if (!rst_n && !rst_q) begin
+      if (apb_pready !== 1'b0) fail("o_apb_pready not low in reset");
+      if (arvalid !== 1'b0 || awvalid !== 1'b0 || wvalid !== 1'b0)
+        fail("an AXI valid output is not low in reset");
+      if (rready !== 1'b0 || bready !== 1'b0) fail("o_axi_rready or o_axi_bready not low in reset");
+      if (irq !== 1'b0) fail("o_irq not low in reset");
+    end
+    if (rst_n && rst_q) begin
+      if (rready !== 1'b1 || bready !== 1'b1)
+        fail($sformatf("rready %b bready %b, both must be high out of reset", rready, bready));
+      if (apb_psel && apb_penable && apb_pready !== 1'b1)
+        fail("APB access phase without pready, the spec allows no wait state");
+    end
+  end
+
+  // Port monitor. Records and counters are updated with blocking assignments
+  // because the checks of one edge read what the earlier checks of the same
+  // edge recorded.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    monitor_descriptor_writes();
+    monitor_axi();
+    monitor_jobs();
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // Descriptor writes, for the cycle count from the first one
+  function automatic void monitor_descriptor_writes();
+    if (!rst_n) staging_open = 1'b0;
+    else if (apb_psel && apb_penable && apb_pready && apb_pwrite) begin
+      if (apb_paddr == REG_D_PUSH) begin
+        if (!apb_pslverr) begin
+          desc_writes.push_back(staging_open ? staging_first : cycle);
+          staging_open = 1'b0;
+        end
+      end else if (apb_paddr >= REG_STAGE_FIRST && apb_paddr <= REG_STAGE_LAST && !staging_open) begin
+        staging_open  = 1'b1;
+        staging_first = cycle;
+      end
+    end
+  endfunction
+
+  // Job start and status push, seen on the top-level nets
+  function automatic void monitor_jobs();
+    if (rst_n && u_dut.head_pop) pop_cycles.push_back(cycle);
+
+    if (rst_n && u_dut.start) begin
+      job_record job;
+      int tag;
+      tag = int'(u_dut.desc.tag);
+      job = job_for_tag(tag);
+      job.starts++;
+      job.start_cycle = cycle;
+      if (running != null) fail($sformatf("job %0d starts while job %0d runs", tag, running.tag));
+      if (!job.expect_start) fail($sformatf("job %0d starts but must not", tag));
+      else if (job.starts > 1) fail($sformatf("job %0d starts %0d times", tag, job.starts));
+      if (next_start < start_order.size() && start_order[next_start] != job)
+        fail($sformatf("job %0d starts, expected job %0d first", tag, start_order[next_start].tag));
+      next_start++;
+      for (int id = 0; id < READ_IDS; id++) begin
+        if (reads_open[id] != 0)
+          fail($sformatf(
+               "job %0d starts with %0d reads of ID %0d outstanding", tag, reads_open[id], id));
+      end
+      if (aw_count != b_count || wlast_count != b_count || w_beat_in_burst != 0)
+        fail($sformatf(
+             "job %0d starts with writes outstanding (AW %0d, W bursts %0d, B %0d, beats %0d)",
+             tag,
+             aw_count,
+             wlast_count,
+             b_count,
+             w_beat_in_burst
+             ));
+      running = job;
+    end
+
+    if (rst_n && u_dut.stat_push) begin
+      job_record job;
+      int tag;
+      tag = int'(u_dut.stat_entry.tag);
+      job = job_for_tag(tag);
+      job.pushes++;
+      job.cause = int'(u_dut.stat_entry.cause);
+      job.push_cycle = cycle;
+      // S_CYCLES may count the pop cycle or not, so one cycle either way is accepted
+      if (pop_cycles.size() > 0) begin
+        longint pop_cycle;
+        longint counted;
+        pop_cycle = pop_cycles.pop_front();
+        counted   = longint'(u_dut.stat_entry.cycles);
+        if (counted < cycle - pop_cycle - 1 || counted > cycle - pop_cycle + 1)
+          fail($sformatf(
+               "job %0d: S_CYCLES %0d, but %0d cycles passed from the pop to the push",
+               tag,
+               counted,
+               cycle - pop_cycle
+               ));
+      end else begin
+        fail($sformatf("status of job %0d pushed with no descriptor taken", tag));
+      end
+      if (desc_writes.size() > 0) job.desc_write = desc_writes.pop_front();
+      else fail($sformatf("status of job %0d pushed with no descriptor pushed", tag));
+      if (!job.expect_status) fail($sformatf("unexpected status for job %0d", tag));
+      else if (job.pushes > 1) fail($sformatf("job %0d gets %0d statuses", tag, job.pushes));
+      if (job.expected_cause >= 0 && job.cause != job.expected_cause)
+        fail($sformatf(
+             "job %0d ends with cause %0d, expected %0d", tag, job.cause, job.expected_cause));
+      if (running != null && running != job)
+        fail($sformatf("status of job %0d pushed while job %0d runs", tag, running.tag));
+      if (job.starts > 0 && job.cause == int'(CAUSE_OK)) begin
+        if (job.write_beats != job.expected_write_beats)
+          fail($sformatf(
+               "job %0d wrote %0d beats, expected %0d",
+               tag,
+               job.write_beats,
+               job.expected_write_beats
+               ));
+        for (int id = 0; id < READ_IDS; id++) begin
+          if (reads_open[id] != 0)
+            fail($sformatf(
+                 "job %0d done with %0d reads of ID %0d outstanding", tag, reads_open[id], id));
+        end
+        if (aw_count != b_count || wlast_count != b_count)
+          fail($sformatf("job %0d done with writes outstanding", tag));
+      end
+      if (job.starts > 0) report_job(job);
+      running = null;
+    end
+  endfunction
+
+  // AXI transfers against the running job
+  function automatic void monitor_axi();
+    if (!host_rst_n) begin
+      read_bursts_total  = 0;
+      write_bursts_total = 0;
+    end
+    if (!rst_n) begin
+      for (int id = 0; id < READ_IDS; id++) reads_open[id] = 0;
+      aw_count        = 0;
+      wlast_count     = 0;
+      b_count         = 0;
+      w_beat_in_burst = 0;
+    end else begin
+      if (arvalid && arready) begin
+        read_bursts_total++;
+        check_read_address();
+        if (int'(arid) < READ_IDS) reads_open[arid[1:0]]++;
+      end
+      if (rvalid && rready) begin
+        if (int'(rid) >= READ_IDS || reads_open[rid[1:0]] == 0)
+          fail($sformatf("read beat with ID %0d, which has no burst outstanding", rid));
+        else if (rlast) reads_open[rid[1:0]]--;
+        if (running != null) begin
+          if ((rid == RID_LMESH || rid == RID_RMESH) && running.first_mesh_beat < 0)
+            running.first_mesh_beat = cycle;
+          if ((rid == RID_LEFT || rid == RID_RIGHT) && running.first_image_beat < 0)
+            running.first_image_beat = cycle;
+          if (rid == RID_LEFT || rid == RID_RIGHT) running.last_image_beat = cycle;
+        end
+      end
+      if (awvalid && awready) begin
+        write_bursts_total++;
+        check_write_address();
+        aw_count++;
+      end
+      if (wvalid && wready) begin
+        if (wstrb !== '1) fail($sformatf("W beat with strobe %h", wstrb));
+        if (running != null) running.write_beats++;
+        else fail("W beat while no job runs");
+        if (wlast) begin
+          wlast_count++;
+          w_beat_in_burst = 0;
+        end else begin
+          w_beat_in_burst++;
+        end
+      end
+      if (bvalid && bready) begin
+        if (bid != WID_MAP) fail($sformatf("write response with ID %0d", bid));
+        if (b_count >= aw_count || b_count >= wlast_count)
+          fail("write response with no write burst outstanding");
+        b_count++;
+        if (running != null) running.last_b = cycle;
+      end
+    end
+  endfunction
+
+  // Held VALID keeps its payload
+  logic [AXI_ID_W+AXI_ADDR_W+AXI_LEN_W-1:0] read_address_payload;
+  logic [AXI_ADDR_W+AXI_LEN_W-1:0] write_address_payload;
+  logic [AXI_DATA_W:0] write_data_payload;
+
+  assign read_address_payload  = {arid, araddr, arlen};
+  assign write_address_payload = {awaddr, awlen};
+  assign write_data_payload    = {wdata, wlast};
+
+  property stable_read_address;
+    @(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+        read_address_payload
+    );
+  endproperty
+
+  property stable_write_address;
+    @(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+        write_address_payload
+    );
+  endproperty
+
+  property stable_write_data;
+    @(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+        write_data_payload
+    );
+  endproperty
+
+  assert property (stable_read_address)
+  else fail("AR valid or payload changed before its handshake");
+  assert property (stable_write_address)
+  else fail("AW valid or payload changed before its handshake");
+  assert property (stable_write_data)
+  else fail("W valid or payload changed before its handshake");
+
+  function automatic string burst_shape_error(logic [7:0] offset, logic [AXI_LEN_W-1:0] len,
+                                              logic [2:0] size, logic [1:0] burst);
+    int beats;
+    beats = int'(len) + 1;
+    if (size != AXI_SIZE_16) return $sformatf("size %0d", size);
+    if (burst != AXI_BURST_INCR) return $sformatf("burst type %0d", burst);
+    if (beats > int'(MAX_BURST_BEATS)) return $sformatf("%0d beats", beats);
+    if (offset[3:0] != 4'd0) return "unaligned address";
+    if (int'(offset) + beats * int'(BEAT_BYTES) > int'(BURST_BOUNDARY))
+      return "a 256-byte boundary is crossed";
+    return "";
+  endfunction
+
+  function automatic void check_read_address();
+    string problem;
+    longint low;
+    longint high;
+    int id;
+    id = int'(arid);
+    problem = burst_shape_error(araddr[7:0], arlen, arsize, arburst);
+    if (problem != "") fail($sformatf("AR at %h: %s", araddr, problem));
+    if (arlock != 1'b0 || arcache != AXI_CACHE_MODIFIABLE || arprot != 3'b000 || arqos != 4'b0000)
+      fail($sformatf(
+           "AR at %h with lock/cache/prot/qos %b/%b/%b/%b", araddr, arlock, arcache, arprot, arqos
+           ));
+    if (running == null) begin
+      fail($sformatf("AR at %h while no job runs", araddr));
+      return;
+    end
+    running.read_bursts++;
+    if (running.first_ar < 0) running.first_ar = cycle;
+    if (id >= READ_IDS) begin
+      fail($sformatf("AR with ID %0d", id));
+      return;
+    end
+    low  = longint'(araddr);
+    high = low + (longint'(arlen) + 1) * BEAT_BYTES;
+    if (low < running.region_low[id] || high > running.region_high[id])
+      fail($sformatf(
+           "job %0d: AR ID %0d at %h..%h outside its region %h..%h",
+           running.tag,
+           id,
+           low,
+           high,
+           running.region_low[id],
+           running.region_high[id]
+           ));
+    if (low < running.next_read_addr[id])
+      fail($sformatf("job %0d: AR ID %0d at %h goes backwards or repeats", running.tag, id, low));
+    running.next_read_addr[id] = high;
+  endfunction
+
+  function automatic void check_write_address();
+    string  problem;
+    longint low;
+    longint high;
+    longint row;
+    longint column_byte;
+    problem = burst_shape_error(awaddr[7:0], awlen, awsize, awburst);
+    if (problem != "") fail($sformatf("AW at %h: %s", awaddr, problem));
+    if (awid != WID_MAP) fail($sformatf("AW with ID %0d", awid));
+    if (awlock != 1'b0 || awcache != AXI_CACHE_MODIFIABLE || awprot != 3'b000 || awqos != 4'b0000)
+      fail($sformatf(
+           "AW at %h with lock/cache/prot/qos %b/%b/%b/%b", awaddr, awlock, awcache, awprot, awqos
+           ));
+    if (running == null) begin
+      fail($sformatf("AW at %h while no job runs", awaddr));
+      return;
+    end
+    running.write_bursts++;
+    if (running.first_aw < 0) running.first_aw = cycle;
+    low  = longint'(awaddr);
+    high = low + (longint'(awlen) + 1) * BEAT_BYTES;
+    if (low >= running.hist_base && high <= running.hist_base + longint'(HIST_BYTES)) begin
+      if (running.hist_aw < 0) running.hist_aw = cycle;
+      if (running.map_bytes != 2 * longint'(running.width) * longint'(running.height))
+        fail($sformatf(
+             "job %0d: histogram written after %0d of %0d map bytes",
+             running.tag,
+             running.map_bytes,
+             2 * running.width * running.height
+             ));
+      return;
+    end
+    if (low < running.map_base || running.map_stride <= 0) begin
+      fail($sformatf("job %0d: AW at %h outside the map and histogram", running.tag, low));
+      return;
+    end
+    row = (low - running.map_base) / running.map_stride;
+    column_byte = (low - running.map_base) % running.map_stride;
+    if (row >= longint'(running.height) || column_byte + (high - low) > 2 * longint'(running.width)) begin
+      fail($sformatf("job %0d: AW at %h outside the map and histogram", running.tag, low));
+      return;
+    end
+    if (running.hist_aw >= 0)
+      fail($sformatf("job %0d: map written after the histogram", running.tag));
+    if (!running.row_next_addr.exists(int'(row))) begin
+      running.row_next_addr[int'(row)] = running.map_base + row * running.map_stride;
+      running.rows_open++;
+      if (running.rows_open > 2)
+        fail($sformatf("job %0d: %0d map rows in progress at once", running.tag, running.rows_open
+             ));
+    end
+    if (low != running.row_next_addr[int'(row)])
+      fail($sformatf(
+           "job %0d: map row %0d written at %h, expected the next column at %h",
+           running.tag,
+           row,
+           low,
+           running.row_next_addr[int'(row)]
+           ));
+    running.row_next_addr[int'(row)] = high;
+    running.map_bytes += high - low;
+    if (high - running.map_base - row * running.map_stride == 2 * running.width)
+      running.rows_open--;
+  endfunction
+
+  function automatic void report_job(job_record job);
+    longint pixels;
+    longint from_write;
+    real per_pixel;
+    pixels = longint'(job.width) * longint'(job.height);
+    from_write = job.push_cycle - job.desc_write;
+    per_pixel = (pixels > 0) ? real'(from_write) / real'(pixels) : 0.0;
+    $write("PERF tag=%0d width=%0d height=%0d groups=%0d cause=%0d", job.tag, job.width,
+           job.height, job.groups, job.cause);
+    $write(" cycles=%0d cycles_per_pixel=%.4f push_after_start=%0d", from_write, per_pixel,
+           job.push_cycle - job.start_cycle);
+    $write(" start=%0d", relative(job.start_cycle, job.desc_write));
+    $write(" first_ar=%0d", relative(job.first_ar, job.desc_write));
+    $write(" first_mesh_beat=%0d", relative(job.first_mesh_beat, job.desc_write));
+    $write(" first_image_beat=%0d", relative(job.first_image_beat, job.desc_write));
+    $write(" last_image_beat=%0d", relative(job.last_image_beat, job.desc_write));
+    $write(" first_aw=%0d", relative(job.first_aw, job.desc_write));
+    $write(" hist_aw=%0d", relative(job.hist_aw, job.desc_write));
+    $write(" last_b=%0d", relative(job.last_b, job.desc_write));
+    $display(" push=%0d read_bursts=%0d write_bursts=%0d", from_write, job.read_bursts,
+             job.write_bursts);
+    if (max_cycles_per_pixel > 0.0 && job.cause == int'(CAUSE_OK) && per_pixel > max_cycles_per_pixel)
+      fail($sformatf(
+           "job %0d: %.4f cycles per pixel, the limit is %.2f",
+           job.tag,
+           per_pixel,
+           max_cycles_per_pixel
+           ));
+  endfunction
+
+  function automatic longint relative(longint event_cycle, longint origin);
+    return (event_cycle < 0) ? -1 : event_cycle - origin;
+  endfunction
+
+  // Check list written by the generator. A start line holds the tag, width,
+  // height, groups, the (low, high) read region of each ID in ID order, the
+  // map base and stride, the histogram base and the expected write beats.
+  task automatic read_checks(string path);
+    int fd;
+    string kind;
+    longint value[16];
+    int count;
+    job_record job;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    expected_read_bursts  = -1;
+    expected_write_bursts = -1;
+    while ($fscanf(
+        fd, "%s", kind
+    ) == 1) begin
+      if (kind == "start") begin
+        count = 0;
+        for (int field = 0; field < 16; field++) count += $fscanf(fd, "%d", value[field]);
+        if (count != 16) begin
+          fail($sformatf("%s: short start line", path));
+          break;
+        end
+        job = job_for_tag(int'(value[0]));
+        job.expect_start = 1'b1;
+        job.width = int'(value[1]);
+        job.height = int'(value[2]);
+        job.groups = int'(value[3]);
+        for (int id = 0; id < READ_IDS; id++) begin
+          job.region_low[id]  = value[4+2*id];
+          job.region_high[id] = value[5+2*id];
+        end
+        job.map_base = value[12];
+        job.map_stride = value[13];
+        job.hist_base = value[14];
+        job.expected_write_beats = int'(value[15]);
+        start_order.push_back(job);
+      end else if (kind == "status") begin
+        count = $fscanf(fd, "%d %d", value[0], value[1]);
+        if (count != 2) begin
+          fail($sformatf("%s: short status line", path));
+          break;
+        end
+        job = job_for_tag(int'(value[0]));
+        job.expect_status = 1'b1;
+        job.expected_cause = int'(value[1]);
+      end else if (kind == "map") begin
+        map_check_t check;
+        count = $fscanf(fd, "%d %d %d %d %d %d", value[0], value[1], value[2], value[3], value[4],
+                        value[5]);
+        if (count != 6) begin
+          fail($sformatf("%s: short map line", path));
+          break;
+        end
+        check.tag = int'(value[0]);
+        check.base = value[1];
+        check.stride = value[2];
+        check.width = int'(value[3]);
+        check.height = int'(value[4]);
+        check.offset = value[5];
+        map_checks.push_back(check);
+      end else if (kind == "hist") begin
+        hist_check_t check;
+        count = $fscanf(fd, "%d %d %d", value[0], value[1], value[2]);
+        if (count != 3) begin
+          fail($sformatf("%s: short hist line", path));
+          break;
+        end
+        check.tag = int'(value[0]);
+        check.base = value[1];
+        check.offset = value[2];
+        hist_checks.push_back(check);
+      end else if (kind == "traffic") begin
+        count = $fscanf(fd, "%d %d", value[0], value[1]);
+        if (count != 2) begin
+          fail($sformatf("%s: short traffic line", path));
+          break;
+        end
+        expected_read_bursts  = int'(value[0]);
+        expected_write_bursts = int'(value[1]);
+      end else begin
+        fail($sformatf("%s: unknown line '%s'", path, kind));
+        break;
+      end
+    end
+    $fclose(fd);
+    if (start_order.size() == 0 && jobs_by_tag.size() == 0)
+      fail($sformatf("%s lists no job", path));
+  endtask
+
+  function automatic bit file_exists(string path);
+    int fd;
+    fd = $fopen(path, "r");
+    if (fd == 0) return 1'b0;
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  // Direct APB, driven on the falling edge
+  task automatic apb_access(input bit write, input logic [APB_ADDR_W-1:0] addr,
+                            input logic [APB_DATA_W-1:0] write_data,
+                            output logic [APB_DATA_W-1:0] read_data, output logic slverr);
+    int waits;
+    direct_psel    = 1'b1;
+    direct_penable = 1'b0;
+    direct_pwrite  = write;
+    direct_paddr   = addr;
+    direct_pwdata  = write_data;
+    @(negedge clk);
+    direct_penable = 1'b1;
+    waits = 0;
+    do begin
+      @(negedge clk);
+      waits++;
+    end while (!apb_done_q && waits < APB_WAIT_LIMIT);
+    if (!apb_done_q) fail($sformatf("APB access to %h not completed", addr));
+    read_data      = apb_rdata_q;
+    slverr         = apb_slverr_q;
+    direct_psel    = 1'b0;
+    direct_penable = 1'b0;
+  endtask
+
+  task automatic apb_expect(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] mask,
+                            input logic [APB_DATA_W-1:0] value, input string what);
+    logic [APB_DATA_W-1:0] data;
+    logic slverr;
+    apb_access(1'b0, addr, '0, data, slverr);
+    if (slverr) fail($sformatf("%s: read of %h got PSLVERR", what, addr));
+    if ((data & mask) != value)
+      fail($sformatf(
+           "%s: register %h expected %h (mask %h), got %h", what, addr, value, mask, data & mask));
+  endtask
+
+  // Script of a test's first steps, one command a line, numbers in hex:
+  //   w <addr> <data>                 APB write
+  //   r <addr> <mask> <value>         APB read and compare
+  //   poll <addr> <mask> <value>      read until it matches
+  //   wait <cycles>
+  //   wait_start                      until the next job starts
+  //   wait_traffic                    until reads and writes are outstanding
+  //   reset_all | reset_engine        reset with or without the memory
+  task automatic run_apb_script(string path);
+    int fd;
+    int fields;
+    int polls;
+    string kind;
+    logic [31:0] addr;
+    logic [31:0] data;
+    logic [31:0] mask;
+    logic [31:0] read_data;
+    logic slverr;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    while ($fscanf(
+        fd, "%s", kind
+    ) == 1) begin
+      fields = 0;
+      case (kind)
+        "w": begin
+          fields = $fscanf(fd, "%h %h", addr, data);
+          if (fields == 2) begin
+            apb_access(1'b1, addr[APB_ADDR_W-1:0], data, read_data, slverr);
+            if (slverr) fail($sformatf("%s: write of %h got PSLVERR (%h)", path, addr, read_data));
+          end
+        end
+        "r": begin
+          fields = $fscanf(fd, "%h %h %h", addr, mask, data) - 1;
+          if (fields == 2) apb_expect(addr[APB_ADDR_W-1:0], mask, data, path);
+        end
+        "poll": begin
+          fields = $fscanf(fd, "%h %h %h", addr, mask, data) - 1;
+          polls  = 0;
+          do begin
+            apb_access(1'b0, addr[APB_ADDR_W-1:0], '0, read_data, slverr);
+            polls++;
+          end while ((read_data & mask) != data && polls < IDLE_WAIT_LIMIT);
+          if ((read_data & mask) != data)
+            fail($sformatf("%s: register %h never matched %h under mask %h", path, addr, data, mask
+                 ));
+        end
+        "wait": begin
+          fields = $fscanf(fd, "%h", data) + 1;
+          wait_cycles(int'(data));
+        end
+        "wait_start": begin
+          fields = 2;
+          wait_for_start();
+        end
+        "wait_traffic": begin
+          fields = 2;
+          wait_for_traffic();
+        end
+        "reset_all": begin
+          fields = 2;
+          reset_engine("mid-frame, memory model too", 1'b1);
+        end
+        "reset_engine": begin
+          fields = 2;
+          reset_engine("engine alone", 1'b0);
+        end
+        default: fields = 0;
+      endcase
+      if (fields != 2) begin
+        fail($sformatf("%s: cannot parse a '%s' line", path, kind));
+        break;
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic wait_for_start();
+    int waited;
+    int started_before;
+    started_before = next_start;
+    waited = 0;
+    while (next_start == started_before && waited < IDLE_WAIT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (next_start == started_before) fail("no job started");
+  endtask
+
+  task automatic wait_for_traffic();
+    int waited;
+    waited = 0;
+    while ((reads_open[0] + reads_open[1] + reads_open[2] + reads_open[3] == 0 || aw_count == b_count) &&
+           waited < IDLE_WAIT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (reads_open[0] + reads_open[1] + reads_open[2] + reads_open[3] == 0 || aw_count == b_count)
+      fail("never saw reads and writes outstanding together");
+    $display("[%0d] reads outstanding %0d/%0d/%0d/%0d, write bursts %0d", cycle, reads_open[0],
+             reads_open[1], reads_open[2], reads_open[3], aw_count - b_count);
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // Engine reset, with the memory in the same cycles when asked. The first
+  // access after it starts its setup phase in the first cycle out of reset.
+  task automatic reset_engine(string why, bit with_memory);
+    logic [APB_DATA_W-1:0] data;
+    logic slverr;
+    $display("[%0d] reset: %s", cycle, why);
+    rst_n     = 1'b0;
+    mem_rst_n = !with_memory;
+    running   = null;
+    desc_writes.delete();
+    pop_cycles.delete();
+    wait_cycles(RESET_CYCLES);
+    rst_n = 1'b1;
+    mem_rst_n = 1'b1;
+    apb_access(1'b0, REG_ID, '0, data, slverr);
+    if (data != CNK_ID || slverr)
+      fail($sformatf("first access after reset: ID %h, slverr %b", data, slverr));
+    apb_expect(REG_STATUS, '1, STATUS_RESET, "STATUS after reset");
+    apb_expect(REG_IRQ_STATUS, '1, '0, "IRQ_STATUS after reset");
+    apb_expect(REG_S_WORD, '1, '0, "S_WORD after reset");
+  endtask
+
+  task automatic wait_for_quiet();
+    int waited;
+    waited = 0;
+    while (waited < IDLE_WAIT_LIMIT && (reads_open[0] + reads_open[1] + reads_open[2] + reads_open[3] != 0 ||
+           aw_count != b_count || wlast_count != b_count || arvalid || awvalid || wvalid)) begin
+      @(negedge clk);
+      waited++;
+    end
+    for (int id = 0; id < READ_IDS; id++) begin
+      if (reads_open[id] != 0)
+        fail($sformatf("%0d reads of ID %0d never answered", reads_open[id], id));
+    end
+    if (aw_count != b_count || wlast_count != b_count)
+      fail($sformatf(
+           "writes never answered: AW %0d, W bursts %0d, B %0d", aw_count, wlast_count, b_count));
+    if (arvalid || awvalid || wvalid) fail("an AXI valid is still raised after the last job");
+  endtask
+
+  function automatic logic [7:0] memory_byte(longint address);
+    if (address < 0 || address >= longint'(MEM_BYTES)) begin
+      fail($sformatf("address %h is outside the memory model", address));
+      return '0;
+    end
+    return u_mem.mem[MEM_ADDR_W'(address)];
+  endfunction
+
+  // Map and histogram regions, byte for byte
+  task automatic compare_memory();
+    foreach (map_checks[index]) begin
+      map_check_t check;
+      int wrong_pixels;
+      int wrong_codes[16][16];
+      longint span;
+      check = map_checks[index];
+      wrong_pixels = 0;
+      foreach (wrong_codes[want_code, got_code]) wrong_codes[want_code][got_code] = 0;
+      for (longint y = 0; y < longint'(check.height); y++) begin
+        span = (y == longint'(check.height) - 1) ? 2 * longint'(check.width) : check.stride;
+        for (longint column = 0; column < span; column += 2) begin
+          longint address;
+          longint slot;
+          logic [15:0] got;
+          logic [15:0] want;
+          address = check.base + y * check.stride + column;
+          slot = check.offset + y * check.stride + column;
+          got = {memory_byte(address + 1), memory_byte(address)};
+          want = {expected[EXPECT_ADDR_W'(slot+1)], expected[EXPECT_ADDR_W'(slot)]};
+          if (got !== want) begin
+            if (column >= 2 * check.width) begin
+              fail($sformatf(
+                   "map of job %0d: stride gap after row %0d, byte offset %0d, expected %h got %h (must be untouched)",
+                   check.tag,
+                   y,
+                   column,
+                   want,
+                   got
+                   ));
+            end else begin
+              if (wrong_pixels == 0)
+                fail($sformatf(
+                     "map of job %0d: x %0d y %0d expected %h got %h",
+                     check.tag,
+                     column / 2,
+                     y,
+                     want,
+                     got
+                     ));
+              wrong_pixels++;
+              wrong_codes[want[15:12]][got[15:12]]++;
+            end
+          end
+        end
+      end
+
+      // Summary by code pair, to tell one systematic fault from many
+      if (wrong_pixels == 0) begin
+        $display("map of job %0d: %0dx%0d match", check.tag, check.width, check.height);
+      end else begin
+        $display("map of job %0d: %0d of %0d pixels wrong", check.tag, wrong_pixels,
+                 check.width * check.height);
+        foreach (wrong_codes[want_code, got_code]) begin
+          if (wrong_codes[want_code][got_code] != 0)
+            $display(
+                "  expected code %0d, got code %0d: %0d pixels",
+                want_code,
+                got_code,
+                wrong_codes[want_code][got_code]
+            );
+        end
+      end
+    end
+    foreach (hist_checks[index]) begin
+      hist_check_t check;
+      bit reported;
+      check = hist_checks[index];
+      reported = 1'b0;
+      for (int bin = 0; bin < HIST_BINS && !reported; bin++) begin
+        logic [31:0] got;
+        logic [31:0] want;
+        for (int part = 0; part < 4; part++) begin
+          got[8*part+:8]  = memory_byte(check.base + longint'(4 * bin) + longint'(part));
+          want[8*part+:8] = expected[EXPECT_ADDR_W'(check.offset+longint'(4*bin)+longint'(part))];
+        end
+        if (got !== want) begin
+          fail($sformatf(
+               "histogram of job %0d: bin %0d expected %0d got %0d", check.tag, bin, want, got));
+          reported = 1'b1;
+        end
+      end
+      if (!reported) $display("histogram of job %0d: match", check.tag);
+    end
+  endtask
+
+  // o_irq against the two registers it is made of
+  task automatic check_interrupt();
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] enable;
+    logic slverr;
+    apb_access(1'b0, REG_IRQ_STATUS, '0, status, slverr);
+    if (slverr) fail("IRQ_STATUS read got PSLVERR");
+    apb_access(1'b0, REG_IRQ_ENABLE, '0, enable, slverr);
+    if (slverr) fail("IRQ_ENABLE read got PSLVERR");
+    @(negedge clk);
+    if (irq !== |(status & enable))
+      fail($sformatf("o_irq %b with IRQ_STATUS %h and IRQ_ENABLE %h", irq, status, enable));
+  endtask
+
+  task automatic check_job_counts();
+    foreach (jobs_by_tag[tag]) begin
+      job_record job;
+      job = jobs_by_tag[tag];
+      if (job.expect_status && job.pushes == 0) fail($sformatf("job %0d got no status", tag));
+      if (job.expect_start && job.starts == 0) fail($sformatf("job %0d never started", tag));
+    end
+    if (expected_read_bursts >= 0 && read_bursts_total != expected_read_bursts)
+      fail($sformatf("%0d read bursts, expected %0d", read_bursts_total, expected_read_bursts));
+    if (expected_write_bursts >= 0 && write_bursts_total != expected_write_bursts)
+      fail($sformatf("%0d write bursts, expected %0d", write_bursts_total, expected_write_bursts));
+  endtask
+
+  task automatic run_test();
+    string directory;
+    string pre_script;
+    logic [APB_DATA_W-1:0] features;
+    logic [APB_DATA_W-1:0] need_features;
+    logic slverr;
+    int rd_lat_min;
+    int rd_lat_max;
+    int wr_lat_min;
+    int wr_lat_max;
+    int ready_pct;
+    int mem_seed;
+    int sequence_errors;
+
+    // Options
+    if (!$value$plusargs("vectors=%s", vectors)) begin
+      $display("TEST FAILED no +vectors=<folder> given");
+      $finish;
+    end
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
+    if (!$value$plusargs("rd_lat_min=%d", rd_lat_min)) rd_lat_min = 20;
+    if (!$value$plusargs("rd_lat_max=%d", rd_lat_max)) rd_lat_max = rd_lat_min;
+    if (!$value$plusargs("wr_lat_min=%d", wr_lat_min)) wr_lat_min = 20;
+    if (!$value$plusargs("wr_lat_max=%d", wr_lat_max)) wr_lat_max = wr_lat_min;
+    if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 100;
+    if (!$value$plusargs("mem_seed=%d", mem_seed)) mem_seed = 1;
+    if (!$value$plusargs("max_cpp=%f", max_cycles_per_pixel)) max_cycles_per_pixel = 0.0;
+    if (!$value$plusargs("need_features=%h", need_features)) need_features = '0;
+    if (!$value$plusargs("pre_apb=%s", pre_script)) pre_script = "";
+    apb_log = $test$plusargs("apb_log");
+    $display(
+        "tb_top: vectors %s, read latency %0d..%0d, write latency %0d..%0d, ready %0d%%, seed %0d",
+        vectors, rd_lat_min, rd_lat_max, wr_lat_min, wr_lat_max, ready_pct, mem_seed);
+
+    // Power-up reset, then the first access in the first cycle out of it
+    apb_direct = 1'b1;
+    direct_psel = 1'b0;
+    direct_penable = 1'b0;
+    host_rst_n = 1'b0;
+    @(negedge clk);
+    host_rst_n = 1'b1;
+    reset_engine("power-up", 1'b1);
+
+    // Vector set, by what this build implements
+    apb_access(1'b0, REG_FEATURES, '0, features, slverr);
+    if (slverr) fail("FEATURES read got PSLVERR");
+    directory = vectors;
+    if (need_features != 0) begin
+      directory = ((features & need_features) == need_features) ? {vectors, "/built"} : {vectors, "/absent"};
+      $display("FEATURES %h, test needs %h: using %s", features, need_features, directory);
+    end
+    if (!file_exists(
+            {directory, "/mem.hex"}
+        ) || !file_exists(
+            {directory, "/expect.hex"}
+        ) || !file_exists(
+            {directory, "/checks.txt"}
+        ) || !file_exists(
+            {directory, "/jobs.txt"}
+        )) begin
+      $display("TEST FAILED %s lacks mem.hex, expect.hex, checks.txt or jobs.txt", directory);
+      $finish;
+    end
+    $readmemh({directory, "/mem.hex"}, u_mem.mem);
+    $readmemh({directory, "/expect.hex"}, expected);
+    read_checks({directory, "/checks.txt"});
+    u_mem.configure(rd_lat_min, rd_lat_max, wr_lat_min, wr_lat_max, ready_pct, mem_seed);
+
+    // First steps that the C sequence cannot take, such as a reset in mid-frame
+    if (pre_script != "") run_apb_script({directory, "/", pre_script});
+
+    // The jobs, through the C driver
+    apb_direct = 1'b0;
+    u_apb.run_sequence("run_jobs", {directory, "/jobs.txt"}, sequence_errors);
+    if (sequence_errors != 0) fail($sformatf("run_jobs reported %0d errors", sequence_errors));
+
+    // The host returns on a rising edge, so the bus changes hands on the
+    // falling edge to keep the engine from seeing both requesters at once
+    @(negedge clk);
+    apb_direct = 1'b1;
+
+    // Nothing left behind
+    wait_for_quiet();
+    if (jobs_by_tag.size() > 0)
+      apb_expect(REG_STATUS, STATUS_QUEUES_MASK, STATUS_RESET, "STATUS at the end");
+    check_job_counts();
+    check_interrupt();
+    compare_memory();
+    $display(
+        "AXI: %0d read bursts, %0d write bursts, memory model peak outstanding reads %0d, writes %0d",
+        read_bursts_total, write_bursts_total, u_mem.max_reads_outstanding,
+        u_mem.max_writes_outstanding);
+
+    if (error_count == 0) $display("TEST PASSED top %s", vectors);
+    else $display("TEST FAILED top %s: %s (%0d errors)", vectors, first_error, error_count);
+    $finish;
+  endtask
+
+  initial begin
+    string bench;
+    selected = 1'b0;
+    if ($value$plusargs("bench=%s", bench) && bench == "top") selected = 1'b1;
+    if (selected) begin
+      clk = 1'b0;
+      error_count = 0;
+      apb_log = 1'b0;
+      next_start = 0;
+      running = null;
+      rst_n = 1'b0;
+      rst_q = 1'b1;
+      mem_rst_n = 1'b0;
+      host_rst_n = 1'b0;
+      apb_direct = 1'b1;
+      direct_psel = 1'b0;
+      direct_penable = 1'b0;
+      direct_pwrite = 1'b0;
+      direct_paddr = '0;
+      direct_pwdata = '0;
+      fork
+        forever #1 clk = ~clk;
+      join_none
+      run_test();
+    end
+  end
+
+endmodule

@@ -1,0 +1,454 @@
+#!/usr/bin/env python3
+"""Generate the vectors of one top-level test case from the reference model."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+REPO = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(REPO, "dv"))
+
+from model import cnk_model as model  # noqa: E402
+
+# Size of the testbench's memory model and of its expected-data array
+MEM_BYTES = 1 << 24
+EXPECT_BYTES = 1 << 22
+FIRST_ADDRESS = 0x0001_0000
+RESET_DELAY = 400
+
+FEATURE_BITS = {
+    "subpix_en": model.FEAT_SUBPIX,
+    "uniq_en": model.FEAT_UNIQUE,
+    "lr_en": model.FEAT_LR,
+    "median_en": model.FEAT_MEDIAN,
+    "conf_en": model.FEAT_CONF,
+}
+
+
+class Allocator:
+    """Places regions one after another with a little random slack."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.cursor = FIRST_ADDRESS
+
+    def take(self, size):
+        self.cursor += 16 * int(self.rng.integers(0, 8))
+        base = self.cursor
+        self.cursor = (self.cursor + size + 255) // 256 * 256
+        if self.cursor > MEM_BYTES:
+            raise SystemExit(f"regions need {self.cursor:#x} bytes, the memory model has {MEM_BYTES:#x}")
+        return base
+
+
+class Job:
+    """One job of a case: the descriptor fields and how to build its inputs."""
+
+    def __init__(self, tag, width, height, groups=1, dmin=0, scene="plane", lmesh="identity",
+                 rmesh="identity", **fields):
+        self.tag = tag
+        self.width = width
+        self.height = height
+        self.groups = groups
+        self.dmin = dmin
+        self.scene = scene
+        self.lmesh = lmesh
+        self.rmesh = rmesh
+        self.fields = fields
+        self.place = True
+
+
+def penalties(rng):
+    """Cost blend and penalties drawn per job so that no setting is special."""
+    p2 = sorted((int(value) for value in rng.integers(16, 96, model.P2_ENTRIES)), reverse=True)
+    return {
+        "weight_census": int(rng.integers(1, 5)),
+        "weight_sad": int(rng.integers(0, 4)),
+        "cost_shift": int(rng.integers(2, 5)),
+        "p1": int(rng.integers(4, 20)),
+        "p2": p2,
+    }
+
+
+def make_scene(job, seed):
+    width, height = job.width, job.height
+    levels = 64 * job.groups
+    if job.scene == "plane":
+        return model.plane_scene(width, height, seed, dmin=job.dmin, levels=levels)
+    if job.scene == "flat":
+        return model.flat_scene(width, height, value=100 + seed % 50)
+    if job.scene == "patch":
+        # Textured planes with a flat grey block in both views, so costs tie there
+        scene = model.plane_scene(width, height, seed, dmin=job.dmin, levels=levels)
+        x0, x1 = width // 4, width // 4 + max(width // 3, 16)
+        scene.left[:, x0:x1] = 90
+        scene.right[:, max(x0 - job.dmin - 8, 0):x1] = 90
+        return scene
+    if job.scene == "edge":
+        return model.left_edge_scene(width, height, job.dmin + 3, seed)
+    raise SystemExit(f"unknown scene {job.scene}")
+
+
+def make_mesh(kind, width, height):
+    name, _, argument = kind.partition(":")
+    value = float(argument) if argument else None
+    if name == "identity":
+        return model.identity_mesh(width, height)
+    if name == "shift":
+        return model.shifted_mesh(width, height, 0.3125 if value is None else value, 0.5625)
+    if name == "rotate":
+        return model.rotated_mesh(width, height, 2.0 if value is None else value)
+    if name == "barrel":
+        return model.barrel_mesh(width, height, 0.08 if value is None else value)
+    if name == "zoom":
+        return model.zoom_mesh(width, height, 1.5 if value is None else value)
+    if name == "zoomtop":
+        return model.zoom_mesh(width, height, 0.7 if value is None else value, centre_row=0.0)
+    if name == "outside":
+        return model.outside_mesh(width, height, 1.4 if value is None else value)
+    if name == "far":
+        return model.far_column_mesh(width, height, 0 if value is None else int(value))
+    if name == "spread":
+        return model.spread_mesh(width, height, 10.0 if value is None else value)
+    raise SystemExit(f"unknown mesh {kind}")
+
+
+def build_desc(job, rng, allocator, memory):
+    """Descriptor with its regions placed and every byte of them filled."""
+    desc = model.Desc(tag=job.tag, width=job.width, height=job.height, dmin=job.dmin, groups=job.groups)
+    for name, value in penalties(rng).items():
+        setattr(desc, name, value)
+    node_rows, _ = model.mesh_dims(desc)
+    mesh_bytes = model.mesh_row_bytes(desc)
+    gap = 16 * int(rng.integers(0, 3))
+    shapes = (
+        ("left", job.width + gap, job.height, job.width),
+        ("right", job.width + gap, job.height, job.width),
+        ("lmesh", mesh_bytes + gap, node_rows, mesh_bytes),
+        ("rmesh", mesh_bytes + gap, node_rows, mesh_bytes),
+        ("map", 2 * job.width + gap, job.height, 2 * job.width),
+    )
+    for name, stride, rows, row_bytes in shapes:
+        size = stride * (rows - 1) + row_bytes
+        base = allocator.take(size)
+        setattr(desc, name + "_base", base)
+        setattr(desc, name + "_stride", stride)
+        # Random fill, so stride gaps, unused mesh nodes and untouched map
+        # bytes all hold something a wrong access would disturb
+        memory.write(base, rng.integers(0, 256, size, dtype=np.uint8).tobytes())
+    desc.hist_base = allocator.take(model.HIST_BYTES)
+    memory.write(desc.hist_base, rng.integers(0, 256, model.HIST_BYTES, dtype=np.uint8).tobytes())
+    for name, value in job.fields.items():
+        setattr(desc, name, value)
+    return desc
+
+
+def place_inputs(job, desc, memory, seed):
+    scene = make_scene(job, seed)
+    lmesh = make_mesh(job.lmesh, job.width, job.height)
+    rmesh = make_mesh(job.rmesh, job.width, job.height)
+    memory.place_job(desc, scene.left, scene.right, lmesh, rmesh)
+
+
+def region_span(base, stride, rows, row_bytes):
+    return base, base + stride * (rows - 1) + row_bytes
+
+
+def job_lines(desc, result):
+    lines = ["job"]
+    for name in model.FIELD_BITS:
+        value = getattr(desc, name)
+        lines.append(f"{name} {value:#x}" if name.endswith(("_base", "_stride")) or name == "watchdog"
+                     else f"{name} {value}")
+    lines.append("p2 " + " ".join(str(int(value)) for value in desc.p2))
+    lines.append(f"expect_word {result.status.word:#010x}")
+    lines.append(f"expect_err_addr {result.status.err_addr:#x}")
+    lines.append(f"expect_crc_left {result.crc_left:#010x}")
+    lines.append(f"expect_crc_right {result.crc_right:#010x}")
+    lines.append(f"expect_crc_map {result.crc_map:#010x}")
+    lines.append("end")
+    return lines
+
+
+def start_line(desc):
+    node_rows, _ = model.mesh_dims(desc)
+    mesh_bytes = model.mesh_row_bytes(desc)
+    spans = [
+        region_span(desc.left_base, desc.left_stride, desc.height, desc.width),
+        region_span(desc.right_base, desc.right_stride, desc.height, desc.width),
+        region_span(desc.lmesh_base, desc.lmesh_stride, node_rows, mesh_bytes),
+        region_span(desc.rmesh_base, desc.rmesh_stride, node_rows, mesh_bytes),
+    ]
+    beats = 2 * desc.width * desc.height // model.BEAT_BYTES + model.HIST_BYTES // model.BEAT_BYTES
+    numbers = [desc.tag, desc.width, desc.height, desc.groups]
+    for low, high in spans:
+        numbers += [low, high]
+    numbers += [desc.map_base, desc.map_stride, desc.hist_base, beats]
+    return "start " + " ".join(str(int(value)) for value in numbers)
+
+
+def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_kind="mid"):
+    """Run the jobs through the model and write the testbench files into out."""
+    os.makedirs(out, exist_ok=True)
+    rng = np.random.default_rng(seed)
+    allocator = Allocator(rng)
+    memory = model.Memory()
+    descs = []
+    for number, job in enumerate(list(pre_jobs) + list(jobs)):
+        desc = build_desc(job, rng, allocator, memory)
+        if job.place:
+            place_inputs(job, desc, memory, seed * 101 + number)
+        descs.append(desc)
+    pre_descs, job_descs = descs[:len(pre_jobs)], descs[len(pre_jobs):]
+    memory.to_hex(os.path.join(out, "mem.hex"))
+
+    # The model runs the jobs in queue order on its own copy of the memory
+    final = memory.copy()
+    expect = model.Memory()
+    offset = 0
+    checks, job_text = [], []
+    for desc in pre_descs:
+        checks.append(start_line(desc))
+        if reset_kind == "idle":
+            # The spec, not the model, gives this one: an abort of the running job
+            checks.append(f"status {desc.tag} {model.CAUSE_ABORT}")
+    for desc in job_descs:
+        result = model.run_job(desc, final, features=features)
+        if result.status.cause != model.CAUSE_OK:
+            print(f"job {desc.tag}: model status cause {result.status.cause}")
+        job_text += job_lines(desc, result)
+        checks.append(f"status {desc.tag} {result.status.cause}")
+        if result.status.cause == model.CAUSE_OK:
+            checks.append(start_line(desc))
+        map_low, map_high = region_span(desc.map_base, desc.map_stride, desc.height, 2 * desc.width)
+        if map_high <= MEM_BYTES:
+            expect.write(offset, final.read(map_low, map_high - map_low))
+            checks.append(f"map {desc.tag} {map_low} {desc.map_stride} {desc.width} {desc.height} {offset}")
+            offset = (offset + map_high - map_low + 15) // 16 * 16
+        if desc.hist_base + model.HIST_BYTES <= MEM_BYTES:
+            expect.write(offset, final.read(desc.hist_base, model.HIST_BYTES))
+            checks.append(f"hist {desc.tag} {desc.hist_base} {offset}")
+            offset += model.HIST_BYTES
+    if offset > EXPECT_BYTES:
+        raise SystemExit(f"expected data needs {offset} bytes, the testbench holds {EXPECT_BYTES}")
+    if traffic is not None:
+        checks.append(f"traffic {traffic[0]} {traffic[1]}")
+    expect.to_hex(os.path.join(out, "expect.hex"))
+    with open(os.path.join(out, "checks.txt"), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(checks) + "\n")
+    with open(os.path.join(out, "jobs.txt"), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(job_text) + "\n")
+
+    # Jobs started before a reset are pushed directly over APB, then the
+    # script cuts them off in one of two ways
+    if pre_descs:
+        with open(os.path.join(out, "pre.apb"), "w", encoding="utf-8") as handle:
+            for desc in pre_descs:
+                for address, value in sorted(model.desc_registers(desc).items()):
+                    handle.write(f"w {address:03x} {value:08x}\n")
+                handle.write("w 0a0 00000001\n")
+            handle.write("wait_start\n")
+            handle.write(f"wait {RESET_DELAY:x}\n")
+            if reset_kind == "idle":
+                handle.write("w 00c 00000001\n")
+                handle.write(f"w 01c {pre_descs[-1].tag:08x}\n")
+                handle.write("poll 010 00000002 00000002\n")
+                handle.write("reset_engine\n")
+            else:
+                handle.write("wait_traffic\n")
+                handle.write("reset_all\n")
+    return job_descs
+
+
+# Cases
+def feature_job(tag, **enables):
+    fields = {"uniq_ratio": 4, "lr_thresh": 1, "conf_shift": 2}
+    fields.update(enables)
+    return Job(tag, 96, 10, groups=2, dmin=0, lmesh="shift:0.25", rmesh="identity", **fields)
+
+
+FEATURE_CASES = {
+    "feat_subpix": {"subpix_en": 1},
+    "feat_unique": {"uniq_en": 1},
+    "feat_lr": {"lr_en": 1},
+    "feat_median": {"median_en": 1},
+    "feat_conf": {"conf_en": 1},
+    "feat_all": {"subpix_en": 1, "uniq_en": 1, "lr_en": 1, "median_en": 1, "conf_en": 1},
+}
+
+
+def bad_jobs():
+    """Descriptors that each break one rule of the descriptor check."""
+    top = 1 << 32
+    cases = [
+        {"width": 24},
+        {"width": 1936},
+        {"width": 0},
+        {"height": 0},
+        {"height": 1281},
+        {"groups": 0},
+        {"dmin": 193, "groups": 1},
+        {"dmin": 65, "groups": 3},
+        {"left_base": None},
+        {"map_stride": "short"},
+        {"lmesh_stride": "short"},
+        {"map_base": top - 64},
+        {"hist_base": top - 1008},
+        {"watchdog": 0},
+    ]
+    jobs = []
+    for number, change in enumerate(cases):
+        job = Job(0x40 + number, 32, 4, groups=1)
+        job.bad = change
+        jobs.append(job)
+    return jobs
+
+
+def apply_bad(desc, change):
+    for name, value in change.items():
+        if name == "left_base":
+            desc.left_base += 8
+        elif value == "short":
+            field = name.replace("_stride", "")
+            row_bytes = 2 * desc.width if field == "map" else model.mesh_row_bytes(desc)
+            setattr(desc, name, row_bytes - 16)
+        else:
+            setattr(desc, name, value)
+
+
+def case_jobs(case, height_arg):
+    """The jobs of a case, and the jobs started before a mid-frame reset."""
+    if case == "smoke":
+        return [Job(1, 64, 8)], []
+    if case == "range64":
+        return [Job(2, 128, 16, groups=1, lmesh="shift", rmesh="shift:-0.5")], []
+    if case == "range128":
+        return [Job(3, 192, 12, groups=2, lmesh="shift")], []
+    if case == "range192":
+        return [Job(4, 256, 10, groups=3, rmesh="shift:0.75")], []
+    if case == "dmin_small":
+        return [Job(5, 160, 8, groups=2, dmin=3), Job(6, 96, 5, groups=1, dmin=1, scene="edge")], []
+    if case == "dmin_large":
+        return [Job(7, 320, 6, groups=3, dmin=64), Job(8, 320, 5, groups=1, dmin=192),
+                Job(9, 256, 4, groups=2, dmin=128)], []
+    if case == "width16":
+        return [Job(10, 16, 9, groups=1), Job(11, 16, 2, groups=3, dmin=2)], []
+    if case == "width1920":
+        return [Job(12, 1920, 2, groups=3, lmesh="shift")], []
+    if case == "height1":
+        return [Job(13, 128, 1, groups=1), Job(14, 48, 1, groups=2, dmin=5)], []
+    if case == "height2":
+        return [Job(15, 96, 2, groups=2)], []
+    if case == "height_odd":
+        return [Job(16, 80, 33, groups=1, lmesh="shift"), Job(17, 32, 7, groups=1)], []
+    if case == "height32":
+        return [Job(18, 64, 32, groups=1)], []
+    if case == "height64":
+        return [Job(19, 48, 64, groups=1, lmesh="rotate:1.0")], []
+    if case == "mesh_outside":
+        return [Job(20, 128, 16, lmesh="outside", rmesh="outside:1.2"),
+                Job(21, 96, 12, lmesh="far", rmesh="far:2"),
+                Job(22, 64, 8, lmesh="shift:-40", rmesh="shift:20")], []
+    if case == "mesh_warp":
+        return [Job(23, 128, 20, lmesh="rotate", rmesh="barrel"),
+                Job(24, 96, 16, lmesh="spread", rmesh="zoom:0.7")], []
+    if case == "textureless":
+        return [Job(25, 96, 12, scene="flat"), Job(26, 128, 10, groups=2, dmin=4, scene="patch")], []
+    if case == "queue4":
+        return [Job(27, 64, 8, groups=1, dmin=0), Job(28, 128, 6, groups=3, dmin=10, lmesh="shift"),
+                Job(29, 48, 12, groups=2, dmin=40), Job(30, 96, 5, groups=1, dmin=100)], []
+    if case == "traffic":
+        return [Job(31, 128, 12, groups=2, dmin=2, lmesh="shift", rmesh="rotate:0.5"),
+                Job(32, 64, 6, groups=1)], []
+    if case == "zoom_stale":
+        # Source rows advance 0.7 per output row, so the window still moves
+        # and new rows are read while the last output rows are written
+        return [Job(33, 32, 224, groups=1, lmesh="zoomtop", rmesh="zoomtop"), Job(34, 64, 8, groups=1)], []
+    if case in ("reset_mid", "reset_idle"):
+        # The first job is taller than the line cache, so source rows are
+        # still being read when its map writes start
+        return [Job(36, 64, 8, groups=1)], [Job(35, 128, 96, groups=1)]
+    if case == "perf":
+        return [Job(37, 1920, height_arg, groups=3, dmin=0, lmesh="shift:0.25", rmesh="shift:-0.25")], []
+    raise SystemExit(f"unknown case {case}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--height", type=int, default=32, help="map height of the perf case")
+    args = parser.parse_args()
+
+    if args.case in FEATURE_CASES:
+        # The testbench picks one set by the FEATURES register
+        enables = FEATURE_CASES[args.case]
+        jobs = [feature_job(50, **enables)]
+        needed = sum(FEATURE_BITS[name] for name in enables)
+        write_vectors(os.path.join(args.out, "built"), jobs, args.seed, model.FEATURES_ALL)
+        write_vectors(os.path.join(args.out, "absent"), jobs, args.seed, model.FEATURES_ALL & ~needed,
+                      traffic=(0, 0))
+        print(f"{args.case}: needs FEATURES {needed:#x}")
+        return
+
+    if args.case == "bad_desc":
+        jobs = bad_jobs()
+        rng = np.random.default_rng(args.seed)
+        allocator = Allocator(rng)
+        memory = model.Memory()
+        checks_rng = np.random.default_rng(args.seed + 1)
+        for job in jobs:
+            job.place = False
+        # Build the descriptors once to break them, then let the model decide
+        descs, regions = [], []
+        for job in jobs:
+            desc = build_desc(job, checks_rng, allocator, memory)
+            regions.append((desc.map_base, desc.map_stride, desc.width, desc.height, desc.hist_base))
+            apply_bad(desc, job.bad)
+            if model.check_descriptor(desc):
+                raise SystemExit(f"job {job.tag}: {job.bad} passes the model's descriptor check")
+            descs.append(desc)
+        write_bad_vectors(args.out, descs, regions, memory)
+        return
+
+    jobs, pre_jobs = case_jobs(args.case, args.height)
+    descs = write_vectors(args.out, jobs, args.seed, model.FEATURES_ALL, pre_jobs,
+                          reset_kind="idle" if args.case == "reset_idle" else "mid")
+    for desc in descs:
+        print(f"job {desc.tag}: {desc.width}x{desc.height}, dmin {desc.dmin}, {desc.groups} groups")
+
+
+def write_bad_vectors(out, descs, regions, memory):
+    """Bad descriptors: a BAD_DESC status each, no bus transfer, nothing written."""
+    os.makedirs(out, exist_ok=True)
+    memory.to_hex(os.path.join(out, "mem.hex"))
+    expect = model.Memory()
+    offset = 0
+    checks, job_text = [], []
+    # The regions as placed before each descriptor was broken must stay as they are
+    for desc, (map_base, map_stride, width, height, hist_base) in zip(descs, regions):
+        result = model.run_job(desc, memory.copy(), features=model.FEATURES_ALL)
+        if result.status.cause != model.CAUSE_BAD_DESC:
+            raise SystemExit(f"job {desc.tag}: model gives cause {result.status.cause}, not BAD_DESC")
+        job_text += job_lines(desc, result)
+        checks.append(f"status {desc.tag} {result.status.cause}")
+        map_low, map_high = region_span(map_base, map_stride, height, 2 * width)
+        expect.write(offset, memory.read(map_low, map_high - map_low))
+        checks.append(f"map {desc.tag} {map_low} {map_stride} {width} {height} {offset}")
+        offset = (offset + map_high - map_low + 15) // 16 * 16
+        expect.write(offset, memory.read(hist_base, model.HIST_BYTES))
+        checks.append(f"hist {desc.tag} {hist_base} {offset}")
+        offset += model.HIST_BYTES
+    checks.append("traffic 0 0")
+    expect.to_hex(os.path.join(out, "expect.hex"))
+    with open(os.path.join(out, "checks.txt"), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(checks) + "\n")
+    with open(os.path.join(out, "jobs.txt"), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(job_text) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,106 @@
+#!/usr/bin/env python3
+"""Strip rate and frame rate from the logs of the two performance tests."""
+
+import argparse
+import os
+import sys
+
+CLOCK_HZ = 425e6
+FRAME_WIDTH = 1920
+FRAME_HEIGHT = 1280
+TARGET_CYCLES_PER_PIXEL = 3.2
+TARGET_FRAMES_PER_SECOND = 30.0
+TESTS = ("top_perf_1920x32", "top_perf_1920x64")
+
+# Events of the PERF line, in cycles from the first descriptor write
+EVENTS = (
+    ("start", "job start (descriptor taken)"),
+    ("first_ar", "first AR"),
+    ("first_mesh_beat", "first mesh beat"),
+    ("first_image_beat", "first image beat"),
+    ("last_image_beat", "last image beat"),
+    ("first_aw", "first AW"),
+    ("hist_aw", "histogram AW"),
+    ("last_b", "last B"),
+    ("push", "status push"),
+)
+
+
+def read_perf(log):
+    """The PERF line and the verdict of one test log."""
+    if not os.path.exists(log):
+        raise SystemExit(f"{log} is missing, run the performance tests first")
+    perf, verdict = None, None
+    with open(log, encoding="utf-8", errors="replace") as handle:
+        for line in handle:
+            if line.startswith("PERF "):
+                if perf is not None:
+                    raise SystemExit(f"{log}: more than one PERF line")
+                perf = dict(item.split("=", 1) for item in line.split()[1:])
+            if "TEST PASSED" in line or "TEST FAILED" in line:
+                verdict = line.strip()
+    if perf is None:
+        raise SystemExit(f"{log}: no PERF line")
+    if verdict is None:
+        raise SystemExit(f"{log}: no TEST PASSED or TEST FAILED line")
+    for key in ("width", "height", "groups", "cause", "cycles", "cycles_per_pixel") + tuple(e for e, _ in EVENTS):
+        if key not in perf:
+            raise SystemExit(f"{log}: PERF line has no {key}")
+    return perf, verdict
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True, help="output folder of dv/run_tests.py for perf.tests")
+    args = parser.parse_args()
+
+    results = {}
+    failures = []
+    for test in TESTS:
+        perf, verdict = read_perf(os.path.join(args.out, test, "run.log"))
+        results[test] = perf
+        print(f"{test}: {verdict}")
+        if "TEST PASSED" not in verdict:
+            failures.append(f"{test} failed its checks, so its figures are not a result")
+
+    short, tall = results[TESTS[0]], results[TESTS[1]]
+    for name, perf, rows in ((TESTS[0], short, 32), (TESTS[1], tall, 64)):
+        shape = (int(perf["width"]), int(perf["height"]), int(perf["groups"]))
+        if shape != (FRAME_WIDTH, rows, 3):
+            raise SystemExit(f"{name} ran a {shape[0]}x{shape[1]} job at {64 * shape[2]} levels, "
+                             f"not 1920x{rows} at 192")
+    print()
+    print(f"{'event (cycles from the first descriptor write)':48} {'1920x32':>10} {'1920x64':>10}")
+    for key, label in EVENTS:
+        print(f"{label:48} {int(short[key]):>10} {int(tall[key]):>10}")
+    for name, perf in ((TESTS[0], short), (TESTS[1], tall)):
+        if int(perf["cause"]) != 0:
+            failures.append(f"{name} ended with cause {perf['cause']}")
+    print(f"{'cycles per output pixel':48} {float(short['cycles_per_pixel']):>10.3f} "
+          f"{float(tall['cycles_per_pixel']):>10.3f}")
+
+    # Two strips give a fixed part and a per-row part
+    cycles_short, cycles_tall = int(short["cycles"]), int(tall["cycles"])
+    rows_short, rows_tall = int(short["height"]), int(tall["height"])
+    per_row = (cycles_tall - cycles_short) / (rows_tall - rows_short)
+    fixed = cycles_short - per_row * rows_short
+    frame = fixed + per_row * FRAME_HEIGHT
+    rate = CLOCK_HZ / frame
+    print(f"{'cycles per row (from the two strips)':48} {per_row:>10.1f}")
+    print(f"{'fixed cycles per job':48} {fixed:>10.0f}")
+    print(f"{'1920x1280 frame, cycles':48} {frame:>10.0f}")
+    print(f"{'frame pairs per second at 425 MHz':48} {rate:>10.1f}")
+
+    if float(short["cycles_per_pixel"]) > TARGET_CYCLES_PER_PIXEL:
+        failures.append(f"1920x32 strip at {float(short['cycles_per_pixel']):.3f} cycles per pixel, "
+                        f"required at most {TARGET_CYCLES_PER_PIXEL}")
+    if rate < TARGET_FRAMES_PER_SECOND:
+        failures.append(f"{rate:.1f} frame pairs per second, required {TARGET_FRAMES_PER_SECOND:.0f}")
+    for failure in failures:
+        print(f"FAIL {failure}")
+    print("performance: " + ("met" if not failures else "not met"))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
