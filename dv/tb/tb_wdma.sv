@@ -1,0 +1,848 @@
+// Unit bench for cnk_wdma, selected with +bench=wdma
+module tb_wdma;
+  import cnk_pkg::*;
+
+  localparam int unsigned WRITE_LIMIT = 8;
+  localparam int unsigned MEM_BYTES = 2 ** 21;
+  localparam longint unsigned MEM_SIZE = 64'(MEM_BYTES);
+  localparam longint unsigned WATCHDOG_CYCLES = 200_000;
+  localparam int unsigned MAX_ROWS = 128;
+
+  typedef struct {
+    int unsigned width;
+    int unsigned height;
+    longint unsigned map_base;
+    longint unsigned map_stride;
+    longint unsigned hist_base;
+    int unsigned wr_lat_min;
+    int unsigned wr_lat_max;
+    int unsigned ready_pct;
+    int unsigned valid_pct;
+    int unsigned invalid_pct;
+    bit single_bin;
+    int unsigned min_outstanding;
+  } job_cfg_t;
+
+  typedef struct {
+    longint unsigned addr;
+    int unsigned beats;
+  } burst_t;
+
+  // Bench control
+  logic clk;
+  logic rst_n;
+  bit selected;
+  string bench_name;
+  string test_name;
+  int unsigned test_seed;
+  logic [31:0] random_state;
+  longint unsigned cycle;
+  bit failed;
+
+  // DUT ports
+  cnk_desc_t desc;
+  logic start;
+  logic clear;
+  logic stop_issue;
+  logic opix_valid;
+  logic opix_ready;
+  cnk_opix_t opix;
+  logic awvalid;
+  logic awready;
+  logic [AXI_ID_W-1:0] awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [AXI_LEN_W-1:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic wvalid;
+  logic wready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic wlast;
+  logic bvalid;
+  logic bready;
+  logic [AXI_ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic idle;
+  logic done;
+  cnk_axi_err_t err;
+  logic unused_arready;
+
+  // Memory side, driven by the bench instead of the DUT in the checker test
+  logic bench_drive;
+  logic bench_awvalid;
+  logic [AXI_ADDR_W-1:0] bench_awaddr;
+  logic [AXI_LEN_W-1:0] bench_awlen;
+  logic [2:0] bench_awsize;
+  logic bench_wvalid;
+  logic [AXI_DATA_W-1:0] bench_wdata;
+  logic bench_wlast;
+  logic mem_awvalid;
+  logic [AXI_ADDR_W-1:0] mem_awaddr;
+  logic [AXI_LEN_W-1:0] mem_awlen;
+  logic [2:0] mem_awsize;
+  logic mem_wvalid;
+  logic [AXI_DATA_W-1:0] mem_wdata;
+  logic mem_wlast;
+  logic mem_bvalid;
+  logic mem_bready;
+
+  assign mem_awvalid = bench_drive ? bench_awvalid : awvalid;
+  assign mem_awaddr = bench_drive ? bench_awaddr : awaddr;
+  assign mem_awlen = bench_drive ? bench_awlen : awlen;
+  assign mem_awsize = bench_drive ? bench_awsize : awsize;
+  assign mem_wvalid = bench_drive ? bench_wvalid : wvalid;
+  assign mem_wdata = bench_drive ? bench_wdata : wdata;
+  assign mem_wlast = bench_drive ? bench_wlast : wlast;
+  assign mem_bready = bench_drive || bready;
+  assign bvalid = mem_bvalid && !bench_drive;
+  logic unused_rvalid;
+  logic [AXI_ID_W-1:0] unused_rid;
+  logic [AXI_DATA_W-1:0] unused_rdata;
+  logic [1:0] unused_rresp;
+  logic unused_rlast;
+
+  // Producer and checker state
+  job_cfg_t cfg;
+  bit producing;
+  logic [15:0] pixels[MAX_ROWS][];
+  int unsigned next_col[MAX_ROWS];
+  int unsigned active_rows[$];
+  int unsigned next_row_to_start;
+  int unsigned rows_finished;
+  int unsigned hist_expected[256];
+  logic [7:0] expected[MEM_BYTES];
+  burst_t map_bursts[$];
+  burst_t hist_bursts[$];
+  longint unsigned error_base;
+  longint unsigned error_size;
+  logic [1:0] error_resp;
+  longint unsigned first_error_addr;
+  longint unsigned first_error_expected;
+  int unsigned errors_seen;
+  int unsigned errors_expected;
+  bit stop_seen;
+  logic prev_awvalid;
+  logic prev_awready;
+  longint unsigned pixels_sent;
+  longint unsigned first_pixel_cycle;
+  longint unsigned last_pixel_cycle;
+
+  cnk_wdma #(
+      .OUTSTANDING(WRITE_LIMIT)
+  ) u_dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_desc      (desc),
+      .i_start     (start),
+      .i_clear     (clear),
+      .i_stop_issue(stop_issue),
+      .i_opix_valid(opix_valid),
+      .o_opix_ready(opix_ready),
+      .i_opix      (opix),
+      .o_awvalid   (awvalid),
+      .i_awready   (awready),
+      .o_awid      (awid),
+      .o_awaddr    (awaddr),
+      .o_awlen     (awlen),
+      .o_awsize    (awsize),
+      .o_awburst   (awburst),
+      .o_wvalid    (wvalid),
+      .i_wready    (wready),
+      .o_wdata     (wdata),
+      .o_wstrb     (wstrb),
+      .o_wlast     (wlast),
+      .i_bvalid    (bvalid),
+      .o_bready    (bready),
+      .i_bid       (bid),
+      .i_bresp     (bresp),
+      .o_idle      (idle),
+      .o_done      (done),
+      .o_err       (err)
+  );
+
+  cnk_axi_mem #(
+      .MEM_BYTES(MEM_BYTES)
+  ) u_mem (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_arvalid(1'b0),
+      .o_arready(unused_arready),
+      .i_arid   ('0),
+      .i_araddr ('0),
+      .i_arlen  ('0),
+      .i_arsize ('0),
+      .i_arburst('0),
+      .o_rvalid (unused_rvalid),
+      .i_rready (1'b0),
+      .o_rid    (unused_rid),
+      .o_rdata  (unused_rdata),
+      .o_rresp  (unused_rresp),
+      .o_rlast  (unused_rlast),
+      .i_awvalid(mem_awvalid),
+      .o_awready(awready),
+      .i_awid   (awid),
+      .i_awaddr (mem_awaddr),
+      .i_awlen  (mem_awlen),
+      .i_awsize (mem_awsize),
+      .i_awburst(awburst),
+      .i_wvalid (mem_wvalid),
+      .o_wready (wready),
+      .i_wdata  (mem_wdata),
+      .i_wstrb  (wstrb),
+      .i_wlast  (mem_wlast),
+      .o_bvalid (mem_bvalid),
+      .i_bready (mem_bready),
+      .o_bid    (bid),
+      .o_bresp  (bresp)
+  );
+
+  // Helpers
+  function automatic logic [31:0] bench_random();
+    random_state = random_state ^ (random_state << 13);
+    random_state = random_state ^ (random_state >> 17);
+    random_state = random_state ^ (random_state << 5);
+    return random_state;
+  endfunction
+
+  function automatic int unsigned random_range(input int unsigned low, input int unsigned high);
+    return low + (bench_random() % (high - low + 1));
+  endfunction
+
+  function automatic logic [7:0] background(input longint unsigned addr);
+    logic [31:0] a;
+    a = 32'(addr ^ (addr >> 32));
+    return a[7:0] ^ (a[15:8] * 8'd53) ^ (a[23:16] * 8'd71) ^ a[31:24] ^ 8'hA5;
+  endfunction
+
+  function automatic void fail(input string message);
+    if (!failed) begin
+      $display("TEST FAILED: wdma test=%s seed=%0d cycle=%0d %s", test_name, test_seed, cycle,
+               message);
+    end
+    failed = 1'b1;
+  endfunction
+
+  function automatic bit range_in_error(input longint unsigned addr, input longint unsigned bytes);
+    if (addr + bytes > MEM_SIZE) return 1'b1;
+    return error_size != 0 && addr < error_base + error_size && error_base < addr + bytes;
+  endfunction
+
+  // Bursts of one region split at 256-byte blocks
+  function automatic void split_region(input longint unsigned addr, input int unsigned beats,
+                                       ref burst_t bursts[$]);
+    while (beats != 0) begin
+      int unsigned len;
+      len = 16 - int'((addr / 16) % 16);
+      if (len > beats) len = beats;
+      bursts.push_back('{addr: addr, beats: len});
+      addr += longint'(len) * 16;
+      beats -= len;
+    end
+  endfunction
+
+  // Pixels, expected memory image and bursts of one job
+  function automatic void plan_job();
+    for (int unsigned bin = 0; bin < 256; bin++) hist_expected[bin] = 0;
+    map_bursts.delete();
+    hist_bursts.delete();
+    for (int unsigned row = 0; row < cfg.height; row++) begin
+      logic [7:0] common_bin;
+      pixels[row] = new[cfg.width];
+      common_bin  = 8'(random_range(0, 255));
+      for (int unsigned col = 0; col < cfg.width; col++) begin
+        logic [15:0] value;
+        if (random_range(1, 100) <= cfg.invalid_pct) begin
+          value = {4'(random_range(8, 11)), 12'h000};
+        end else if (cfg.single_bin) begin
+          value = {4'(random_range(0, 7)), common_bin, 4'(random_range(0, 15))};
+        end else begin
+          value = {4'(random_range(0, 7)), 12'(random_range(0, 4095))};
+        end
+        pixels[row][col] = value;
+        if (!value[15]) hist_expected[value[11:4]]++;
+      end
+      split_region(cfg.map_base + longint'(row) * cfg.map_stride, cfg.width / 8, map_bursts);
+    end
+    split_region(cfg.hist_base, 64, hist_bursts);
+    errors_expected = 0;
+    first_error_expected = '1;
+    foreach (map_bursts[index]) begin
+      if (range_in_error(map_bursts[index].addr, longint'(map_bursts[index].beats) * 16)) begin
+        errors_expected++;
+        if (map_bursts[index].addr < first_error_expected) begin
+          first_error_expected = map_bursts[index].addr;
+        end
+      end
+    end
+    foreach (hist_bursts[index]) begin
+      if (range_in_error(hist_bursts[index].addr, longint'(hist_bursts[index].beats) * 16)) begin
+        errors_expected++;
+        if (first_error_expected == '1) first_error_expected = hist_bursts[index].addr;
+      end
+    end
+  endfunction
+
+  // Memory expected after a complete job: bursts with an error response are
+  // not written by the memory model
+  function automatic void build_expected();
+    for (int unsigned addr = 0; addr < MEM_BYTES; addr++) begin
+      expected[addr] = u_mem.mem[addr];
+    end
+    foreach (map_bursts[index]) begin
+      if (!range_in_error(map_bursts[index].addr, longint'(map_bursts[index].beats) * 16)) begin
+        for (
+            int unsigned byte_index = 0; byte_index < map_bursts[index].beats * 16; byte_index++
+        ) begin
+          longint unsigned addr;
+          longint unsigned offset;
+          int unsigned row;
+          int unsigned col;
+          addr = map_bursts[index].addr + 64'(byte_index);
+          offset = addr - cfg.map_base;
+          row = int'(offset / cfg.map_stride);
+          col = int'((offset % cfg.map_stride) / 2);
+          if (row >= MAX_ROWS) row = MAX_ROWS - 1;
+          expected[21'(addr)] = (addr % 2 == 0) ? pixels[row][col][7:0] : pixels[row][col][15:8];
+        end
+      end
+    end
+    foreach (hist_bursts[index]) begin
+      if (!range_in_error(hist_bursts[index].addr, longint'(hist_bursts[index].beats) * 16)) begin
+        for (
+            int unsigned byte_index = 0; byte_index < hist_bursts[index].beats * 16; byte_index++
+        ) begin
+          longint unsigned addr;
+          int unsigned offset;
+          addr = hist_bursts[index].addr + 64'(byte_index);
+          offset = int'(addr - cfg.hist_base);
+          expected[21'(addr)] = 8'(hist_expected[offset/4] >> (8 * (offset % 4)));
+        end
+      end
+    end
+  endfunction
+
+  function automatic void set_descriptor();
+    desc = '0;
+    desc.width = cnk_col_t'(cfg.width);
+    desc.height = cnk_row_t'(cfg.height);
+    desc.map_base = 32'(cfg.map_base);
+    desc.map_stride = 32'(cfg.map_stride);
+    desc.hist_base = 32'(cfg.hist_base);
+  endfunction
+
+  function automatic void default_cfg(input int unsigned width, input int unsigned height);
+    cfg.width = width;
+    cfg.height = height;
+    cfg.map_base = 64'h0001_0000;
+    cfg.map_stride = 64'(2 * width);
+    cfg.hist_base = 64'h0018_0000;
+    cfg.wr_lat_min = 0;
+    cfg.wr_lat_max = 0;
+    cfg.ready_pct = 100;
+    cfg.valid_pct = 100;
+    cfg.invalid_pct = 20;
+    cfg.single_bin = 1'b0;
+    cfg.min_outstanding = 0;
+    error_base = 0;
+    error_size = 0;
+    error_resp = AXI_RESP_OKAY;
+  endfunction
+
+  function automatic void choose_cfg();
+    // Jobs above MAX_ROWS rows do not fit the bench arrays
+    case (test_name)
+      "basic": default_cfg(64, 4);
+      "unaligned": begin
+        default_cfg(256, 8);
+        cfg.map_base   = 64'h0001_0130;
+        cfg.map_stride = 592;
+        cfg.hist_base  = 64'h0018_0FB0;
+        cfg.wr_lat_max = 60;
+        cfg.ready_pct  = 50;
+        cfg.valid_pct  = 70;
+      end
+      "outstanding": begin
+        default_cfg(16, 96);
+        cfg.map_stride = 48;
+        cfg.wr_lat_min = 800;
+        cfg.wr_lat_max = 850;
+        cfg.min_outstanding = 8;
+      end
+      "latency_range": begin
+        default_cfg(128, 16);
+        cfg.map_base   = 64'h0002_00E0;
+        cfg.map_stride = 400;
+        cfg.wr_lat_max = 850;
+        cfg.ready_pct  = 70;
+        cfg.valid_pct  = 60;
+      end
+      "same_bin": begin
+        default_cfg(512, 6);
+        cfg.invalid_pct = 5;
+        cfg.single_bin  = 1'b1;
+        cfg.wr_lat_max  = 10;
+      end
+      "slverr": begin
+        default_cfg(384, 6);
+        cfg.wr_lat_max = 100;
+        cfg.ready_pct = 80;
+        error_base = cfg.map_base + 3 * cfg.map_stride + 300;
+        error_size = 8;
+        error_resp = AXI_RESP_SLVERR;
+      end
+      "hist_decerr": begin
+        default_cfg(64, 6);
+        cfg.hist_base = 64'h0018_0070;
+        cfg.wr_lat_max = 30;
+        error_base = cfg.hist_base + 520;
+        error_size = 700;
+        error_resp = AXI_RESP_DECERR;
+      end
+      "mem_checks": default_cfg(16, 1);
+      "dense": begin
+        default_cfg(1920, 4);
+        cfg.wr_lat_min  = 200;
+        cfg.wr_lat_max  = 200;
+        cfg.invalid_pct = 10;
+      end
+      "stop", "reset": begin
+        default_cfg(1920, 8);
+        cfg.wr_lat_min = 100;
+        cfg.wr_lat_max = 850;
+        cfg.ready_pct  = 60;
+        cfg.valid_pct  = 80;
+      end
+      default: begin
+        fail($sformatf("unknown test '%s'", test_name));
+        default_cfg(16, 1);
+      end
+    endcase
+  endfunction
+
+  // Producer: up to two rows in flight, each in column order
+  // Bench state is updated with blocking assignments inside these processes,
+  // and DUT inputs are driven with nonblocking ones.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (selected) begin
+      cycle++;
+      if (!rst_n) begin
+        opix_valid <= 1'b0;
+        if (awvalid || wvalid || bready || opix_ready) begin
+          fail($sformatf(
+               "awvalid=%0d wvalid=%0d bready=%0d opix_ready=%0d during reset",
+               awvalid,
+               wvalid,
+               bready,
+               opix_ready
+               ));
+        end
+      end else if (producing) begin
+        if (opix_valid && opix_ready) begin
+          int unsigned row;
+          row = int'(opix.row);
+          pixels_sent++;
+          last_pixel_cycle = cycle;
+          if (pixels_sent == 1) first_pixel_cycle = cycle;
+          next_col[row]++;
+          if (next_col[row] == cfg.width) begin
+            foreach (active_rows[index]) begin
+              if (active_rows[index] == row) begin
+                active_rows.delete(index);
+                break;
+              end
+            end
+            rows_finished++;
+          end
+        end
+        if (!opix_valid || opix_ready) begin
+          while (active_rows.size() < 2 && next_row_to_start < cfg.height &&
+                 (active_rows.size() == 0 || random_range(
+              1, 100
+          ) <= 10)) begin
+            active_rows.push_back(next_row_to_start);
+            next_row_to_start++;
+          end
+          if (active_rows.size() != 0 && random_range(1, 100) <= cfg.valid_pct) begin
+            int unsigned row;
+            row = active_rows[random_range(0, active_rows.size()-1)];
+            if (row >= MAX_ROWS) fail($sformatf("row %0d beyond the bench limit", row));
+            opix_valid <= 1'b1;
+            opix.row   <= cnk_row_t'(row);
+            opix.col   <= cnk_col_t'(next_col[row]);
+            opix.last  <= next_col[row] == cfg.width - 1;
+            opix.data  <= pixels[row][next_col[row]];
+          end else begin
+            opix_valid <= 1'b0;
+          end
+        end
+      end else begin
+        opix_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Address, response and error monitor
+  always @(posedge clk) begin
+    if (selected && rst_n) begin
+      if (awvalid && (!prev_awvalid || prev_awready)) begin
+        if (stop_seen) begin
+          fail($sformatf("new AW 0x%08x after stop_issue", awaddr));
+        end
+      end
+      prev_awvalid = awvalid;
+      prev_awready = awready;
+      if (stop_issue) stop_seen = 1'b1;
+      if (err.valid) begin
+        errors_seen++;
+        if (first_error_addr == '1) begin
+          first_error_addr = longint'(err.addr);
+          if (err.resp != error_resp) begin
+            fail($sformatf("error resp expected %0d got %0d", error_resp, err.resp));
+          end
+        end
+      end
+    end else if (selected) begin
+      prev_awvalid = 1'b0;
+      prev_awready = 1'b0;
+    end
+  end
+
+  /* verilator lint_on BLKSEQ */
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (selected && cycle > WATCHDOG_CYCLES) begin
+      fail("watchdog expired");
+      $finish;
+    end
+  end
+
+  // Stimulus
+  task automatic pulse_start();
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+  endtask
+
+  task automatic pulse_clear();
+    clear <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
+  endtask
+
+  task automatic start_job();
+    plan_job();
+    for (int unsigned row = 0; row < MAX_ROWS; row++) next_col[row] = 0;
+    active_rows.delete();
+    next_row_to_start = 0;
+    rows_finished = 0;
+    errors_seen = 0;
+    first_error_addr = '1;
+    stop_seen = 1'b0;
+    pixels_sent = 0;
+    u_mem.clear_errors();
+    if (error_size != 0) u_mem.add_error(error_base, error_size, error_resp);
+    u_mem.configure(0, 0, cfg.wr_lat_min, cfg.wr_lat_max, cfg.ready_pct, test_seed);
+    u_mem.clear_statistics();
+    set_descriptor();
+    pulse_start();
+    producing = 1'b1;
+  endtask
+
+  task automatic check_memory();
+    int unsigned mismatches;
+    mismatches = 0;
+    for (int unsigned addr = 0; addr < MEM_BYTES; addr++) begin
+      if (u_mem.mem[addr] != expected[addr]) begin
+        if (mismatches == 0) begin
+          fail($sformatf(
+               "memory byte 0x%06x expected %02x got %02x", addr, expected[addr], u_mem.mem[addr]));
+        end
+        mismatches++;
+      end
+    end
+    if (mismatches != 0) $display("wdma test=%s: %0d bytes differ", test_name, mismatches);
+  endtask
+
+  task automatic finish_job();
+    build_expected();
+    while (!done && !failed) @(posedge clk);
+    producing = 1'b0;
+    if (rows_finished != cfg.height) begin
+      fail($sformatf("done after %0d of %0d rows", rows_finished, cfg.height));
+    end
+    repeat (8) begin
+      @(posedge clk);
+      if (!done) fail("o_done fell before clear");
+    end
+    if (!idle) fail("done but not idle");
+    if (u_mem.writes_outstanding() != 0) begin
+      fail($sformatf("memory still has %0d writes outstanding", u_mem.writes_outstanding()));
+    end
+    if (u_mem.write_bursts != map_bursts.size() + hist_bursts.size()) begin
+      fail($sformatf(
+           "write bursts expected %0d got %0d",
+           map_bursts.size() + hist_bursts.size(),
+           u_mem.write_bursts
+           ));
+    end
+    if (errors_seen != errors_expected) begin
+      fail($sformatf("error responses expected %0d got %0d", errors_expected, errors_seen));
+    end
+    if (errors_expected != 0 && first_error_addr != first_error_expected) begin
+      fail($sformatf(
+           "first error address expected 0x%08x got 0x%08x", first_error_expected, first_error_addr
+           ));
+    end
+    if (u_mem.max_writes_outstanding > WRITE_LIMIT) begin
+      fail($sformatf(
+           "%0d bursts outstanding, the limit is %0d", u_mem.max_writes_outstanding, WRITE_LIMIT));
+    end
+    if (u_mem.max_writes_outstanding < cfg.min_outstanding) begin
+      fail($sformatf(
+           "writes outstanding reached %0d, expected at least %0d",
+           u_mem.max_writes_outstanding,
+           cfg.min_outstanding
+           ));
+    end
+    check_memory();
+    $display("wdma test=%s: %0d pixels in %0d cycles, %0d bursts, max writes outstanding %0d",
+             test_name, pixels_sent, last_pixel_cycle - first_pixel_cycle + 1, u_mem.write_bursts,
+             u_mem.max_writes_outstanding);
+    pulse_clear();
+    @(posedge clk);
+    if (done) fail("o_done still set after clear");
+  endtask
+
+  // Stops or resets the running job at a random point under traffic
+  task automatic interrupt_job(input bit by_reset);
+    int unsigned delay;
+    delay = random_range(1000, 12000);
+    repeat (delay) @(posedge clk);
+    if (by_reset) begin
+      rst_n <= 1'b0;
+      producing = 1'b0;
+      repeat (random_range(1, 5)) @(posedge clk);
+      rst_n <= 1'b1;
+      $display("wdma test=%s: reset after %0d cycles", test_name, delay);
+    end else begin
+      stop_issue <= 1'b1;
+      @(posedge clk);
+      while (!idle && !failed) @(posedge clk);
+      producing = 1'b0;
+      if (u_mem.writes_outstanding() != 0) begin
+        fail($sformatf("idle with %0d writes outstanding in memory", u_mem.writes_outstanding()));
+      end
+      // Every 16-byte beat is either untouched or holds its pixels
+      build_expected();
+      for (int unsigned addr = 0; addr < MEM_BYTES; addr += 16) begin
+        bit untouched;
+        bit written;
+        untouched = 1'b1;
+        written   = 1'b1;
+        for (int unsigned lane = 0; lane < 16; lane++) begin
+          if (u_mem.mem[addr+lane] != background(64'(addr + lane))) untouched = 1'b0;
+          if (u_mem.mem[addr+lane] != expected[addr+lane]) written = 1'b0;
+        end
+        if (!untouched && !written) begin
+          fail($sformatf("beat 0x%06x neither untouched nor complete after stop", addr));
+        end
+      end
+      $display("wdma test=%s: stopped after %0d cycles, drained at cycle %0d, %0d bursts",
+               test_name, delay, cycle, u_mem.write_bursts);
+      stop_issue <= 1'b0;
+      pulse_clear();
+    end
+  endtask
+
+  // Checker test: the memory model must flag each bad write and take W beats
+  // that arrive before their AW
+  task automatic bench_aw(input logic [31:0] addr, input logic [7:0] len, input logic [2:0] size);
+    bench_awvalid <= 1'b1;
+    bench_awaddr  <= addr;
+    bench_awlen   <= len;
+    bench_awsize  <= size;
+    do @(posedge clk); while (!awready);
+    bench_awvalid <= 1'b0;
+    // The memory model takes the handshake in this same time step
+    @(posedge clk);
+  endtask
+
+  task automatic bench_w(input logic [127:0] data, input logic last);
+    bench_wvalid <= 1'b1;
+    bench_wdata  <= data;
+    bench_wlast  <= last;
+    do @(posedge clk); while (!wready);
+    bench_wvalid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic expect_flags(input string what, input int unsigned baseline,
+                              input int unsigned count);
+    if (u_mem.protocol_errors != baseline + count) begin
+      fail($sformatf(
+           "memory model flagged %0d violations for %s, expected %0d",
+           u_mem.protocol_errors - baseline,
+           what,
+           count
+           ));
+    end
+  endtask
+
+  task automatic run_mem_checks();
+    int unsigned baseline;
+    logic [127:0] first_beat;
+    logic [127:0] second_beat;
+    bench_drive = 1'b1;
+    u_mem.configure(0, 0, 0, 0, 100, test_seed);
+    u_mem.expect_violations(1'b1);
+    @(posedge clk);
+
+    // Data before address, then read back
+    first_beat = {4{bench_random()}};
+    second_beat = {4{bench_random()}};
+    baseline = u_mem.protocol_errors;
+    bench_w(first_beat, 1'b0);
+    bench_w(second_beat, 1'b1);
+    repeat (5) @(posedge clk);
+    bench_aw(32'h0000_4000, 8'd1, 3'd4);
+    repeat (5) @(posedge clk);
+    expect_flags("W beats ahead of their AW", baseline, 0);
+    for (int unsigned lane = 0; lane < 32; lane++) begin
+      logic [7:0] value;
+      value = (lane < 16) ? first_beat[8*lane+:8] : second_beat[8*(lane-16)+:8];
+      if (u_mem.read_byte(64'h4000 + 64'(lane)) != value) begin
+        fail($sformatf(
+             "W-before-AW byte 0x%04x expected %02x got %02x",
+             16'h4000 + 16'(lane),
+             value,
+             u_mem.read_byte(
+                 64'h4000 + 64'(lane)
+             )
+             ));
+      end
+    end
+
+    baseline = u_mem.protocol_errors;
+    bench_aw(32'h0000_4100, 8'd0, 3'd3);
+    bench_w(first_beat, 1'b1);
+    expect_flags("awsize 3", baseline, 1);
+
+    baseline = u_mem.protocol_errors;
+    bench_aw(32'h0000_4200, 8'd1, 3'd4);
+    bench_w(first_beat, 1'b1);
+    expect_flags("an early WLAST", baseline, 1);
+
+    baseline = u_mem.protocol_errors;
+    bench_aw(32'h0000_4300, 8'd0, 3'd4);
+    bench_w(first_beat, 1'b0);
+    repeat (3) @(posedge clk);
+    bench_w(second_beat, 1'b1);
+    expect_flags("a late WLAST", baseline, 1);
+
+    baseline = u_mem.protocol_errors;
+    bench_aw(32'h0000_44F0, 8'd1, 3'd4);
+    bench_w(first_beat, 1'b0);
+    bench_w(second_beat, 1'b1);
+    expect_flags("a 256-byte crossing", baseline, 1);
+
+    // Data changed while WREADY is low
+    u_mem.configure(0, 0, 0, 0, 1, test_seed);
+    @(posedge clk);
+    baseline = u_mem.protocol_errors;
+    bench_wvalid <= 1'b1;
+    bench_wdata  <= first_beat;
+    bench_wlast  <= 1'b1;
+    @(posedge clk);
+    if (wready) begin
+      fail("WREADY high in the first cycle at 1% readiness, stability case not exercised");
+    end
+    bench_wdata <= second_beat;
+    do @(posedge clk); while (!wready);
+    bench_wvalid <= 1'b0;
+    @(posedge clk);
+    expect_flags("a W payload change", baseline, 1);
+    u_mem.configure(0, 0, 0, 0, 100, test_seed);
+    bench_aw(32'h0000_4600, 8'd0, 3'd4);
+
+    repeat (50) @(posedge clk);
+    if (u_mem.writes_outstanding() != 0) begin
+      fail($sformatf("%0d checker writes still outstanding", u_mem.writes_outstanding()));
+    end
+    $display("wdma test=mem_checks: %0d violations flagged", u_mem.protocol_errors);
+    u_mem.expect_violations(1'b0);
+    u_mem.protocol_errors = 0;
+    bench_drive = 1'b0;
+  endtask
+
+  task automatic run_test();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    if (!$value$plusargs("seed=%d", test_seed)) test_seed = 1;
+    random_state = test_seed * 32'h9E37_79B9 + 32'h7F4A_7C15;
+    if (random_state == 0) random_state = 1;
+    cycle = 0;
+    failed = 1'b0;
+    producing = 1'b0;
+    rst_n = 1'b0;
+    start = 1'b0;
+    clear = 1'b0;
+    stop_issue = 1'b0;
+    opix_valid = 1'b0;
+    opix = '0;
+    bench_drive = 1'b0;
+    bench_awvalid = 1'b0;
+    bench_wvalid = 1'b0;
+    desc = '0;
+    for (int unsigned addr = 0; addr < MEM_BYTES; addr++) begin
+      u_mem.mem[addr] = background(64'(addr));
+    end
+    choose_cfg();
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    if (test_name == "mem_checks") begin
+      run_mem_checks();
+    end else if (test_name == "stop" || test_name == "reset") begin
+      start_job();
+      interrupt_job(test_name == "reset");
+      // A second, smaller job over the same map starts at once
+      for (int unsigned addr = 0; addr < MEM_BYTES; addr++) begin
+        u_mem.mem[addr] = background(64'(addr));
+      end
+      default_cfg(640, 6);
+      cfg.wr_lat_max = 100;
+      cfg.ready_pct  = 70;
+      start_job();
+      finish_job();
+    end else begin
+      start_job();
+      finish_job();
+    end
+
+    if (u_mem.protocol_errors != 0) begin
+      fail($sformatf("%0d AXI protocol errors", u_mem.protocol_errors));
+    end
+    if (!failed) begin
+      $display("TEST PASSED: wdma test=%s seed=%0d cycles=%0d", test_name, test_seed, cycle);
+    end
+    $finish;
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    selected = $value$plusargs("bench=%s", bench_name) && bench_name == "wdma";
+    if (selected) begin
+      forever #5 clk = ~clk;
+    end
+  end
+
+  initial begin
+    if ($value$plusargs("bench=%s", bench_name) && bench_name == "wdma") begin
+      run_test();
+    end
+  end
+
+endmodule

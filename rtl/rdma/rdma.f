@@ -1,0 +1,3 @@
+rtl/rdma/cnk_rdma_pkg.sv
+rtl/rdma/cnk_rdma_stream.sv
+rtl/rdma/cnk_rdma.sv
