@@ -1,0 +1,135 @@
+// Row store of one upper path: three group banks of eight 72-bit SECDED words
+// per column, and the row-minimum RAM. The caller keeps reads and writes of
+// one bank in different cycles, and does the same for the row-minimum RAM.
+module cnk_sgm_pbuf
+  import cnk_pkg::*;
+  import cnk_sgm_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Path costs
+    input  logic                          i_rd_req,
+    input  logic         [   GROUP_W-1:0] i_rd_bank,
+    input  logic         [BUF_ADDR_W-1:0] i_rd_addr,
+    input  logic                          i_wr_req,
+    input  logic         [   GROUP_W-1:0] i_wr_bank,
+    input  logic         [BUF_ADDR_W-1:0] i_wr_addr,
+    input  cnk_sgm_vec_t                  i_wr_data,
+    output cnk_sgm_vec_t [MAX_GROUPS-1:0] o_bank_data,
+
+    // Row minimum
+    input  logic                  i_min_rd_req,
+    input  logic [BUF_ADDR_W-1:0] i_min_rd_addr,
+    input  logic                  i_min_wr_req,
+    input  logic [BUF_ADDR_W-1:0] i_min_wr_addr,
+    input  logic [    PATH_W-1:0] i_min_wr_data,
+    output logic [    PATH_W-1:0] o_min_data,
+
+    // ECC events of the reads that completed this cycle, registered
+    output logic [BUF_EVT_W-1:0] o_corr_count,
+    output logic [BUF_EVT_W-1:0] o_uncorr_count
+);
+
+  typedef logic [GRANULE_COSTS-1:0][PATH_W-1:0] granule_t;
+
+  logic [ BUF_RAMS-1:0] corr;
+  logic [ BUF_RAMS-1:0] uncorr;
+  logic [BUF_EVT_W-1:0] corr_count_r;
+  logic [BUF_EVT_W-1:0] uncorr_count_r;
+
+  // Group banks
+  for (genvar bank = 0; bank < MAX_GROUPS; bank++) begin : g_bank
+    logic                  bank_rd;
+    logic                  bank_wr;
+    logic [BUF_ADDR_W-1:0] bank_addr;
+
+    assign bank_rd   = i_rd_req && (i_rd_bank == GROUP_W'(unsigned'(bank)));
+    assign bank_wr   = i_wr_req && (i_wr_bank == GROUP_W'(unsigned'(bank)));
+    assign bank_addr = bank_wr ? i_wr_addr : i_rd_addr;
+
+    for (genvar granule = 0; granule < GRANULES; granule++) begin : g_granule
+      logic                  rvalid;
+      logic [ GRANULE_W-1:0] rdata;
+      logic [BUF_ADDR_W-1:0] err_addr;
+
+      assign o_bank_data[bank][granule*GRANULE_COSTS+:GRANULE_COSTS] = granule_t'(rdata);
+
+      cnk_ecc_ram #(
+          .DEPTH (BUF_DEPTH),
+          .DATA_W(GRANULE_W)
+      ) u_ram (
+          .i_clk     (i_clk),
+          .i_rst_n   (i_rst_n),
+          .i_req     (bank_rd || bank_wr),
+          .i_we      (bank_wr),
+          .i_addr    (bank_addr),
+          .i_wdata   (GRANULE_W'(i_wr_data[granule*GRANULE_COSTS+:GRANULE_COSTS])),
+          .o_rvalid  (rvalid),
+          .o_rdata   (rdata),
+          .o_corr    (corr[bank*GRANULES+granule]),
+          .o_uncorr  (uncorr[bank*GRANULES+granule]),
+          .o_err_addr(err_addr)
+      );
+
+      // The unit reports counts only, so the valid and the address go unused
+      logic unused_ram;
+      assign unused_ram = ^{rvalid, err_addr};
+    end
+  end
+
+  // Row minimum
+  logic                  min_rvalid;
+  logic [BUF_ADDR_W-1:0] min_err_addr;
+  logic                  unused_min;
+
+  cnk_ecc_ram #(
+      .DEPTH (BUF_DEPTH),
+      .DATA_W(PATH_W)
+  ) u_min_ram (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_req     (i_min_rd_req || i_min_wr_req),
+      .i_we      (i_min_wr_req),
+      .i_addr    (i_min_wr_req ? i_min_wr_addr : i_min_rd_addr),
+      .i_wdata   (i_min_wr_data),
+      .o_rvalid  (min_rvalid),
+      .o_rdata   (o_min_data),
+      .o_corr    (corr[BUF_RAMS-1]),
+      .o_uncorr  (uncorr[BUF_RAMS-1]),
+      .o_err_addr(min_err_addr)
+  );
+
+  assign unused_min = ^{min_rvalid, min_err_addr};
+
+  // Event counts
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      corr_count_r   <= '0;
+      uncorr_count_r <= '0;
+    end else begin
+      corr_count_r   <= BUF_EVT_W'(unsigned'($countones(corr)));
+      uncorr_count_r <= BUF_EVT_W'(unsigned'($countones(uncorr)));
+    end
+  end
+
+  assign o_corr_count   = corr_count_r;
+  assign o_uncorr_count = uncorr_count_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_bank_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_rd_req && i_wr_req && i_rd_bank == i_wr_bank))
+  else $error("path buffer bank %0d read and written in one cycle", i_rd_bank);
+
+  a_min_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_min_rd_req && i_min_wr_req))
+  else $error("row minimum read and written in one cycle");
+
+  a_bank_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_rd_req |-> 32'(i_rd_bank) < MAX_GROUPS) and (i_wr_req |-> 32'(i_wr_bank) < MAX_GROUPS));
+`endif
+
+endmodule

@@ -1,0 +1,49 @@
+# Yosys synthesis of one unit onto ASAP7, run by syn/unit_timing.sh
+yosys -import
+
+set top $::env(UNIT_TOP)
+set out_dir $::env(UNIT_OUT)
+set sources [regexp -all -inline {\S+} $::env(UNIT_SOURCES)]
+set cell_libs [regexp -all -inline {\S+} $::env(UNIT_CELL_LIBS)]
+set seq_lib $::env(UNIT_SEQ_LIB)
+
+# Cell views, so that checks after mapping know every pin direction
+foreach lib $cell_libs {
+  read_liberty -lib $lib
+}
+
+# Read and flatten, RAM wrappers stay black boxes
+read_slang -D SYNTHESIS --top $top {*}$sources
+hierarchy -check -top $top
+synth -flatten -noabc -top $top
+opt_clean -purge
+
+# Map onto the slow-corner cells
+dfflibmap -liberty $seq_lib
+set abc_libs {}
+foreach lib $cell_libs {
+  lappend abc_libs -liberty $lib
+}
+# A constraint file turns on ABC's buffering and sizing, which the high-fanout
+# enables and selects need before any placement-based repair
+set constr [open $out_dir/abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 2.0"
+close $constr
+abc -D 2353 -constr $out_dir/abc.constr {*}$abc_libs
+setundef -zero
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+splitnets -ports
+opt_clean -purge
+
+# The timing view has one cell for every RAM shape
+setparam -unset DEPTH -unset WIDTH -unset ADDR_PINS -unset DATA_PINS t:cnk_ram_1p
+
+# Results
+tee -o $out_dir/synth_check.txt check -assert
+set stat_libs {}
+foreach lib $cell_libs {
+  lappend stat_libs -liberty $lib
+}
+tee -o $out_dir/synth_stat.txt stat {*}$stat_libs
+write_verilog -noattr -noexpr -nohex -nodec $out_dir/$top.netlist.v

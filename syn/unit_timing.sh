@@ -1,0 +1,86 @@
+#!/bin/bash
+# Unit synthesis and slow-corner timing at 425 MHz on ASAP7
+# usage: syn/unit_timing.sh <unit> [file list] [build folder]
+# The file list defaults to rtl/<unit>/<unit>.f and the report goes to
+# <build folder>/timing_<unit>/ (default build/timing_<unit>/).
+set -euo pipefail
+
+if [ $# -lt 1 ]; then
+  echo "usage: $0 <unit> [file list] [build folder]" >&2
+  exit 2
+fi
+
+unit=$1
+shift
+file_list=rtl/$unit/$unit.f
+if [ $# -gt 0 ] && [[ $1 == *.f ]]; then
+  file_list=$1
+  shift
+fi
+build=${1:-build}
+root=$(cd "$(dirname "$0")/.." && pwd)
+case $build in
+  /*) out=$build/timing_$unit ;;
+  *) out=$root/$build/timing_$unit ;;
+esac
+platform=${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}/platforms/asap7/lib/NLDM
+
+for tool in yosys sta; do
+  command -v $tool > /dev/null || { echo "unit_timing: $tool not found" >&2; exit 1; }
+done
+
+mkdir -p "$out/lib"
+cd "$root"
+[ -s "$file_list" ] || { echo "unit_timing: file list $file_list not found" >&2; exit 1; }
+
+# Slow-corner RVT cells, unpacked once for ABC
+cell_libs=""
+for name in AO OA SIMPLE INVBUF; do
+  packed=$(ls "$platform"/asap7sc7p5t_${name}_RVT_SS_nldm_*.lib.gz)
+  plain=$out/lib/$(basename "$packed" .gz)
+  [ -s "$plain" ] || zcat "$packed" > "$plain"
+  cell_libs="$cell_libs $plain"
+done
+seq_lib=$(ls "$platform"/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib)
+cell_libs="$cell_libs $seq_lib"
+
+# Common leaves with the RAM wrapper swapped for its black box
+sources=""
+while read -r file; do
+  [ -z "$file" ] && continue
+  case $file in
+    */cnk_ram_1p.sv) sources="$sources syn/cnk_ram_1p_bb.sv" ;;
+    *) sources="$sources $file" ;;
+  esac
+done < rtl/common/common.f
+case " $sources " in
+  *" rtl/common/cnk_pkg.sv "*) ;;
+  *) sources="rtl/common/cnk_pkg.sv $sources" ;;
+esac
+while read -r file; do
+  [ -z "$file" ] && continue
+  sources="$sources $file"
+done < "$file_list"
+
+export UNIT_TOP=cnk_$unit
+export UNIT_OUT=$out
+export UNIT_SOURCES=$sources
+export UNIT_CELL_LIBS=$cell_libs
+export UNIT_SEQ_LIB=$seq_lib
+export UNIT_RAM_LIB=$root/syn/cnk_ram_1p_bb.lib
+export UNIT_SDC=$root/syn/unit.sdc
+export TMPDIR=${TMPDIR:-/tmp}
+
+yosys -q -l "$out/synth.log" -c syn/unit_synth.tcl
+sta -no_init -no_splash -exit syn/unit_sta.tcl > "$out/sta.log" 2>&1
+
+# Every report section must be there
+for report in synth_check.txt synth_stat.txt sta_paths.txt sta_summary.txt; do
+  [ -s "$out/$report" ] || { echo "unit_timing: $report missing" >&2; exit 1; }
+done
+if grep -q -i "^error" "$out/sta.log"; then
+  echo "unit_timing: sta reported errors, see $out/sta.log" >&2
+  exit 1
+fi
+grep -q "^wns_ps" "$out/sta_summary.txt" || { echo "unit_timing: no slack figure" >&2; exit 1; }
+cat "$out/sta_summary.txt"
