@@ -1,0 +1,82 @@
+# Chinook-SGM build and test entry points
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+export TMPDIR ?= /tmp
+
+RTL_F := rtl/cnk_top.f
+TB_F := dv/tb/tb.f
+C_SRC := sw/cnk_driver.c dv/tb/cnk_dpi_hal.c dv/tb/cnk_sequences.c \
+         $(wildcard dv/tb/cnk_top_sequences.c)
+RTL_SRC := $(shell find rtl -name '*.sv' -o -name '*.f')
+TB_SRC := $(shell find dv/tb -name '*.sv' -o -name '*.c' -o -name '*.f') \
+          $(wildcard sw/*.c sw/*.h)
+SIM := $(BUILD)/sim/Vcnk_tb
+
+VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) \
+  --top-module cnk_tb -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique \
+  -CFLAGS "-O1 -I$(CURDIR)/sw" -LDFLAGS "-lpthread" \
+  --Mdir $(BUILD)/sim -o Vcnk_tb
+
+.PHONY: all lint lint-verilator lint-slang elab sim test \
+        perf timing timing-sgm timing-dsi clean help
+
+all: lint test elab
+
+help:
+	@echo "make lint   Verilator -Wall and slang on the RTL"
+	@echo "make test   model self-checks, unit benches and top-level tests"
+	@echo "make elab   Yosys elaboration check of the whole design"
+	@echo "make perf   1920x32 and 1920x64 strip jobs and the derived frame rate"
+	@echo "make timing ASAP7 slow-corner timing of cnk_sgm and cnk_dsi alone"
+
+# Lint
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall --top-module cnk_top -f $(RTL_F)
+	@echo "lint-verilator: clean"
+
+lint-slang:
+	$(SLANG) --top cnk_top -Wextra -Werror -f $(RTL_F)
+	@echo "lint-slang: clean"
+
+# Elaboration check
+elab:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	@echo "elab: clean"
+
+# Simulation build, one binary for every bench
+sim: $(SIM)
+
+$(SIM): $(RTL_SRC) $(TB_SRC)
+	mkdir -p $(BUILD)/sim
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) -f $(TB_F) $(C_SRC) \
+	  > $(BUILD)/sim/build.log 2>&1 || { tail -50 $(BUILD)/sim/build.log; exit 1; }
+
+test: $(SIM)
+	$(PYTHON) dv/run_tests.py --sim $(SIM) --out $(BUILD)/tests --jobs $(JOBS) --pytest dv/model
+
+perf: $(SIM)
+	$(PYTHON) dv/run_tests.py --sim $(SIM) --out $(BUILD)/perf --jobs 2 --list dv/tests/perf.tests
+	$(PYTHON) dv/tests/perf.py --out $(BUILD)/perf
+
+# Unit timing on ASAP7 at the slow corner
+timing: timing-sgm timing-dsi
+
+timing-sgm:
+	bash syn/unit_timing.sh sgm $(BUILD)/timing
+
+timing-dsi:
+	bash syn/unit_timing.sh dsi $(BUILD)/timing
+
+clean:
+	rm -rf $(BUILD)

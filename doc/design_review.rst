@@ -1,0 +1,150 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written by engineers who had no part
+in it, working concrete cases through it step by step. Every finding that held
+is listed here with the fix that went into the plan and the test or run that
+covers it. The status column says whether that test exists and passes in this
+repository today; the known-issues list in the README repeats every open row.
+
+Findings on the plan
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test, status
+   * - 1
+     - Lane A leaves the slot after pixel x - 1 empty, so pixel x issues 12
+       cycles later and reads the up-left minimum of column x - 1 that its
+       own row already overwrote. The up-right path races the same way when
+       the written-back column advances before the minimum is written.
+     - critical
+     - The lane keeps the up-left path costs and minimum of the column it
+       read in a register, and the written-back column advances only when
+       both the costs and the minimum are in their RAMs.
+     - cnk_sgm bench with random empty slots in both lanes, bit-exact
+       (``sgm_*`` tests)
+   * - 2
+     - With three post rows and raster output, row r + 2 needs a row that
+       is freed only after row r's last pixels pass the left-right check,
+       and those wait for winners that appear only as row r + 2 advances.
+     - critical
+     - Four post rows, per-column credits, two winner windows per lane and
+       per-row output.
+     - Left-right check is not built yet. The credit and per-row output
+       structure is exercised by the cnk_post bench and every top-level
+       test.
+   * - 3
+     - The windows keep the previous row's columns, so the first two pixels
+       of every row use stale data.
+     - critical
+     - The first feature entry of a row carries the clamped columns that
+       prime both windows.
+     - cnk_dsi bench with strong left-edge texture and DMIN 0 to 3
+       (``dsi_edge_*`` tests)
+   * - 4
+     - Start-up at one sample per cycle, raster-order output, a histogram
+       counting at half a pixel per cycle and fills stalling the sampler
+       overrun the spare cycles of a 1920x32 strip.
+     - critical
+     - Two samples per cycle, per-row output, histogram in flops, a burst of
+       beats buffered per camera, an itemised budget.
+     - ``perf_1920x32`` and ``perf_1920x64`` (``make perf``)
+   * - 5
+     - One write and three median reads of single pixels per output pixel
+       need four to six accesses per slot from a single-port RAM.
+     - critical
+     - Four row banks with four-pixel words and the left-right wait in flops.
+     - the performance runs above
+   * - 6
+     - The horizontal loop has four cycles, not six, so a six-stage loop
+       halves the rate.
+     - major
+     - The plan states the four-cycle budget.
+     - cnk_sgm bench with full slots (one pixel per lane every 6 cycles);
+       ``make timing-sgm``
+   * - 7
+     - A zooming mesh frees cache rows late, so a read issued 650 cycles
+       before the last write response returns in the next job on the same
+       ID.
+     - critical
+     - Done also waits for every issued read, and reads not issued by then
+       are dropped.
+     - ``top_zoom_then_latency``
+   * - 8
+     - The engine alone is reset with reads and writes outstanding, and the
+       old responses are taken as the new job's.
+     - critical
+     - The specification requires a reset together with the AXI fabric and
+       memory, or only while idle.
+     - ``top_reset_mid_frame``
+   * - 9
+     - Abort withdraws a raised AWVALID whose W beats were accepted, and the
+       orphan beats pair with the next job's first AW.
+     - critical
+     - Only new bursts stop, a raised valid stays up, and every burst with a
+       presented address or data beat is completed.
+     - cnk_wdma bench stop-issue test; top-level abort test not written yet
+   * - 10
+     - A drain time-out with four queued jobs halts the engine, and reset
+       clears the queue, so four jobs never get a status.
+     - major
+     - Queued descriptors get a not-started status while halted.
+     - ``csr_drain_timeout``
+   * - 11
+     - An abort written during the last write burst hits the finished job,
+       nothing, or the next job, depending on one cycle.
+     - major
+     - The abort names the job's tag and the status says whether it was
+       applied.
+     - ``csr_abort_*``
+   * - 12
+     - Six simulator builds compile the 64-wide datapath twice and a full
+       frame is 7.4 million cycles.
+     - major
+     - One Verilator build for all benches, full frame derived from strips.
+     - CI wall time in the README
+
+Second review of the plan
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test, status
+   * - 13
+     - Software aborts the running job and resets as soon as its status
+       appears, but the next queued job has already started and issued
+       reads, which then return into the job after reset.
+     - critical
+     - ``CTRL.STOP`` keeps the next descriptor in the queue and
+       ``STATUS.IDLE`` is set only with no AXI transaction outstanding. The
+       specification gives the sequence stop, abort, wait for idle, reset.
+     - ``csr_stop_idle``
+   * - 14
+     - One node column of an identity mesh points far outside the image, so
+       the lowest source row of every output row is 80 rows too low and
+       nearly the whole map is flagged, although the model agrees.
+     - major
+     - Row bounds are taken over the positions that lie inside the image
+       only, computed a row ahead.
+     - cnk_rect bench ``rect_edge_column`` and the model self-checks
+   * - 15
+     - One error log for a queue of jobs lets a failing address be reported
+       with the wrong job.
+     - major
+     - Each status entry carries its own cause and first failing address.
+       The error log keeps the first entry since it was cleared, with its
+       tag.
+     - ``csr_error_log``

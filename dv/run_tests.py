@@ -1,0 +1,174 @@
+#!/usr/bin/env python3
+"""Run the test lists against the shared simulation binary and summarise."""
+
+import argparse
+import concurrent.futures
+import glob
+import os
+import random
+import shlex
+import subprocess
+import sys
+import time
+
+REPO = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+
+def read_lists(paths):
+    tests = []
+    for path in paths:
+        with open(path, encoding="utf-8") as handle:
+            for number, line in enumerate(handle, 1):
+                line = line.strip()
+                if not line or line.startswith("#"):
+                    continue
+                fields = [field.strip() for field in line.split("|")]
+                if len(fields) != 3 or not fields[0]:
+                    raise SystemExit(f"{path}:{number}: expected 'name | generator | plusargs'")
+                tests.append({"name": fields[0], "gen": fields[1], "args": fields[2], "list": path})
+    names = [test["name"] for test in tests]
+    duplicates = sorted({name for name in names if names.count(name) > 1})
+    if duplicates:
+        raise SystemExit(f"duplicate test names: {', '.join(duplicates)}")
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    name, _, reason = line.partition(" ")
+                    known[name] = reason.strip()
+    return known
+
+
+def run_step(command, log, timeout, cwd=REPO):
+    start = time.time()
+    try:
+        result = subprocess.run(command, cwd=cwd, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, timeout=timeout, check=False)
+        output = result.stdout.decode("utf-8", "replace")
+        code = result.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = (expired.stdout or b"").decode("utf-8", "replace")
+        output += f"\nwall-clock time-out after {timeout} s\n"
+        code = None
+    with open(log, "a", encoding="utf-8") as handle:
+        handle.write(f"$ {' '.join(command)}\n{output}\n")
+    return code, output, time.time() - start
+
+
+def verdict(code, output):
+    if code is None:
+        return "time-out"
+    lines = output.splitlines()
+    failed = [line for line in lines if "TEST FAILED" in line]
+    if failed:
+        return failed[0].strip()
+    errors = [line for line in lines if "%Error" in line or "Assertion failed" in line]
+    if errors:
+        return errors[0].strip()
+    if code != 0:
+        return f"exit code {code}"
+    if not any("TEST PASSED" in line for line in lines):
+        return "no TEST PASSED line"
+    return None
+
+
+def run_test(test, sim, out_root, timeout, seed):
+    out = os.path.join(out_root, test["name"])
+    os.makedirs(out, exist_ok=True)
+    log = os.path.join(out, "run.log")
+    if os.path.exists(log):
+        os.remove(log)
+    elapsed = 0.0
+    if test["gen"] not in ("", "-"):
+        command = shlex.split(test["gen"].replace("{out}", out))
+        code, output, spent = run_step(command, log, timeout)
+        elapsed += spent
+        if code != 0:
+            tail = output.strip().splitlines()[-1:] or ["no output"]
+            return test, f"generator failed: {tail[0]}", elapsed
+    plusargs = shlex.split(test["args"].replace("{out}", out))
+    command = [sim] + plusargs + [f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+    code, output, spent = run_step(command, log, timeout)
+    elapsed += spent
+    return test, verdict(code, output), elapsed
+
+
+def run_pytest(path, out_root, timeout):
+    os.makedirs(out_root, exist_ok=True)
+    log = os.path.join(out_root, "pytest.log")
+    if os.path.exists(log):
+        os.remove(log)
+    command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", path]
+    code, output, spent = run_step(command, log, timeout)
+    if code is None:
+        return "time-out", spent
+    if code != 0:
+        lines = output.strip().splitlines()
+        return (lines[-1] if lines else f"exit code {code}"), spent
+    return None, spent
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--list", action="append")
+    parser.add_argument("--pytest")
+    parser.add_argument("--only")
+    parser.add_argument("--known", default=os.path.join(REPO, "dv", "tests", "known_failures.txt"))
+    args = parser.parse_args()
+
+    lists = args.list or sorted(glob.glob(os.path.join(REPO, "dv", "tests", "*.tests")))
+    tests = read_lists(lists)
+    if args.only:
+        tests = [test for test in tests if args.only in test["name"]]
+    known = read_known(args.known)
+    sim = os.path.abspath(args.sim)
+    out_root = os.path.abspath(args.out)
+    if not os.access(sim, os.X_OK):
+        raise SystemExit(f"simulation binary {sim} is missing")
+    if not tests and not args.pytest:
+        raise SystemExit("no tests selected")
+
+    results = []
+    if args.pytest:
+        problem, spent = run_pytest(args.pytest, out_root, args.timeout)
+        results.append(("model-selfcheck", problem, spent))
+
+    random.seed(1)
+    seeds = {test["name"]: random.randrange(1, 1 << 30) for test in tests}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_test, test, sim, out_root, args.timeout, seeds[test["name"]])
+                   for test in tests]
+        for future in concurrent.futures.as_completed(futures):
+            test, problem, spent = future.result()
+            results.append((test["name"], problem, spent))
+            state = "PASS" if problem is None else ("KNOWN" if test["name"] in known else "FAIL")
+            print(f"{state:5} {test['name']} ({spent:.0f} s){'' if problem is None else ': ' + problem}",
+                  flush=True)
+
+    passed = [name for name, problem, _ in results if problem is None]
+    failed = [name for name, problem, _ in results if problem is not None]
+    unexpected = [name for name in failed if name not in known]
+    fixed = [name for name in passed if name in known]
+    if results and results[0][0] == "model-selfcheck":
+        name, problem, spent = results[0]
+        print(f"{'PASS' if problem is None else 'FAIL':5} {name} ({spent:.0f} s)"
+              f"{'' if problem is None else ': ' + problem}")
+    for name in fixed:
+        print(f"note: {name} is listed as a known failure but passed")
+    print(f"known failures: {len(failed) - len(unexpected)}, unexpected failures: {len(unexpected)}")
+    print(f"tests: {len(passed)} passed, {len(failed)} failed")
+    return 1 if unexpected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,12 @@
+dv/tb/cnk_axi_mem.sv
+dv/tb/cnk_apb_host.sv
+dv/tb/tb_common.sv
+dv/tb/tb_csr.sv
+dv/tb/tb_rdma.sv
+dv/tb/tb_wdma.sv
+dv/tb/tb_rect.sv
+dv/tb/tb_dsi.sv
+dv/tb/tb_sgm.sv
+dv/tb/tb_post.sv
+dv/tb/tb_top.sv
+dv/tb/cnk_tb.sv
