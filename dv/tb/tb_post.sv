@@ -1,0 +1,592 @@
+// Unit bench for cnk_sel with cnk_post, selected with +bench=post
+module tb_post;
+  import cnk_pkg::*;
+
+  /* verilator lint_off WIDTHEXPAND */
+
+  localparam int unsigned MAX_PIXELS = 32768;
+  localparam int unsigned MAX_ELEMENTS = 3_000_000;
+  localparam int unsigned RESET_CYCLES = 8;
+  localparam int unsigned DRAIN_CYCLES = 40;
+  localparam int unsigned SLOT_CYCLES = 3;
+  localparam int unsigned LANE_CYCLES = 2 * SLOT_CYCLES;
+  localparam int unsigned PIXEL_W = 25;
+  localparam int unsigned FLAG_BIT = 24;
+  localparam int unsigned BANKS = 4;
+  localparam int unsigned BANK_CODE_W = 64 + cnk_secded_pkg::secded_check_width(64);
+  localparam int unsigned FLIP_PERIOD = 40;
+
+  logic clk;
+  logic rst_n;
+  logic selected;
+  string bench_name;
+  string vectors;
+  string test_name;
+  int unsigned seed;
+
+  // Bench knobs
+  int unsigned gap_pct;
+  int unsigned stall_pct;
+  int unsigned stall_len;
+  int unsigned lane_b_delay;
+  int unsigned jobs;
+  int unsigned clear_after;
+  int unsigned min_credit_waits;
+  int unsigned flips;
+  int unsigned min_burst;
+
+  // Job
+  cnk_desc_t desc;
+  logic start;
+  logic clear;
+  int unsigned width;
+  int unsigned height;
+  int unsigned groups;
+  int unsigned levels;
+  int unsigned pixels;
+  logic feeding;
+
+  // Vectors from the reference model
+  logic [SUM_W-1:0] sum_mem[MAX_ELEMENTS];
+  logic [GROUP_DISP-1:0] invalid_mem[MAX_PIXELS*MAX_GROUPS];
+  logic [PIXEL_W-1:0] pixel_mem[MAX_PIXELS];
+
+  // DUT connections
+  cnk_sgm_out_t sgm;
+  cnk_disp_t disp;
+  cnk_rwin_t rwin;
+  cnk_ecc_evt_t sel_ecc;
+  cnk_ecc_evt_t post_ecc;
+  logic [LANES-1:0] credit;
+  logic opix_valid;
+  logic opix_ready;
+  cnk_opix_t opix;
+
+  // Slot schedule and credits
+  longint cycle;
+  longint job_start;
+  bit failed;
+  int unsigned phase;
+  int unsigned slot_lane;
+  bit slot_busy;
+  int unsigned slot_row;
+  int unsigned slot_col;
+  int unsigned next_row[LANES];
+  int unsigned next_col[LANES];
+  int credits[LANES];
+  int unsigned issued;
+  int unsigned credit_waits;
+  longint issue_cycle[LANES][$];
+
+  // Scoreboard
+  int unsigned sel_row[LANES];
+  int unsigned sel_col[LANES];
+  int unsigned sel_done;
+  longint sel_latency;
+  int unsigned row_next[MAX_PIXELS];
+  int unsigned rows_open;
+  int unsigned most_rows_open;
+  int unsigned out_done;
+  int unsigned burst;
+  int unsigned longest_burst;
+  int unsigned stall_left;
+  int unsigned corr_seen;
+  int unsigned uncorr_seen;
+
+  // Injected bit errors, one word at a time between its write and its read
+  int unsigned flips_done;
+  bit flip_waiting;
+  int unsigned flip_lane;
+  int unsigned flip_row;
+  int unsigned flip_addr;
+  int unsigned target_bank;
+  int unsigned target_addr;
+  int unsigned target_bit;
+  event flip_now;
+
+  cnk_sel u_sel (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_desc (desc),
+      .i_start(start),
+      .i_clear(clear),
+      .i_sgm  (sgm),
+      .o_disp (disp),
+      .o_rwin (rwin),
+      .o_ecc  (sel_ecc)
+  );
+
+  cnk_post u_post (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_desc      (desc),
+      .i_start     (start),
+      .i_clear     (clear),
+      .i_disp      (disp),
+      .i_rwin      (rwin),
+      .o_credit    (credit),
+      .o_opix_valid(opix_valid),
+      .i_opix_ready(opix_ready),
+      .o_opix      (opix),
+      .o_ecc       (post_ecc)
+  );
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_flip_bank
+    always @(flip_now) begin
+      if (target_bank == bank) begin
+        u_post.g_bank[bank].u_bank.u_ram.u_ram.flip_bit(target_addr, target_bit);
+      end
+    end
+  end
+
+  function automatic int unsigned random_range(input int unsigned low, input int unsigned high);
+    if (high <= low) begin
+      return low;
+    end
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  task automatic fail(input string signal, input longint expected, input longint got);
+    if (!failed) begin
+      $display("TEST FAILED config=%s seed=%0d cycle=%0d signal=%s expected=%0d got=%0d",
+               test_name, seed, cycle, signal, expected, got);
+    end
+    failed = 1'b1;
+  endtask
+
+  function automatic int unsigned pixel_index(input int unsigned row, input int unsigned col);
+    return row * width + col;
+  endfunction
+
+  // One group on the input
+  task automatic drive_group(input int unsigned lane, input int unsigned row,
+                             input int unsigned col, input int unsigned group);
+    int unsigned pixel;
+    int unsigned base;
+    logic [GROUP_DISP-1:0][SUM_W-1:0] group_sum;
+    pixel = pixel_index(row, col);
+    base  = pixel * levels + group * GROUP_DISP;
+    for (int k = 0; k < GROUP_DISP; k++) begin
+      group_sum[k] = sum_mem[base+k];
+    end
+    sgm <= '{
+        valid: 1'b1,
+        lane: lane[0],
+        row: ROW_W'(row),
+        col: COL_W'(col),
+        group: GROUP_W'(group),
+        left_flag: pixel_mem[pixel][FLAG_BIT],
+        sum: group_sum,
+        invalid: invalid_mem[pixel*groups+group]
+    };
+  endtask
+
+  // Slot scheduler as in cnk_dsi, with a credit counter per lane
+  task automatic schedule();
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      credits[lane] += int'(credit[lane]);
+      if (credits[lane] > int'(POST_CREDITS)) begin
+        fail($sformatf("o_credit[%0d] beyond the credits issued", lane), POST_CREDITS,
+             credits[lane]);
+      end
+    end
+    if (phase == 0) begin
+      slot_busy = 1'b0;
+      if (next_row[slot_lane] < height
+          && !(slot_lane == LANE_B && cycle - job_start < longint'(lane_b_delay))) begin
+        if (credits[slot_lane] == 0) begin
+          credit_waits++;
+        end else if (random_range(1, 100) > gap_pct) begin
+          slot_busy = 1'b1;
+          slot_row  = next_row[slot_lane];
+          slot_col  = next_col[slot_lane];
+          credits[slot_lane]--;
+          issued++;
+          issue_cycle[slot_lane].push_back(cycle + 1);
+          if (next_col[slot_lane] + 1 == width) begin
+            next_col[slot_lane] = 0;
+            next_row[slot_lane] += LANES;
+          end else begin
+            next_col[slot_lane]++;
+          end
+        end
+      end
+    end
+    if (slot_busy && phase < groups) begin
+      drive_group(slot_lane, slot_row, slot_col, phase);
+    end else begin
+      sgm <= '0;
+    end
+    if (phase + 1 == SLOT_CYCLES) begin
+      phase = 0;
+      slot_lane ^= 1;
+    end else begin
+      phase++;
+    end
+  endtask
+
+  // Winners out of cnk_sel, in lane order at a fixed latency
+  task automatic check_sel();
+    int unsigned lane;
+    int unsigned pixel;
+    longint issued_at;
+    if (sel_ecc != '0 || rwin.valid) begin
+      fail("cnk_sel o_ecc or o_rwin.valid", 0, 1);
+    end
+    if (!disp.valid) begin
+      return;
+    end
+    lane = 32'(disp.lane);
+    if (issue_cycle[lane].size() == 0) begin
+      fail($sformatf("o_disp lane %0d valid without an issued pixel", lane), 0, 1);
+      return;
+    end
+    issued_at = issue_cycle[lane].pop_front();
+    if (sel_latency < 0) begin
+      sel_latency = cycle - issued_at;
+    end else if (cycle - issued_at != sel_latency) begin
+      fail("o_disp latency", sel_latency, cycle - issued_at);
+    end
+    if (32'(disp.row) != sel_row[lane] || 32'(disp.col) != sel_col[lane]) begin
+      fail($sformatf("o_disp lane %0d position", lane), sel_row[lane] * width + sel_col[lane],
+           32'(disp.row) * width + 32'(disp.col));
+      return;
+    end
+    pixel = pixel_index(sel_row[lane], sel_col[lane]);
+    if (disp.code !== pixel_mem[pixel][15:12]) begin
+      fail($sformatf("o_disp.code row %0d col %0d", sel_row[lane], sel_col[lane]),
+           pixel_mem[pixel][15:12], disp.code);
+    end else if (disp.disp16 !== pixel_mem[pixel][11:0]) begin
+      fail($sformatf("o_disp.disp16 row %0d col %0d", sel_row[lane], sel_col[lane]),
+           pixel_mem[pixel][11:0], disp.disp16);
+    end else if (disp.dint !== pixel_mem[pixel][23:16]) begin
+      fail($sformatf("o_disp.dint row %0d col %0d", sel_row[lane], sel_col[lane]),
+           pixel_mem[pixel][23:16], disp.dint);
+    end
+    sel_done++;
+    if (sel_col[lane] + 1 == width) begin
+      sel_col[lane] = 0;
+      sel_row[lane] += LANES;
+    end else begin
+      sel_col[lane]++;
+    end
+  endtask
+
+  // Consumer with random stalls, checking every accepted pixel
+  task automatic consume();
+    int unsigned row;
+    int unsigned col;
+    if (stall_left > 0) begin
+      stall_left--;
+      opix_ready = 1'b0;
+    end else if (random_range(1, 100) <= stall_pct) begin
+      stall_left = random_range(1, stall_len) - 1;
+      opix_ready = 1'b0;
+    end else begin
+      opix_ready = 1'b1;
+    end
+    if (!opix_valid || !opix_ready) begin
+      burst = 0;
+      return;
+    end
+    burst++;
+    if (burst > longest_burst) begin
+      longest_burst = burst;
+    end
+    row = 32'(opix.row);
+    col = 32'(opix.col);
+    if (row >= height) begin
+      fail("o_opix.row", height - 1, row);
+      return;
+    end
+    if (col != row_next[row]) begin
+      fail($sformatf("o_opix.col of row %0d", row), row_next[row], col);
+      return;
+    end
+    if (opix.last !== (col + 1 == width)) begin
+      fail($sformatf("o_opix.last row %0d col %0d", row, col), col + 1 == width, opix.last);
+    end
+    if (opix.data !== pixel_mem[pixel_index(row, col)][15:0]) begin
+      fail($sformatf("o_opix.data row %0d col %0d", row, col), pixel_mem[pixel_index(row, col
+           )][15:0], opix.data);
+    end
+    if (col == 0) begin
+      rows_open++;
+      if (rows_open > most_rows_open) begin
+        most_rows_open = rows_open;
+      end
+      if (rows_open > LANES) begin
+        fail($sformatf("rows in emission when row %0d starts", row), LANES, rows_open);
+      end
+    end
+    if (col + 1 == width) begin
+      rows_open--;
+    end
+    row_next[row]++;
+    out_done++;
+  endtask
+
+  // Read position of a lane's emitter, row and next word
+  task automatic emit_position(input int unsigned lane, output int unsigned row,
+                               output int unsigned word);
+    if (lane == LANE_A) begin
+      row  = 32'(u_post.g_emit[LANE_A].u_emit.read_row_r);
+      word = 32'(u_post.g_emit[LANE_A].u_emit.read_word_r);
+    end else begin
+      row  = 32'(u_post.g_emit[LANE_B].u_emit.read_row_r);
+      word = 32'(u_post.g_emit[LANE_B].u_emit.read_word_r);
+    end
+  endtask
+
+  // Flip one bit of a word that its row has written and its emitter not yet read
+  task automatic inject();
+    int unsigned row;
+    int unsigned word;
+    int unsigned bank;
+    int unsigned written;
+    if (flip_waiting) begin
+      emit_position(flip_lane, row, word);
+      if (row > flip_row || (row == flip_row && word > flip_addr)) begin
+        flip_waiting = 1'b0;
+      end
+      return;
+    end
+    if (flips_done >= flips || random_range(1, FLIP_PERIOD) != 1) begin
+      return;
+    end
+    flip_lane = random_range(0, LANES - 1);
+    emit_position(flip_lane, row, word);
+    bank = row % BANKS;
+    written = 32'(u_post.bank_written[bank]);
+    if (row >= height || !u_post.bank_busy[bank] || 32'(u_post.bank_row[bank]) != row
+        || written < word + 2) begin
+      return;
+    end
+    flip_row = row;
+    flip_addr = random_range(word + 1, written - 1);
+    target_bank = bank;
+    target_addr = flip_addr;
+    target_bit = random_range(0, BANK_CODE_W - 1);
+    ->flip_now;
+    #0;
+    flips_done++;
+    flip_waiting = 1'b1;
+  endtask
+
+  task automatic read_config();
+    int file;
+    string name;
+    int value;
+    file = $fopen({vectors, "/config.txt"}, "r");
+    if (file == 0) begin
+      $display("TEST FAILED config=%s cannot open %s/config.txt", test_name, vectors);
+      $finish;
+    end
+    desc = '0;
+    while ($fscanf(
+        file, "%s %d\n", name, value
+    ) == 2) begin
+      case (name)
+        "width":  desc.width = COL_W'(value);
+        "height": desc.height = ROW_W'(value);
+        "dmin":   desc.dmin = DINT_W'(value);
+        "groups": desc.groups = GROUP_W'(value);
+        default: begin
+          $display("TEST FAILED config=%s unknown config line '%s'", test_name, name);
+          $finish;
+        end
+      endcase
+    end
+    $fclose(file);
+    width  = desc.width;
+    height = desc.height;
+    groups = desc.groups;
+    levels = groups * GROUP_DISP;
+    pixels = width * height;
+    if (pixels == 0 || groups == 0 || pixels > MAX_PIXELS || pixels * levels > MAX_ELEMENTS) begin
+      $display("TEST FAILED config=%s vectors do not fit the bench (%0d x %0d x %0d)", test_name,
+               width, height, levels);
+      $finish;
+    end
+  endtask
+
+  task automatic reset_job();
+    phase = 0;
+    slot_lane = LANE_A;
+    slot_busy = 1'b0;
+    issued = 0;
+    credit_waits = 0;
+    sel_done = 0;
+    sel_latency = -1;
+    rows_open = 0;
+    most_rows_open = 0;
+    out_done = 0;
+    burst = 0;
+    longest_burst = 0;
+    stall_left = 0;
+    corr_seen = 0;
+    uncorr_seen = 0;
+    flips_done = 0;
+    flip_waiting = 1'b0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      next_row[lane] = lane;
+      next_col[lane] = 0;
+      sel_row[lane]  = lane;
+      sel_col[lane]  = 0;
+      credits[lane]  = POST_CREDITS;
+      issue_cycle[lane].delete();
+    end
+    for (int unsigned row = 0; row < height; row++) begin
+      row_next[row] = 0;
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (selected) begin
+      cycle <= cycle + 1;
+      if (rst_n && !failed) begin
+        check_sel();
+        consume();
+        corr_seen += 32'(post_ecc.corr);
+        uncorr_seen += 32'(post_ecc.uncorr);
+      end else begin
+        opix_ready = 1'b0;
+      end
+      if (rst_n && !failed && feeding) begin
+        inject();
+        schedule();
+      end else begin
+        sgm <= '0;
+      end
+    end
+  end
+
+  initial begin
+    clk = 1'b0;
+    rst_n = 1'b0;
+    start = 1'b0;
+    clear = 1'b0;
+    feeding = 1'b0;
+    failed = 1'b0;
+    cycle = 0;
+    desc = '0;
+    sgm = '0;
+    opix_ready = 1'b0;
+    selected = $value$plusargs("bench=%s", bench_name) && bench_name == "post";
+    if (selected) begin
+      fork
+        forever #1 clk = ~clk;
+      join_none
+      if (!$value$plusargs("vectors=%s", vectors)) begin
+        $display("TEST FAILED config=none no +vectors=<folder> given");
+        $finish;
+      end
+      if (!$value$plusargs("test=%s", test_name)) test_name = vectors;
+      if (!$value$plusargs("seed=%d", seed)) seed = 1;
+      if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 20;
+      if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 20;
+      if (!$value$plusargs("stall_len=%d", stall_len)) stall_len = 1;
+      if (!$value$plusargs("lane_b_delay=%d", lane_b_delay)) lane_b_delay = 0;
+      if (!$value$plusargs("jobs=%d", jobs)) jobs = 1;
+      if (!$value$plusargs("clear_after=%d", clear_after)) clear_after = 0;
+      if (!$value$plusargs("min_credit_waits=%d", min_credit_waits)) min_credit_waits = 0;
+      if (!$value$plusargs("flips=%d", flips)) flips = 0;
+      if (!$value$plusargs("min_burst=%d", min_burst)) min_burst = 0;
+      if (stall_len == 0) stall_len = 1;
+      void'($urandom(seed));
+      read_config();
+      $readmemh({vectors, "/sum.hex"}, sum_mem, 0, pixels * levels - 1);
+      $readmemh({vectors, "/invalid.hex"}, invalid_mem, 0, pixels * groups - 1);
+      $readmemh({vectors, "/pixel.hex"}, pixel_mem, 0, pixels - 1);
+      run_jobs();
+    end
+  end
+
+  // A job cut short by +clear_after ends in a clear once that many pixels came
+  // out, and the following job must still be bit-exact.
+  task automatic run_jobs();
+    longint limit;
+    bit cut;
+    int unsigned checked_jobs;
+    checked_jobs = 0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n <= 1'b1;
+    for (int unsigned job = 0; job < jobs; job++) begin
+      cut = (job == 0) && (clear_after > 0) && (jobs > 1);
+      @(negedge clk);
+      reset_job();
+      start <= 1'b1;
+      @(negedge clk);
+      start   <= 1'b0;
+      feeding <= 1'b1;
+      job_start = cycle;
+      limit = cycle + 4000 + longint'(lane_b_delay)
+          + longint'(pixels) * LANE_CYCLES * (4 + longint'(stall_len));
+      while (!failed && cycle < limit
+             && (cut ? out_done < clear_after : (out_done < pixels || sel_done < pixels))) begin
+        @(negedge clk);
+      end
+      if (!failed && cycle >= limit) begin
+        fail("watchdog, pixels out", cut ? clear_after : pixels, out_done);
+      end
+      feeding <= 1'b0;
+      if (!cut) begin
+        repeat (DRAIN_CYCLES) @(negedge clk);
+        if (!failed && (issued != pixels || sel_done != pixels || out_done != pixels)) begin
+          fail("pixels issued, selected and written", pixels, out_done);
+        end
+        if (!failed && opix_valid) begin
+          fail("o_opix_valid after the last pixel", 0, 1);
+        end
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          if (!failed && credits[lane] != int'(POST_CREDITS)) begin
+            fail($sformatf("credits of lane %0d at the end", lane), POST_CREDITS, credits[lane]);
+          end
+        end
+        // Tests of the credit loop must really run out of credits
+        if (!failed && credit_waits < min_credit_waits) begin
+          fail("slots without a credit", min_credit_waits, credit_waits);
+        end
+        // After a long stall the emitters must drain at one pixel per cycle
+        if (!failed && longest_burst < min_burst) begin
+          fail("longest run of pixels on consecutive cycles", min_burst, longest_burst);
+        end
+        if (!failed && (flips_done != flips || uncorr_seen != 0)) begin
+          fail($sformatf("bit flips placed (uncorrectable events %0d)", uncorr_seen), flips,
+               flips_done);
+        end
+        if (!failed && corr_seen != flips_done) begin
+          fail("cnk_post o_ecc corrected events", flips_done, corr_seen);
+        end
+        if (!failed) begin
+          checked_jobs++;
+          $display("tb_post job %0d: %0dx%0d, dmin %0d, %0d levels, %0d cycles, sel latency %0d",
+                   job, width, height, desc.dmin, levels, cycle - job_start, sel_latency);
+          $display("tb_post job %0d: %0d rows at most in emission, %0d slots without a credit",
+                   job, most_rows_open, credit_waits);
+          $display("tb_post job %0d: %0d single-bit errors placed, %0d corrected", job, flips_done,
+                   corr_seen);
+          $display("tb_post job %0d: %0d pixels at most on consecutive cycles", job, longest_burst);
+        end
+      end else if (!failed) begin
+        $display("tb_post job %0d: cleared after %0d of %0d pixels", job, out_done, pixels);
+      end
+      clear <= 1'b1;
+      @(negedge clk);
+      clear <= 1'b0;
+      if (failed) begin
+        break;
+      end
+    end
+    if (!failed && checked_jobs == 0) begin
+      fail("jobs checked to the end", 1, 0);
+    end
+    if (!failed) begin
+      $display("TEST PASSED config=%s seed=%0d jobs=%0d", test_name, seed, jobs);
+    end
+    $finish;
+  endtask
+
+  /* verilator lint_on WIDTHEXPAND */
+
+endmodule

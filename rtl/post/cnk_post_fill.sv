@@ -1,0 +1,181 @@
+// Input side of one lane. Pixels from cnk_sel wait in a buffer with one place
+// per credit, and leave it in column order once their row owns its bank. Four
+// pixels make a word, which is written to the bank one cycle later. The credit
+// of a pixel goes back to cnk_dsi as the pixel leaves the buffer.
+module cnk_post_fill
+  import cnk_pkg::*;
+  import cnk_post_pkg::*;
+#(
+    parameter logic LANE = 1'b0
+) (
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input logic     i_start,
+    input logic     i_clear,
+    input cnk_col_t i_width,
+    input cnk_row_t i_height,
+
+    input  logic          i_push,
+    input  cnk_post_pix_t i_pix,
+    // Position of the pushed pixel, checked against the lane order
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cnk_row_t      i_row,
+    input  cnk_col_t      i_col,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic          o_credit,
+
+    output logic     o_claim,
+    output cnk_row_t o_row,
+    input  logic     i_claim_ok,
+
+    output logic                            o_write,
+    output logic           [BANK_SEL_W-1:0] o_write_bank,
+    output cnk_post_addr_t                  o_write_addr,
+    output cnk_post_word_t                  o_write_data
+);
+
+  cnk_post_pix_t                                  head;
+  logic                                           empty;
+  logic                                           full;
+  logic           [INBUF_COUNT_W-1:0]             count;
+  logic                                           pop;
+  logic                                           active;
+  logic                                           row_end;
+
+  logic                                           running_r;
+  cnk_row_t                                       row_r;
+  cnk_col_t                                       col_r;
+  logic                                           claimed_r;
+  logic           [  WORD_PIXELS-2:0][OPIX_W-1:0] held_r;
+  logic                                           write_r;
+  logic           [   BANK_SEL_W-1:0]             write_bank_r;
+  cnk_post_addr_t                                 write_addr_r;
+  cnk_post_word_t                                 write_data_r;
+
+  // Input buffer
+  cnk_fifo #(
+      .WIDTH(OPIX_W),
+      .DEPTH(INBUF_DEPTH)
+  ) u_buffer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_clear || i_start),
+      .i_push (i_push),
+      .i_wdata(i_pix),
+      .o_full (full),
+      .i_pop  (pop),
+      .o_rdata(head),
+      .o_empty(empty),
+      .o_count(count)
+  );
+
+  // Bank ownership and pixel release
+  assign active   = running_r && (row_r < i_height);
+  assign o_claim  = active && !claimed_r && i_claim_ok;
+  assign o_row    = row_r;
+  assign pop      = active && claimed_r && !empty;
+  assign row_end  = col_r == i_width - cnk_col_t'(1);
+  assign o_credit = pop;
+
+  // Row and column
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      running_r <= 1'b0;
+      row_r     <= cnk_row_t'(LANE);
+      col_r     <= '0;
+      claimed_r <= 1'b0;
+    end else if (i_start) begin
+      running_r <= 1'b1;
+      row_r     <= cnk_row_t'(LANE);
+      col_r     <= '0;
+      claimed_r <= 1'b0;
+    end else begin
+      if (o_claim) begin
+        claimed_r <= 1'b1;
+      end
+      if (pop) begin
+        if (row_end) begin
+          row_r     <= row_r + cnk_row_t'(LANES);
+          col_r     <= '0;
+          claimed_r <= 1'b0;
+        end else begin
+          col_r <= col_r + cnk_col_t'(1);
+        end
+      end
+    end
+  end
+
+  // Word assembly
+  always_ff @(posedge i_clk) begin
+    if (pop && (col_r[SLOT_W-1:0] != SLOT_W'(WORD_PIXELS - 1))) begin
+      held_r[col_r[SLOT_W-1:0]] <= head;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      write_r <= 1'b0;
+    end else begin
+      write_r <= pop && (col_r[SLOT_W-1:0] == SLOT_W'(WORD_PIXELS - 1));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pop && (col_r[SLOT_W-1:0] == SLOT_W'(WORD_PIXELS - 1))) begin
+      write_bank_r <= row_r[BANK_SEL_W-1:0];
+      write_addr_r <= col_r[COL_W-1:SLOT_W];
+      write_data_r[WORD_PIXELS-1] <= head;
+      write_data_r[WORD_PIXELS-2:0] <= held_r;
+    end
+  end
+
+  assign o_write      = write_r;
+  assign o_write_bank = write_bank_r;
+  assign o_write_addr = write_addr_r;
+  assign o_write_data = write_data_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  cnk_row_t sva_row_r;
+  cnk_col_t sva_col_r;
+  logic [INBUF_COUNT_W:0] sva_held_r;
+
+  // Expected input order and pixels held against credits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || i_start) begin
+      sva_row_r  <= cnk_row_t'(LANE);
+      sva_col_r  <= '0;
+      sva_held_r <= '0;
+    end else begin
+      if (i_push) begin
+        if (sva_col_r == i_width - cnk_col_t'(1)) begin
+          sva_row_r <= sva_row_r + cnk_row_t'(LANES);
+          sva_col_r <= '0;
+        end else begin
+          sva_col_r <= sva_col_r + cnk_col_t'(1);
+        end
+      end
+      sva_held_r <= sva_held_r + (INBUF_COUNT_W + 1)'(i_push) - (INBUF_COUNT_W + 1)'(o_credit);
+    end
+  end
+
+  a_input_finds_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_push |-> !full || pop);
+
+  a_input_in_lane_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   i_push |-> running_r && i_row == sva_row_r && i_col == sva_col_r
+                   && i_row < i_height);
+
+  a_credits_within_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   32'(sva_held_r) <= POST_CREDITS && sva_held_r == (INBUF_COUNT_W + 1)'(count));
+
+  a_credit_for_a_pixel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_credit |-> !empty);
+
+  a_pop_needs_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> claimed_r);
+`endif
+
+endmodule

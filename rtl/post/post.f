@@ -1,0 +1,5 @@
+rtl/post/cnk_post_pkg.sv
+rtl/post/cnk_post_fill.sv
+rtl/post/cnk_post_bank.sv
+rtl/post/cnk_post_emit.sv
+rtl/post/cnk_post.sv
