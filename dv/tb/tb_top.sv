@@ -17,12 +17,39 @@ module tb_top;
   localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h010;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h014;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_ABORT = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] REG_S_ERR_ADDR = 12'h104;
+  localparam logic [APB_ADDR_W-1:0] REG_S_CRC_LEFT = 12'h108;
+  localparam logic [APB_ADDR_W-1:0] REG_S_CRC_RIGHT = 12'h10C;
+  localparam logic [APB_ADDR_W-1:0] REG_S_CRC_MAP = 12'h110;
+  localparam logic [APB_ADDR_W-1:0] REG_S_CYCLES = 12'h114;
+  localparam logic [APB_ADDR_W-1:0] REG_S_POP = 12'h118;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_FIRST = 12'h200;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_CLEAR = 12'h240;
   localparam logic [APB_ADDR_W-1:0] REG_STAGE_FIRST = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_STAGE_LAST = 12'h094;
   localparam logic [APB_ADDR_W-1:0] REG_D_PUSH = 12'h0A0;
   localparam logic [APB_ADDR_W-1:0] REG_S_WORD = 12'h100;
   localparam logic [APB_DATA_W-1:0] STATUS_RESET = 32'h0000_0002;
   localparam logic [APB_DATA_W-1:0] STATUS_QUEUES_MASK = 32'h0000_0777;
+  localparam logic [APB_DATA_W-1:0] STATUS_IDLE = 32'h0000_0002;
+  localparam logic [APB_DATA_W-1:0] S_WORD_VALID = 32'h8000_0000;
+  localparam logic [APB_DATA_W-1:0] IRQ_ECC = 32'h0000_0010;
+
+  // Event checks: the longest time from an event to its status, the spec's
+  // drain limit, and the cycles a DMA may take to stop issuing after an event
+  localparam longint EVENT_TO_STATUS_LIMIT = 4000;
+  localparam longint DRAIN_TIMEOUT_CYCLES = 16384;
+  localparam longint ISSUE_STOP_GRACE = 8;
+  localparam int unsigned JOB_WAIT_LIMIT = 400000;
+  localparam int unsigned W_BEAT_WAIT_LIMIT = 5000;
+  localparam int unsigned B_HOLD_CYCLES = 64;
+  localparam int unsigned RACE_BEATS_LEFT = 64;
+
+  // Bits flipped in a stored word, below the narrowest data width (9)
+  localparam int FLIP_BIT_SINGLE = 3;
+  localparam int FLIP_BIT_SECOND = 6;
+  localparam int FLIP_TARGETS = 5;
 
   localparam logic [2:0] AXI_SIZE_16 = 3'd4;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
@@ -68,6 +95,12 @@ module tb_top;
     int rows_open;
     longint map_bytes;
 
+    // Events that end the job early
+    bit race;
+    longint abort_cycle;
+    longint error_cycle;
+    longint watchdog_limit;
+
     function new(int job_tag);
       tag = job_tag;
       expected_cause = -1;
@@ -81,6 +114,10 @@ module tb_top;
       hist_aw = -1;
       last_b = -1;
       push_cycle = -1;
+      race = 1'b0;
+      abort_cycle = -1;
+      error_cycle = -1;
+      watchdog_limit = 0;
       for (int id = 0; id < READ_IDS; id++) begin
         region_low[id] = 0;
         region_high[id] = 0;
@@ -105,6 +142,36 @@ module tb_top;
     longint base;
     longint offset;
   } hist_check_t;
+
+  typedef struct {
+    longint base;
+    longint size;
+    logic [1:0] resp;
+  } error_range_t;
+
+  // One planned bit flip in a stored RAM word. The flip goes into the word
+  // of a write seen at the wrapper's ports, and counts only once that word
+  // is read before it is written again.
+  typedef enum int {
+    FLIP_ARMED,
+    FLIP_PENDING,
+    FLIP_SET,
+    FLIP_READ,
+    FLIP_DONE
+  } flip_state_e;
+
+  typedef struct {
+    int tag;
+    int target;
+    int bits;
+    int skip;
+    int writes;
+    flip_state_e state;
+    int addr;
+    int reads;
+    int lost;
+    bit checked;
+  } flip_plan_t;
 
   // Clock, resets and selection
   logic selected;
@@ -183,6 +250,18 @@ module tb_top;
   logic [1:0] bresp;
   logic irq;
 
+  // Channel holds between the memory and the engine. A hold hides a valid
+  // from one side and the ready from the other, so neither sees a handshake.
+  logic hold_aw;
+  logic hold_r;
+  logic hold_b;
+  logic mem_awvalid;
+  logic mem_awready;
+  logic mem_rvalid;
+  logic mem_rready;
+  logic mem_bvalid;
+  logic mem_bready;
+
   // Test state
   string vectors;
   int error_count;
@@ -202,6 +281,14 @@ module tb_top;
   longint staging_first;
   real max_cycles_per_pixel;
   bit apb_log;
+  bit err_checks;
+  error_range_t error_ranges[$];
+  flip_plan_t flips[$];
+  longint last_abort_cycle;
+  int last_abort_tag;
+  longint ar_presented;
+  longint aw_presented;
+  bit quiet_at_access;
 
   // Port monitor counters
   int reads_open[READ_IDS];
@@ -212,6 +299,13 @@ module tb_top;
   int b_count;
   int w_beat_in_burst;
   logic rst_q;
+
+  assign mem_awvalid = awvalid & ~hold_aw;
+  assign awready = mem_awready & ~hold_aw;
+  assign rvalid = mem_rvalid & ~hold_r;
+  assign mem_rready = rready & ~hold_r;
+  assign bvalid = mem_bvalid & ~hold_b;
+  assign mem_bready = bready & ~hold_b;
 
   assign apb_psel = apb_direct ? direct_psel : host_psel;
   assign apb_penable = apb_direct ? direct_penable : host_penable;
@@ -288,14 +382,14 @@ module tb_top;
       .i_arlen  (arlen),
       .i_arsize (arsize),
       .i_arburst(arburst),
-      .o_rvalid (rvalid),
-      .i_rready (rready),
+      .o_rvalid (mem_rvalid),
+      .i_rready (mem_rready),
       .o_rid    (rid),
       .o_rdata  (rdata),
       .o_rresp  (rresp),
       .o_rlast  (rlast),
-      .i_awvalid(awvalid),
-      .o_awready(awready),
+      .i_awvalid(mem_awvalid),
+      .o_awready(mem_awready),
       .i_awid   (awid),
       .i_awaddr (awaddr),
       .i_awlen  (awlen),
@@ -306,8 +400,8 @@ module tb_top;
       .i_wdata  (wdata),
       .i_wstrb  (wstrb),
       .i_wlast  (wlast),
-      .o_bvalid (bvalid),
-      .i_bready (bready),
+      .o_bvalid (mem_bvalid),
+      .i_bready (mem_bready),
       .o_bid    (bid),
       .o_bresp  (bresp)
   );
@@ -389,7 +483,9 @@ module tb_top;
   always @(posedge clk) begin
     monitor_descriptor_writes();
     monitor_axi();
+    monitor_ecc();
     monitor_jobs();
+    if (apb_psel && apb_penable && apb_pready) quiet_at_access = bus_quiet();
   end
   /* verilator lint_on BLKSEQ */
 
@@ -397,6 +493,17 @@ module tb_top;
   function automatic void monitor_descriptor_writes();
     if (!rst_n) staging_open = 1'b0;
     else if (apb_psel && apb_penable && apb_pready && apb_pwrite) begin
+      if (apb_paddr == REG_ABORT) begin
+        last_abort_cycle = cycle;
+        last_abort_tag   = int'(apb_pwdata[7:0]);
+        if (running != null && running.tag == last_abort_tag && running.abort_cycle < 0) begin
+          running.abort_cycle = cycle;
+          $display(
+              "[%0d] abort of job %0d: %0d write beats so far, reads %0d/%0d/%0d/%0d, AW %0d, B %0d",
+              cycle, running.tag, running.write_beats, reads_open[0], reads_open[1], reads_open[2],
+              reads_open[3], aw_count, b_count);
+        end
+      end
       if (apb_paddr == REG_D_PUSH) begin
         if (!apb_pslverr) begin
           desc_writes.push_back(staging_open ? staging_first : cycle);
@@ -420,6 +527,7 @@ module tb_top;
       job = job_for_tag(tag);
       job.starts++;
       job.start_cycle = cycle;
+      job.watchdog_limit = longint'(u_dut.desc.watchdog);
       if (running != null) fail($sformatf("job %0d starts while job %0d runs", tag, running.tag));
       if (!job.expect_start) fail($sformatf("job %0d starts but must not", tag));
       else if (job.starts > 1) fail($sformatf("job %0d starts %0d times", tag, job.starts));
@@ -451,6 +559,10 @@ module tb_top;
       job.pushes++;
       job.cause = int'(u_dut.stat_entry.cause);
       job.push_cycle = cycle;
+      if (job.race)
+        job.expected_cause = (job.abort_cycle >= 0) ? int'(CAUSE_ABORT) : int'(CAUSE_OK);
+      if (err_checks) check_event_status(job);
+      finish_flips(job);
       // S_CYCLES may count the pop cycle or not, so one cycle either way is accepted
       if (pop_cycles.size() > 0) begin
         longint pop_cycle;
@@ -509,7 +621,10 @@ module tb_top;
       wlast_count     = 0;
       b_count         = 0;
       w_beat_in_burst = 0;
+      ar_presented    = -1;
+      aw_presented    = -1;
     end else begin
+      check_issue_after_event();
       if (arvalid && arready) begin
         read_bursts_total++;
         check_read_address();
@@ -519,6 +634,8 @@ module tb_top;
         if (int'(rid) >= READ_IDS || reads_open[rid[1:0]] == 0)
           fail($sformatf("read beat with ID %0d, which has no burst outstanding", rid));
         else if (rlast) reads_open[rid[1:0]]--;
+        if (running != null && rresp != AXI_RESP_OKAY && running.error_cycle < 0)
+          running.error_cycle = cycle;
         if (running != null) begin
           if ((rid == RID_LMESH || rid == RID_RMESH) && running.first_mesh_beat < 0)
             running.first_mesh_beat = cycle;
@@ -549,6 +666,8 @@ module tb_top;
           fail("write response with no write burst outstanding");
         b_count++;
         if (running != null) running.last_b = cycle;
+        if (running != null && bresp != AXI_RESP_OKAY && running.error_cycle < 0)
+          running.error_cycle = cycle;
       end
     end
   endfunction
@@ -738,6 +857,550 @@ module tb_top;
     return (event_cycle < 0) ? -1 : event_cycle - origin;
   endfunction
 
+  // Direct APB accesses that fail on PSLVERR
+  task automatic apb_read(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data);
+    logic slverr;
+    apb_access(1'b0, addr, '0, data, slverr);
+    if (slverr) fail($sformatf("read of %h got PSLVERR", addr));
+  endtask
+
+  task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] value);
+    logic [APB_DATA_W-1:0] unused;
+    logic slverr;
+    apb_access(1'b1, addr, value, unused, slverr);
+    if (slverr) fail($sformatf("write of %h got PSLVERR", addr));
+  endtask
+
+  // Nothing outstanding and no valid raised
+  function automatic bit bus_quiet();
+    return reads_open[0] + reads_open[1] + reads_open[2] + reads_open[3] == 0 &&
+        aw_count == b_count && wlast_count == b_count && w_beat_in_burst == 0 &&
+        !arvalid && !awvalid && !wvalid;
+  endfunction
+
+  // Earliest event of a job seen so far, -1 if none
+  function automatic longint job_event_cycle(job_record job);
+    longint first;
+    first = -1;
+    if (job.error_cycle >= 0) first = job.error_cycle;
+    if (job.abort_cycle >= 0 && (first < 0 || job.abort_cycle < first)) first = job.abort_cycle;
+    if (job.watchdog_limit > 0 && job.start_cycle >= 0 && cycle >= job.start_cycle + job.watchdog_limit &&
+        (first < 0 || job.start_cycle + job.watchdog_limit < first))
+      first = job.start_cycle + job.watchdog_limit;
+    return first;
+  endfunction
+
+  // No burst may be presented after an event. A short grace covers the
+  // engine's own reaction time.
+  function automatic void check_issue_after_event();
+    longint event_cycle;
+    if (arvalid && ar_presented < 0) ar_presented = cycle;
+    if (awvalid && aw_presented < 0) aw_presented = cycle;
+    event_cycle = (running != null) ? job_event_cycle(running) : -1;
+    if (err_checks && event_cycle >= 0) begin
+      if (arvalid && arready && ar_presented > event_cycle + ISSUE_STOP_GRACE)
+        fail($sformatf(
+             "job %0d: AR at %h presented %0d cycles after the event",
+             running.tag,
+             araddr,
+             ar_presented - event_cycle
+             ));
+      if (awvalid && awready && aw_presented > event_cycle + ISSUE_STOP_GRACE)
+        fail($sformatf(
+             "job %0d: AW at %h presented %0d cycles after the event",
+             running.tag,
+             awaddr,
+             aw_presented - event_cycle
+             ));
+    end
+    if (arvalid && arready) ar_presented = -1;
+    if (awvalid && awready) aw_presented = -1;
+  endfunction
+
+  // Status of a job against the event that ended it
+  function automatic void check_event_status(job_record job);
+    longint event_cycle;
+    bit aborted;
+    if (job.starts == 0) return;
+    aborted = u_dut.stat_entry.abort_applied;
+    if (aborted != (job.abort_cycle >= 0))
+      fail($sformatf(
+           "job %0d: ABORTED is %0b, but an abort with its tag was%s written while it ran",
+           job.tag,
+           aborted,
+           job.abort_cycle >= 0 ? "" : " not"
+           ));
+    case (job.cause)
+      int'(CAUSE_SLVERR), int'(CAUSE_DECERR): event_cycle = job.error_cycle;
+      int'(CAUSE_WATCHDOG):
+      event_cycle = (job.watchdog_limit > 0) ? job.start_cycle + job.watchdog_limit : -1;
+      int'(CAUSE_ABORT): event_cycle = job.abort_cycle;
+      int'(CAUSE_DRAIN_TIMEOUT): event_cycle = job_event_cycle(job);
+      default: return;
+    endcase
+    if (event_cycle < 0 || event_cycle > cycle) begin
+      fail($sformatf("job %0d ends with cause %0d, but no such event was seen", job.tag, job.cause
+           ));
+      return;
+    end
+    $display("[%0d] EVENT tag=%0d cause=%0d event_to_status=%0d", cycle, job.tag, job.cause,
+             cycle - event_cycle);
+    if (job.cause == int'(CAUSE_DRAIN_TIMEOUT)) begin
+      if (cycle - event_cycle < DRAIN_TIMEOUT_CYCLES)
+        fail($sformatf(
+             "job %0d: drain time-out %0d cycles after the event, the limit is %0d",
+             job.tag,
+             cycle - event_cycle,
+             DRAIN_TIMEOUT_CYCLES
+             ));
+      return;
+    end
+    if (cycle - event_cycle > EVENT_TO_STATUS_LIMIT)
+      fail($sformatf(
+           "job %0d: status %0d cycles after the event, the limit is %0d",
+           job.tag,
+           cycle - event_cycle,
+           EVENT_TO_STATUS_LIMIT
+           ));
+    if (!bus_quiet())
+      fail($sformatf(
+           "job %0d: status pushed with reads %0d/%0d/%0d/%0d, AW %0d, W bursts %0d, B %0d, W beat %0d, AR/AW/W valid %b%b%b",
+           job.tag,
+           reads_open[0],
+           reads_open[1],
+           reads_open[2],
+           reads_open[3],
+           aw_count,
+           wlast_count,
+           b_count,
+           w_beat_in_burst,
+           arvalid,
+           awvalid,
+           wvalid
+           ));
+  endfunction
+
+  // RAM instances that take flips, by target number
+  function automatic string flip_target_name(int target);
+    case (target)
+      0: return "rect line cache (left, bank 0)";
+      1: return "cost line buffer (left, slot 3)";
+      2: return "path buffer (buffer 2, bank 0, granule 0)";
+      3: return "row minimum (buffer 2)";
+      4: return "disparity rows (bank 1)";
+      default: return "unknown";
+    endcase
+  endfunction
+
+  function automatic int flip_source(int target);
+    case (target)
+      0: return ECC_RECT_L;
+      1: return ECC_COST;
+      2, 3: return ECC_SGM;
+      default: return ECC_POST;
+    endcase
+  endfunction
+
+  function automatic void flip_port(input int target, output bit req, output bit we,
+                                    output int addr);
+    case (target)
+      0: begin
+        req  = u_dut.u_rect_left.u_cache.g_bank[0].u_bank.i_req;
+        we   = u_dut.u_rect_left.u_cache.g_bank[0].u_bank.i_we;
+        addr = int'(u_dut.u_rect_left.u_cache.g_bank[0].u_bank.i_addr);
+      end
+      1: begin
+        req  = u_dut.u_cost.u_left_buffer.g_slot[3].u_ram.i_req;
+        we   = u_dut.u_cost.u_left_buffer.g_slot[3].u_ram.i_we;
+        addr = int'(u_dut.u_cost.u_left_buffer.g_slot[3].u_ram.i_addr);
+      end
+      2: begin
+        req  = u_dut.u_sgm.g_buf[2].u_pbuf.g_bank[0].g_granule[0].u_ram.i_req;
+        we   = u_dut.u_sgm.g_buf[2].u_pbuf.g_bank[0].g_granule[0].u_ram.i_we;
+        addr = int'(u_dut.u_sgm.g_buf[2].u_pbuf.g_bank[0].g_granule[0].u_ram.i_addr);
+      end
+      3: begin
+        req  = u_dut.u_sgm.g_buf[2].u_pbuf.u_min_ram.i_req;
+        we   = u_dut.u_sgm.g_buf[2].u_pbuf.u_min_ram.i_we;
+        addr = int'(u_dut.u_sgm.g_buf[2].u_pbuf.u_min_ram.i_addr);
+      end
+      default: begin
+        req  = u_dut.u_post.g_bank[1].u_bank.u_ram.i_req;
+        we   = u_dut.u_post.g_bank[1].u_bank.u_ram.i_we;
+        addr = int'(u_dut.u_post.g_bank[1].u_bank.u_ram.i_addr);
+      end
+    endcase
+  endfunction
+
+  task automatic flip_stored_bit(input int target, input int addr, input int bit_index);
+    case (target)
+      0: u_dut.u_rect_left.u_cache.g_bank[0].u_bank.u_ram.flip_bit(addr, bit_index);
+      1: u_dut.u_cost.u_left_buffer.g_slot[3].u_ram.u_ram.flip_bit(addr, bit_index);
+      2: u_dut.u_sgm.g_buf[2].u_pbuf.g_bank[0].g_granule[0].u_ram.u_ram.flip_bit(addr, bit_index);
+      3: u_dut.u_sgm.g_buf[2].u_pbuf.u_min_ram.u_ram.flip_bit(addr, bit_index);
+      default: u_dut.u_post.g_bank[1].u_bank.u_ram.u_ram.flip_bit(addr, bit_index);
+    endcase
+  endtask
+
+  // Accesses of the planned words, at the clock edge
+  function automatic void monitor_ecc();
+    bit req;
+    bit we;
+    int addr;
+    if (!rst_n || running == null) return;
+    foreach (flips[index]) begin
+      if (flips[index].tag == running.tag && flips[index].state != FLIP_DONE &&
+          flips[index].state != FLIP_PENDING) begin
+        flip_port(flips[index].target, req, we, addr);
+        if (req) begin
+          case (flips[index].state)
+            FLIP_ARMED: begin
+              if (we) begin
+                flips[index].writes++;
+                if (flips[index].writes > flips[index].skip) begin
+                  flips[index].addr  = addr;
+                  flips[index].state = FLIP_PENDING;
+                end
+              end
+            end
+            FLIP_SET: begin
+              if (addr == flips[index].addr) begin
+                if (we) begin
+                  flips[index].lost++;
+                  flips[index].state = FLIP_PENDING;
+                end else begin
+                  flips[index].reads++;
+                  flips[index].state = FLIP_READ;
+                end
+              end
+            end
+            default: begin
+              if (addr == flips[index].addr) begin
+                if (we) flips[index].state = FLIP_DONE;
+                else flips[index].reads++;
+              end
+            end
+          endcase
+        end
+      end
+    end
+  endfunction
+
+  // Flips are made between edges, after the write that stored the word
+  /* verilator lint_off BLKSEQ */
+  always @(negedge clk) begin
+    foreach (flips[index]) begin
+      if (flips[index].state == FLIP_PENDING) begin
+        flip_stored_bit(flips[index].target, flips[index].addr, FLIP_BIT_SINGLE);
+        if (flips[index].bits == 2)
+          flip_stored_bit(flips[index].target, flips[index].addr, FLIP_BIT_SECOND);
+        flips[index].state = FLIP_SET;
+        if (flips[index].lost == 0)
+          $display(
+              "[%0d] ECC: %0d bit(s) flipped in %s, word %0d, job %0d",
+              cycle,
+              flips[index].bits,
+              flip_target_name(
+                  flips[index].target
+              ),
+              flips[index].addr,
+              flips[index].tag
+          );
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // A flip counts once its word was read before the job ended
+  function automatic void finish_flips(job_record job);
+    foreach (flips[index]) begin
+      if (flips[index].tag == job.tag && flips[index].state != FLIP_DONE) begin
+        if (flips[index].state != FLIP_READ) begin
+          fail($sformatf(
+               "job %0d: flip in %s could not be placed (%0d writes seen, %0d flips overwritten before a read)",
+               job.tag,
+               flip_target_name(
+                   flips[index].target
+               ),
+               flips[index].writes,
+               flips[index].lost
+               ));
+          flips[index].reads = 0;
+        end
+        $display("ECC: job %0d, %s word %0d read %0d times after the flip, %0d flips overwritten",
+                 job.tag, flip_target_name(flips[index].target), flips[index].addr,
+                 flips[index].reads, flips[index].lost);
+        flips[index].state = FLIP_DONE;
+      end
+    end
+  endfunction
+
+  // ECC counters and IRQ_STATUS.ECC against the flips placed since the last
+  // check, then both are cleared. A corrected word may be read several times,
+  // so a counter lies between the number of flips and the reads of them.
+  task automatic check_ecc_counters();
+    int corr_low[ECC_SOURCES];
+    int corr_high[ECC_SOURCES];
+    int uncorr_low[ECC_SOURCES];
+    int uncorr_high[ECC_SOURCES];
+    bit any;
+    logic [APB_DATA_W-1:0] data;
+    any = 1'b0;
+    for (int source = 0; source < ECC_SOURCES; source++) begin
+      corr_low[source] = 0;
+      corr_high[source] = 0;
+      uncorr_low[source] = 0;
+      uncorr_high[source] = 0;
+    end
+    foreach (flips[index]) begin
+      if (flips[index].state == FLIP_DONE && !flips[index].checked && flips[index].reads > 0) begin
+        logic [$clog2(ECC_SOURCES)-1:0] source;
+        source = $clog2(ECC_SOURCES)'(flip_source(flips[index].target));
+        any = 1'b1;
+        if (flips[index].bits == 1) begin
+          corr_low[source]++;
+          corr_high[source] += flips[index].reads;
+        end else begin
+          uncorr_low[source]++;
+          uncorr_high[source] += flips[index].reads;
+        end
+      end
+      if (flips[index].state == FLIP_DONE) flips[index].checked = 1'b1;
+    end
+    for (int source = 0; source < ECC_SOURCES; source++) begin
+      apb_read(REG_ECC_FIRST + APB_ADDR_W'(8 * source), data);
+      if (data[31:16] != 0) fail($sformatf("ECC_CORR_%0d reserved bits read %h", source, data));
+      if (int'(data[15:0]) < corr_low[source] || int'(data[15:0]) > corr_high[source])
+        fail($sformatf(
+             "ECC_CORR_%0d is %0d, expected %0d to %0d",
+             source,
+             data[15:0],
+             corr_low[source],
+             corr_high[source]
+             ));
+      apb_read(REG_ECC_FIRST + APB_ADDR_W'(8 * source + 4), data);
+      if (data[31:16] != 0) fail($sformatf("ECC_UNCORR_%0d reserved bits read %h", source, data));
+      if (int'(data[15:0]) < uncorr_low[source] || int'(data[15:0]) > uncorr_high[source])
+        fail($sformatf(
+             "ECC_UNCORR_%0d is %0d, expected %0d to %0d",
+             source,
+             data[15:0],
+             uncorr_low[source],
+             uncorr_high[source]
+             ));
+    end
+    apb_expect(REG_IRQ_STATUS, IRQ_ECC, any ? IRQ_ECC : '0, "IRQ_STATUS.ECC");
+    apb_write(REG_ECC_CLEAR, 32'h1);
+    apb_write(REG_IRQ_STATUS, IRQ_ECC);
+    for (int source = 0; source < ECC_SOURCES; source++) begin
+      apb_expect(REG_ECC_FIRST + APB_ADDR_W'(8 * source), 32'hFFFF, '0, "ECC_CORR after ECC_CLEAR");
+      apb_expect(REG_ECC_FIRST + APB_ADDR_W'(8 * source + 4), 32'hFFFF, '0,
+                 "ECC_UNCORR after ECC_CLEAR");
+    end
+  endtask
+
+  // Waits until the job with this tag runs and reaches a point:
+  //   started   it has started
+  //   reads     its first image beat arrived and no AW was accepted yet
+  //   writes    a write burst is outstanding and many beats are still to come
+  //   traffic   reads and writes are outstanding together
+  //   event     an error response, abort or watchdog expiry has happened
+  task automatic wait_job(input int tag, input string point, output bit reached);
+    int waited;
+    waited  = 0;
+    reached = 1'b0;
+    while (!reached && waited < JOB_WAIT_LIMIT) begin
+      if (jobs_by_tag.exists(tag) && jobs_by_tag[tag].pushes > 0) break;
+      if (running != null && running.tag == tag) begin
+        case (point)
+          "started": reached = 1'b1;
+          "reads": reached = running.first_image_beat >= 0;
+          "event": reached = job_event_cycle(running) >= 0;
+          "writes":
+          reached = aw_count > b_count &&
+              running.write_beats + int'(RACE_BEATS_LEFT) <= running.expected_write_beats;
+          default:
+          reached = aw_count > b_count &&
+              reads_open[0] + reads_open[1] + reads_open[2] + reads_open[3] != 0;
+        endcase
+        if (reached && point == "reads" && running.first_aw >= 0)
+          fail($sformatf("job %0d: writes started before its first image beat", tag));
+      end
+      if (!reached) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    if (!reached) fail($sformatf("could not place: job %0d never reached '%s'", tag, point));
+    else $display("[%0d] job %0d reached '%s'", cycle, tag, point);
+  endtask
+
+  // Lets W beats be taken while AW is held
+  task automatic wait_w_beats(int count);
+    int stalled;
+    int waited;
+    int seen;
+    stalled = 0;
+    waited  = 0;
+    seen    = -1;
+    while (running != null && running.write_beats < count && stalled < int'(W_BEAT_WAIT_LIMIT) &&
+           waited < int'(JOB_WAIT_LIMIT)) begin
+      @(negedge clk);
+      waited++;
+      if (running == null) break;
+      if (!awvalid || running.write_beats != seen) stalled = 0;
+      else stalled++;
+      seen = running.write_beats;
+    end
+    if (running == null) fail("the job ended while AWREADY was held low");
+    else if (running.write_beats < count)
+      $display(
+          "[%0d] NOTE job %0d: %0d W beats taken in %0d cycles with AWREADY held low and AWVALID raised",
+          cycle,
+          running.tag,
+          running.write_beats,
+          stalled
+      );
+    else
+      $display(
+          "[%0d] job %0d: %0d W beats taken with AWREADY held low, AWVALID %b",
+          cycle,
+          running.tag,
+          running.write_beats,
+          awvalid
+      );
+  endtask
+
+  // The abort meets the job's last write response at a given offset. The
+  // responses are held once every W beat is out, then released so that the
+  // last one is taken exactly offset cycles before the abort write lands.
+  task automatic abort_race(input int tag, input int offset, input logic [31:0] crc_left,
+                            input logic [31:0] crc_right, input logic [31:0] crc_map);
+    job_record job;
+    bit reached;
+    int waited;
+    int pending;
+    int release_at;
+    int write_at;
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] word;
+    bit aborted;
+
+    wait_job(tag, "started", reached);
+    if (!reached) return;
+    job = jobs_by_tag[tag];
+    job.race = 1'b1;
+    waited = 0;
+    while (job.write_beats < job.expected_write_beats && job.pushes == 0 &&
+           waited < int'(JOB_WAIT_LIMIT)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (job.pushes != 0 || job.write_beats < job.expected_write_beats) begin
+      fail($sformatf("abort race: job %0d never sent its last W beat", tag));
+      return;
+    end
+    hold_b = 1'b1;
+    wait_cycles(B_HOLD_CYCLES);
+    pending = aw_count - b_count;
+    if (pending < 1 || !mem_bvalid || job.pushes != 0)
+      fail($sformatf(
+           "abort race: job %0d, %0d responses held, memory BVALID %b, status pushed %0d",
+           tag,
+           pending,
+           mem_bvalid,
+           job.pushes
+           ));
+
+    // Release at negedge r takes the last response at edge r + pending, and
+    // a write started at negedge a lands at edge a + 2
+    release_at = (pending + offset - 2 < 0) ? 2 - pending - offset : 0;
+    write_at   = release_at + pending + offset - 2;
+    fork
+      begin
+        wait_cycles(release_at);
+        hold_b = 1'b0;
+      end
+      begin
+        wait_cycles(write_at);
+        apb_write(REG_ABORT, APB_DATA_W'(tag));
+      end
+    join
+
+    waited = 0;
+    while (job.pushes == 0 && waited < int'(JOB_WAIT_LIMIT)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (job.pushes == 0) begin
+      fail($sformatf("abort race: job %0d got no status", tag));
+      return;
+    end
+    if (last_abort_cycle - job.last_b != longint'(offset))
+      fail($sformatf(
+           "abort race: abort landed %0d cycles from the last response, wanted %0d",
+           last_abort_cycle - job.last_b,
+           offset
+           ));
+    aborted = job.abort_cycle >= 0;
+    $display(
+        "abort race: offset %0d, status %0d cycles after the last response, abort %s, cause %0d",
+        offset, job.push_cycle - job.last_b, aborted ? "applied" : "ignored", job.cause);
+
+    // The status registers say the same
+    poll_status();
+    apb_read(REG_S_WORD, word);
+    data = S_WORD_VALID | APB_DATA_W'(tag) |
+        (APB_DATA_W'(aborted ? CAUSE_ABORT : CAUSE_OK) << 8) | (APB_DATA_W'(aborted) << 13);
+    if (word != data)
+      fail($sformatf("abort race offset %0d: S_WORD %h, expected %h", offset, word, data));
+    apb_expect(REG_S_ERR_ADDR, '1, '0, "S_ERR_ADDR after an abort race");
+    if (!aborted) begin
+      apb_expect(REG_S_CRC_LEFT, '1, crc_left, "S_CRC_LEFT after an ignored abort");
+      apb_expect(REG_S_CRC_RIGHT, '1, crc_right, "S_CRC_RIGHT after an ignored abort");
+      apb_expect(REG_S_CRC_MAP, '1, crc_map, "S_CRC_MAP after an ignored abort");
+    end
+    apb_write(REG_S_POP, 32'h1);
+  endtask
+
+  task automatic poll_status();
+    logic [APB_DATA_W-1:0] data;
+    int polls;
+    polls = 0;
+    do begin
+      apb_read(REG_S_WORD, data);
+      polls++;
+    end while ((data & S_WORD_VALID) == 0 && polls < int'(JOB_WAIT_LIMIT / 4));
+    if ((data & S_WORD_VALID) == 0) fail("no status arrived");
+  endtask
+
+  // STATUS.IDLE may only be read as set with nothing outstanding
+  task automatic wait_idle();
+    logic [APB_DATA_W-1:0] data;
+    int polls;
+    polls = 0;
+    do begin
+      apb_read(REG_STATUS, data);
+      polls++;
+      if ((data & STATUS_IDLE) != 0 && !quiet_at_access)
+        fail($sformatf("STATUS %h reads IDLE with transactions outstanding", data));
+    end while ((data & STATUS_IDLE) == 0 && polls < int'(JOB_WAIT_LIMIT / 4));
+    if ((data & STATUS_IDLE) == 0) fail("STATUS.IDLE never rose");
+    else $display("[%0d] STATUS %h after %0d polls", cycle, data, polls);
+  endtask
+
+  // Register write of S_CYCLES x numerator / denominator + delta, taken
+  // from the status at the head of the queue
+  task automatic write_from_cycles(input logic [APB_ADDR_W-1:0] addr, input int numerator,
+                                   input int denominator, input int delta);
+    logic [APB_DATA_W-1:0] data;
+    longint value;
+    apb_read(REG_S_CYCLES, data);
+    value = longint'(data) * longint'(numerator) / longint'(denominator) + longint'(delta);
+    $display("[%0d] S_CYCLES %0d, register %h set to %0d", cycle, data, addr, value);
+    apb_write(addr, APB_DATA_W'(value));
+  endtask
+
   // Check list written by the generator. A start line holds the tag, width,
   // height, groups, the (low, high) read region of each ID in ID order, the
   // map base and stride, the histogram base and the expected write beats.
@@ -813,6 +1476,47 @@ module tb_top;
         check.base = value[1];
         check.offset = value[2];
         hist_checks.push_back(check);
+      end else if (kind == "error") begin
+        error_range_t range;
+        count = $fscanf(fd, "%d %d %d", value[0], value[1], value[2]);
+        if (count != 3) begin
+          fail($sformatf("%s: short error line", path));
+          break;
+        end
+        range.base = value[0];
+        range.size = value[1];
+        range.resp = 2'(value[2]);
+        error_ranges.push_back(range);
+      end else if (kind == "ecc") begin
+        flip_plan_t plan;
+        count = $fscanf(fd, "%d %d %d %d", value[0], value[1], value[2], value[3]);
+        if (count != 4 || value[1] < 0 || value[1] >= longint'(FLIP_TARGETS) || value[2] < 1 ||
+            value[2] > 2)
+        begin
+          fail($sformatf("%s: bad ecc line", path));
+          break;
+        end
+        plan = '{
+            tag: int'(value[0]),
+            target: int'(value[1]),
+            bits: int'(value[2]),
+            skip: int'(value[3]),
+            writes: 0,
+            state: FLIP_ARMED,
+            addr: 0,
+            reads: 0,
+            lost: 0,
+            checked: 1'b0
+        };
+        flips.push_back(plan);
+      end else if (kind == "race") begin
+        count = $fscanf(fd, "%d", value[0]);
+        if (count != 1) begin
+          fail($sformatf("%s: short race line", path));
+          break;
+        end
+        job = job_for_tag(int'(value[0]));
+        job.race = 1'b1;
       end else if (kind == "traffic") begin
         count = $fscanf(fd, "%d %d", value[0], value[1]);
         if (count != 2) begin
@@ -882,15 +1586,30 @@ module tb_top;
   //   wait_start                      until the next job starts
   //   wait_traffic                    until reads and writes are outstanding
   //   reset_all | reset_engine        reset with or without the memory
+  //   status <word> <err_addr>        wait for a status and compare its head
+  //   wait_job <tag> <point>          see wait_job for the points
+  //   wait_idle                       poll STATUS.IDLE, nothing outstanding when set
+  //   hold_aw | release_aw | hold_r   hold AW, or R until the next reset
+  //   wait_wbeats <count>             W beats taken while AW is held
+  //   abort_race <tag> <offset> <crc_left> <crc_right> <crc_map>
+  //   w_cycles <addr> <num> <den> <delta>   write S_CYCLES x num / den + delta
+  //   ecc_check                       ECC counters against the flips, then clear
   task automatic run_apb_script(string path);
     int fd;
     int fields;
     int polls;
+    int count;
+    int numerator;
+    int denominator;
+    int delta;
+    bit reached;
     string kind;
+    string point;
     logic [31:0] addr;
     logic [31:0] data;
     logic [31:0] mask;
     logic [31:0] read_data;
+    logic [31:0] crc[3];
     logic slverr;
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -944,6 +1663,60 @@ module tb_top;
           fields = 2;
           reset_engine("engine alone", 1'b0);
         end
+        "status": begin
+          fields = $fscanf(fd, "%h %h", data, addr);
+          if (fields == 2) begin
+            poll_status();
+            apb_expect(REG_S_WORD, '1, data, {path, ": S_WORD"});
+            apb_expect(REG_S_ERR_ADDR, '1, addr, {path, ": S_ERR_ADDR"});
+          end
+        end
+        "wait_job": begin
+          fields = $fscanf(fd, "%h %s", data, point);
+          if (fields == 2) begin
+            wait_job(int'(data), point, reached);
+            // The rest of the script assumes the point was reached
+            if (!reached) break;
+          end
+        end
+        "wait_idle": begin
+          fields = 2;
+          wait_idle();
+        end
+        "hold_aw": begin
+          fields = 2;
+          while (awvalid) @(negedge clk);
+          hold_aw = 1'b1;
+          $display("[%0d] AWREADY held low", cycle);
+        end
+        "release_aw": begin
+          fields  = 2;
+          hold_aw = 1'b0;
+          $display("[%0d] AWREADY released", cycle);
+        end
+        "hold_r": begin
+          fields = 2;
+          hold_r = 1'b1;
+          $display("[%0d] R channel held", cycle);
+        end
+        "wait_wbeats": begin
+          fields = $fscanf(fd, "%d", count) + 1;
+          if (fields == 2) wait_w_beats(count);
+        end
+        "abort_race": begin
+          fields = $fscanf(fd, "%h %d %h %h %h", data, delta, crc[0], crc[1], crc[2]) - 3;
+          if (fields == 2) abort_race(int'(data), delta, crc[0], crc[1], crc[2]);
+        end
+        "w_cycles": begin
+          fields = $fscanf(fd, "%h %d %d %d", addr, numerator, denominator, delta) - 2;
+          if (fields == 2 && denominator > 0)
+            write_from_cycles(addr[APB_ADDR_W-1:0], numerator, denominator, delta);
+          else fields = 0;
+        end
+        "ecc_check": begin
+          fields = 2;
+          check_ecc_counters();
+        end
         default: fields = 0;
       endcase
       if (fields != 2) begin
@@ -993,6 +1766,9 @@ module tb_top;
     rst_n     = 1'b0;
     mem_rst_n = !with_memory;
     running   = null;
+    hold_aw   = 1'b0;
+    hold_r    = 1'b0;
+    hold_b    = 1'b0;
     desc_writes.delete();
     pop_cycles.delete();
     wait_cycles(RESET_CYCLES);
@@ -1040,6 +1816,12 @@ module tb_top;
       int wrong_codes[16][16];
       longint span;
       check = map_checks[index];
+      if (jobs_by_tag.exists(
+              check.tag
+          ) && jobs_by_tag[check.tag].race && jobs_by_tag[check.tag].cause != int'(CAUSE_OK)) begin
+        $display("map of job %0d: not compared, the abort won the race", check.tag);
+        continue;
+      end
       wrong_pixels = 0;
       foreach (wrong_codes[want_code, got_code]) wrong_codes[want_code][got_code] = 0;
       for (longint y = 0; y < longint'(check.height); y++) begin
@@ -1102,6 +1884,10 @@ module tb_top;
       bit reported;
       check = hist_checks[index];
       reported = 1'b0;
+      if (jobs_by_tag.exists(
+              check.tag
+          ) && jobs_by_tag[check.tag].race && jobs_by_tag[check.tag].cause != int'(CAUSE_OK))
+        continue;
       for (int bin = 0; bin < HIST_BINS && !reported; bin++) begin
         logic [31:0] got;
         logic [31:0] want;
@@ -1176,6 +1962,7 @@ module tb_top;
     if (!$value$plusargs("need_features=%h", need_features)) need_features = '0;
     if (!$value$plusargs("pre_apb=%s", pre_script)) pre_script = "";
     apb_log = $test$plusargs("apb_log");
+    err_checks = $test$plusargs("err_checks");
     $display(
         "tb_top: vectors %s, read latency %0d..%0d, write latency %0d..%0d, ready %0d%%, seed %0d",
         vectors, rd_lat_min, rd_lat_max, wr_lat_min, wr_lat_max, ready_pct, mem_seed);
@@ -1213,6 +2000,12 @@ module tb_top;
     $readmemh({directory, "/expect.hex"}, expected);
     read_checks({directory, "/checks.txt"});
     u_mem.configure(rd_lat_min, rd_lat_max, wr_lat_min, wr_lat_max, ready_pct, mem_seed);
+    foreach (error_ranges[index]) begin
+      u_mem.add_error(64'(error_ranges[index].base), 64'(error_ranges[index].size),
+                      error_ranges[index].resp);
+      $display("memory error %0d at %h, %0d bytes", error_ranges[index].resp,
+               error_ranges[index].base, error_ranges[index].size);
+    end
 
     // First steps that the C sequence cannot take, such as a reset in mid-frame
     if (pre_script != "") run_apb_script({directory, "/", pre_script});
@@ -1254,6 +2047,15 @@ module tb_top;
       apb_log = 1'b0;
       next_start = 0;
       running = null;
+      err_checks = 1'b0;
+      hold_aw = 1'b0;
+      hold_r = 1'b0;
+      hold_b = 1'b0;
+      last_abort_cycle = -1;
+      last_abort_tag = -1;
+      ar_presented = -1;
+      aw_presented = -1;
+      quiet_at_access = 1'b0;
       rst_n = 1'b0;
       rst_q = 1'b1;
       mem_rst_n = 1'b0;

@@ -1,0 +1,545 @@
+#!/usr/bin/env python3
+"""Generate the vectors of one top-level error, abort, watchdog or ECC test."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import gen_top as top  # noqa: E402
+
+model = top.model
+Job = top.Job
+
+RESP_SLVERR = 2
+RESP_DECERR = 3
+CAUSE_OF_RESP = {RESP_SLVERR: model.CAUSE_SLVERR, RESP_DECERR: model.CAUSE_DECERR}
+STREAMS = ("left", "right", "lmesh", "rmesh")
+WRITES = ("map", "hist")
+BOUNDARY = 256
+
+# RAM instances the testbench can flip bits in, numbered as in tb_top
+FLIP_TARGETS = {"rect": 0, "cost": 1, "pbuf": 2, "rowmin": 3, "post": 4}
+
+# Interrupt and status bits
+IRQ_DONE_ERROR = 0x3
+IRQ_ERROR = 0x2
+IRQ_FATAL = 0x4
+STATUS_BUSY_IDLE_HALTED = 0x7
+STATUS_HALTED = 0x4
+
+
+def status_word(tag, cause, corrupt=0, aborted=0):
+    return model.Status(tag, cause, corrupt, aborted).word
+
+
+def aligned_inside(low, high):
+    """First 256-byte aligned address with a whole beat in [low, high)."""
+    address = (low + BOUNDARY - 1) // BOUNDARY * BOUNDARY
+    if address + model.BEAT_BYTES > high:
+        raise SystemExit(f"no aligned beat in {low:#x}..{high:#x}")
+    return address
+
+
+class Plan:
+    """Jobs, the APB script that drives them and the testbench check list."""
+
+    def __init__(self, seed):
+        self.seed = seed
+        self.rng = np.random.default_rng(seed)
+        self.allocator = top.Allocator(self.rng)
+        self.memory = model.Memory()
+        self.number = 0
+        self.descs = {}
+        self.outcome = {}
+        self.script = []
+        self.checks = []
+        self.errors = []
+        self.flips = []
+        self.races = []
+        self.final = []
+
+    # Jobs
+    def job(self, tag, width, height, groups=1, dmin=0, **fields):
+        lmesh = fields.pop("lmesh", "identity")
+        rmesh = fields.pop("rmesh", "identity")
+        job = Job(tag, width, height, groups=groups, dmin=dmin, lmesh=lmesh, rmesh=rmesh, **fields)
+        desc = top.build_desc(job, self.rng, self.allocator, self.memory)
+        top.place_inputs(job, desc, self.memory, self.seed * 101 + self.number)
+        self.number += 1
+        self.descs[tag] = desc
+        return desc
+
+    def clone(self, desc, tag, **changes):
+        """Same inputs and the same map and histogram alignment, so the
+        engine sees the same traffic."""
+        copy = desc.copy(tag=tag, **changes)
+        map_size = desc.map_stride * (desc.height - 1) + 2 * desc.width
+        area = self.allocator.take(map_size + BOUNDARY)
+        copy.map_base = area + (desc.map_base - area) % BOUNDARY
+        self.memory.write(copy.map_base, self.rng.integers(0, 256, map_size, dtype=np.uint8).tobytes())
+        area = self.allocator.take(model.HIST_BYTES + BOUNDARY)
+        copy.hist_base = area + (desc.hist_base - area) % BOUNDARY
+        self.memory.write(copy.hist_base,
+                          self.rng.integers(0, 256, model.HIST_BYTES, dtype=np.uint8).tobytes())
+        self.descs[tag] = copy
+        return copy
+
+    # Events
+    def read_error(self, desc, stream, resp, row=None):
+        """One failing beat in a row of a read stream, which is then the
+        first failing beat."""
+        base = getattr(desc, stream + "_base")
+        stride = getattr(desc, stream + "_stride")
+        if stream in ("lmesh", "rmesh"):
+            rows, _ = model.mesh_dims(desc)
+            row = rows - 1 if row is None else row
+            beat = 0
+        else:
+            row = desc.height // 2 if row is None else row
+            beat = (desc.width // model.BEAT_BYTES) // 2
+        address = base + row * stride + beat * model.BEAT_BYTES
+        self.errors.append((address, model.BEAT_BYTES, resp))
+        return address
+
+    def write_error(self, desc, region, resp):
+        """One failing beat on a 256-byte boundary, so the burst that holds it
+        starts there whatever the engine's burst lengths are."""
+        if region == "map":
+            row = desc.height // 2
+            low = desc.map_base + row * desc.map_stride
+            address = aligned_inside(low, low + 2 * desc.width)
+        else:
+            address = aligned_inside(desc.hist_base + BOUNDARY // 2, desc.hist_base + model.HIST_BYTES)
+        self.errors.append((address, model.BEAT_BYTES, resp))
+        return address
+
+    def flip(self, desc, target, bits, skip):
+        self.flips.append((desc.tag, FLIP_TARGETS[target], bits, skip))
+
+    # Script pieces
+    def push(self, desc):
+        for address, value in sorted(model.desc_registers(desc).items()):
+            self.script.append(f"w {address:03x} {value:08x}")
+        self.script.append("w 0a0 00000001")
+
+    def status(self, desc, cause, err_addr=0, corrupt=0, aborted=0, check_crc=False, log=True):
+        """Waits for the job's status, compares and pops it, and checks the
+        interrupt and the error log."""
+        word = status_word(desc.tag, cause, corrupt, aborted)
+        self.script.append(f"status {word:08x} {err_addr:08x}")
+        if check_crc:
+            self.outcome[desc.tag] = "ok"
+            self.script.append(f"crc {desc.tag}")
+        self.script.append("w 118 00000001")
+        if not log:
+            return
+        bad = cause != model.CAUSE_OK or corrupt
+        self.script.append(f"r 014 {IRQ_ERROR:08x} {IRQ_ERROR if bad else 0:08x}")
+        self.script.append(f"w 014 {IRQ_DONE_ERROR:08x}")
+        if cause != model.CAUSE_OK:
+            log_word = 1 << 31 | desc.tag << 8 | cause
+            self.script.append(f"r 020 ffffffff {log_word:08x}")
+            self.script.append(f"r 024 ffffffff {err_addr:08x}")
+            self.script.append("w 028 00000001")
+        else:
+            self.script.append("r 020 80000000 00000000")
+
+    def started(self, desc, cause, outcome=None):
+        """A job that starts, in start order."""
+        self.checks.append(("start", desc.tag))
+        self.checks.append(("status", desc.tag, cause))
+        if outcome:
+            self.outcome[desc.tag] = outcome
+
+    def follower(self, tag):
+        """The job that must run bit-exact after the events, through the C driver."""
+        desc = self.job(tag, 64, 8, groups=1)
+        self.started(desc, model.CAUSE_OK, "ok")
+        self.final.append(desc)
+        return desc
+
+    # Output
+    def write(self, out):
+        os.makedirs(out, exist_ok=True)
+        self.memory.to_hex(os.path.join(out, "mem.hex"))
+        final = self.memory.copy()
+        results = {}
+        for tag, desc in self.descs.items():
+            if self.outcome.get(tag) in ("ok", "race"):
+                results[tag] = model.run_job(desc, final, features=model.FEATURES_ALL)
+                if results[tag].status.cause != model.CAUSE_OK:
+                    raise SystemExit(f"job {tag}: the model gives cause {results[tag].status.cause}")
+
+        expect = model.Memory()
+        offset = 0
+        lines = []
+        for entry in self.checks:
+            if entry[0] == "start":
+                lines.append(top.start_line(self.descs[entry[1]]))
+            else:
+                lines.append(f"status {entry[1]} {entry[2]}")
+        for tag in self.races:
+            lines.append(f"race {tag}")
+        for tag, desc in self.descs.items():
+            if tag not in results:
+                continue
+            low, high = top.region_span(desc.map_base, desc.map_stride, desc.height, 2 * desc.width)
+            expect.write(offset, final.read(low, high - low))
+            lines.append(f"map {tag} {low} {desc.map_stride} {desc.width} {desc.height} {offset}")
+            offset = (offset + high - low + 15) // 16 * 16
+            expect.write(offset, final.read(desc.hist_base, model.HIST_BYTES))
+            lines.append(f"hist {tag} {desc.hist_base} {offset}")
+            offset += model.HIST_BYTES
+        if offset > top.EXPECT_BYTES:
+            raise SystemExit(f"expected data needs {offset} bytes")
+        for address, size, resp in self.errors:
+            lines.append(f"error {address} {size} {resp}")
+        for tag, target, bits, skip in self.flips:
+            lines.append(f"ecc {tag} {target} {bits} {skip}")
+        expect.to_hex(os.path.join(out, "expect.hex"))
+        with open(os.path.join(out, "checks.txt"), "w", encoding="utf-8") as handle:
+            handle.write("\n".join(lines) + "\n")
+
+        # Signatures go into the script once the model has given them
+        script = []
+        for line in self.script:
+            if line.startswith("crc "):
+                result = results[int(line.split()[1])]
+                script.append(f"r 108 ffffffff {result.crc_left:08x}")
+                script.append(f"r 10c ffffffff {result.crc_right:08x}")
+                script.append(f"r 110 ffffffff {result.crc_map:08x}")
+            elif line.startswith("abort_race "):
+                words = line.split()
+                result = results[int(words[1], 16)]
+                script.append(f"{line} {result.crc_left:08x} {result.crc_right:08x} {result.crc_map:08x}")
+            else:
+                script.append(line)
+        with open(os.path.join(out, "pre.apb"), "w", encoding="utf-8") as handle:
+            handle.write("\n".join(script) + "\n")
+
+        job_text = []
+        for desc in self.final:
+            job_text += top.job_lines(desc, results[desc.tag])
+        with open(os.path.join(out, "jobs.txt"), "w", encoding="utf-8") as handle:
+            handle.write("\n".join(job_text) + "\n")
+
+
+# Cases
+def case_bus_error(plan, where):
+    """SLVERR then DECERR on one stream or write region, both queued with a
+    clean job behind them."""
+    victims = []
+    for number, resp in enumerate((RESP_SLVERR, RESP_DECERR)):
+        tag = 0x10 + number
+        height = 40 if where in ("lmesh", "rmesh") else 16
+        desc = plan.job(tag, 128, height, groups=2, dmin=2)
+        if where in STREAMS:
+            address = plan.read_error(desc, where, resp)
+        else:
+            address = plan.write_error(desc, where, resp)
+        victims.append((desc, CAUSE_OF_RESP[resp], address))
+    clean = plan.job(0x12, 96, 12, groups=1)
+    for desc, _, _ in victims:
+        plan.push(desc)
+    plan.push(clean)
+    for desc, cause, address in victims:
+        plan.started(desc, cause)
+        plan.status(desc, cause, address)
+    plan.started(clean, model.CAUSE_OK)
+    plan.status(clean, model.CAUSE_OK, check_crc=True)
+
+
+def case_watchdog(plan):
+    """A reference run gives the job's length, then the same job runs with a
+    limit of half of it, just above it and just below it."""
+    reference = plan.job(0x20, 128, 16, groups=2)
+    clones = [
+        (plan.clone(reference, 0x21), 1, 2, 0, model.CAUSE_WATCHDOG),
+        (plan.clone(reference, 0x22), 1, 1, 16, model.CAUSE_OK),
+        (plan.clone(reference, 0x23), 1, 1, -32, model.CAUSE_WATCHDOG),
+    ]
+    plan.push(reference)
+    plan.started(reference, model.CAUSE_OK, "ok")
+    plan.script.append(f"status {status_word(reference.tag, model.CAUSE_OK):08x} 00000000")
+    plan.script.append(f"crc {reference.tag}")
+
+    # The reference status stays at the head of the queue while the limits
+    # are taken from its S_CYCLES. The same job does not take exactly the same
+    # time again (the slot phase and the queue differ), so the limits keep 16
+    # and 32 cycles away from the reference length.
+    for desc, numerator, denominator, delta, _ in clones:
+        for address, value in sorted(model.desc_registers(desc).items()):
+            if address != 0x094:
+                plan.script.append(f"w {address:03x} {value:08x}")
+        plan.script.append(f"w_cycles 094 {numerator} {denominator} {delta}")
+        plan.script.append("w 0a0 00000001")
+    plan.script.append("w 118 00000001")
+    for desc, _, _, _, cause in clones:
+        plan.started(desc, cause)
+        plan.status(desc, cause, check_crc=cause == model.CAUSE_OK, log=False)
+    log_word = 1 << 31 | clones[0][0].tag << 8 | model.CAUSE_WATCHDOG
+    plan.script.append(f"r 020 ffffffff {log_word:08x}")
+    plan.script.append(f"r 014 {IRQ_ERROR:08x} {IRQ_ERROR:08x}")
+
+
+def case_abort(plan):
+    """Aborts in the read phase, in the write phase and with a tag that does
+    not run, and an abort written while idle."""
+    reads = plan.job(0x30, 128, 16, groups=2)
+    writes = plan.job(0x31, 128, 16, groups=1, dmin=4)
+    wrong = plan.job(0x32, 96, 16, groups=2)
+    plan.script.append("w 01c 00000030")
+    plan.script.append("wait 40")
+    for desc in (reads, writes, wrong):
+        plan.push(desc)
+    plan.script.append("wait_job 30 reads")
+    plan.script.append("w 01c 00000030")
+    plan.started(reads, model.CAUSE_ABORT)
+    plan.status(reads, model.CAUSE_ABORT, aborted=1)
+    plan.script.append("wait_job 31 writes")
+    plan.script.append("w 01c 00000031")
+    plan.started(writes, model.CAUSE_ABORT)
+    plan.status(writes, model.CAUSE_ABORT, aborted=1)
+    plan.script.append("wait_job 32 writes")
+    plan.script.append("w 01c 00000077")
+    plan.script.append("w 01c 00000031")
+    plan.started(wrong, model.CAUSE_OK)
+    plan.status(wrong, model.CAUSE_OK, check_crc=True)
+
+    # An abort during the drain of a read error keeps the cause and sets ABORTED
+    draining = plan.job(0x33, 128, 16, groups=1)
+    address = plan.read_error(draining, "left", RESP_SLVERR)
+    plan.push(draining)
+    plan.script.append("wait_job 33 event")
+    plan.script.append("w 01c 00000033")
+    plan.started(draining, model.CAUSE_SLVERR)
+    plan.status(draining, model.CAUSE_SLVERR, address, aborted=1)
+
+
+def case_abort_race(plan):
+    """An abort at offsets -2 to +3 cycles from the job's last write
+    response, with the next job queued behind it."""
+    # Offsets past +3 make sure some abort also lands after the status push
+    for index, offset in enumerate(list(range(-2, 4)) + [5, 8]):
+        tag = 0x40 + 2 * index
+        raced = plan.job(tag, 64, 8, groups=1)
+        after = plan.job(tag + 1, 64, 6, groups=1, dmin=3)
+        plan.push(raced)
+        plan.push(after)
+        plan.checks.append(("start", tag))
+        plan.checks.append(("status", tag, model.CAUSE_OK))
+        plan.races.append(tag)
+        plan.outcome[tag] = "race"
+        plan.script.append(f"abort_race {tag:02x} {offset}")
+        plan.script.append("w 014 00000003")
+        plan.script.append("w 028 00000001")
+        plan.started(after, model.CAUSE_OK)
+        plan.status(after, model.CAUSE_OK, check_crc=True)
+
+
+def case_abort_aw_hold(plan):
+    """An abort while AWREADY is held low and W beats are taken."""
+    victim = plan.job(0x50, 128, 16, groups=1)
+    after = plan.job(0x51, 96, 8, groups=2)
+    plan.push(victim)
+    plan.push(after)
+    plan.script.append("wait_job 50 started")
+    plan.script.append("hold_aw")
+    plan.script.append("wait_wbeats 8")
+    plan.script.append("w 01c 00000050")
+    plan.script.append("wait c8")
+    plan.script.append("release_aw")
+    plan.started(victim, model.CAUSE_ABORT)
+    plan.status(victim, model.CAUSE_ABORT, aborted=1)
+    plan.started(after, model.CAUSE_OK)
+    plan.status(after, model.CAUSE_OK, check_crc=True)
+
+
+def case_drain_timeout(plan):
+    """A read that is never answered: the drain times out, the engine halts
+    and every queued or later job is removed with NOT_STARTED."""
+    # Taller than the line cache, so source rows are read while the map is written
+    victim = plan.job(0x60, 96, 80, groups=1)
+    queued = [plan.job(0x61 + index, 64, 8) for index in range(4)]
+    late = plan.job(0x65, 64, 8)
+    plan.push(victim)
+    plan.script.append("wait_job 60 started")
+    for desc in queued:
+        plan.push(desc)
+    plan.script.append("wait_job 60 traffic")
+    plan.script.append("hold_r")
+    plan.script.append("w 01c 00000060")
+    plan.started(victim, model.CAUSE_DRAIN_TIMEOUT)
+    plan.script.append(f"status {status_word(0x60, model.CAUSE_DRAIN_TIMEOUT, aborted=1):08x} 00000000")
+    plan.script.append(f"r 010 {STATUS_BUSY_IDLE_HALTED:08x} {STATUS_HALTED:08x}")
+    plan.script.append(f"r 014 {IRQ_FATAL | IRQ_ERROR:08x} {IRQ_FATAL | IRQ_ERROR:08x}")
+    plan.script.append("w 118 00000001")
+    for desc in queued:
+        plan.checks.append(("status", desc.tag, model.CAUSE_NOT_STARTED))
+        plan.script.append(f"status {status_word(desc.tag, model.CAUSE_NOT_STARTED):08x} 00000000")
+        plan.script.append("w 118 00000001")
+    plan.script.append("w 00c 00000001")
+    plan.push(late)
+    plan.checks.append(("status", late.tag, model.CAUSE_NOT_STARTED))
+    plan.script.append(f"status {status_word(late.tag, model.CAUSE_NOT_STARTED):08x} 00000000")
+    plan.script.append("w 118 00000001")
+    plan.script.append("wait 100")
+    plan.script.append("r 100 ffffffff 00000000")
+    plan.script.append(f"r 010 00000777 {STATUS_HALTED:08x}")
+    log_word = 1 << 31 | victim.tag << 8 | model.CAUSE_DRAIN_TIMEOUT
+    plan.script.append(f"r 020 ffffffff {log_word:08x}")
+    plan.script.append("reset_all")
+
+
+def case_stop_reset(plan):
+    """Stop, abort, wait for idle and reset the engine alone with two jobs
+    queued: neither starts, and the memory keeps no stale response."""
+    victim = plan.job(0x70, 96, 80, groups=1)
+    queued = [plan.job(0x71, 64, 8), plan.job(0x72, 64, 8)]
+    plan.push(victim)
+    plan.script.append("wait_job 70 started")
+    for desc in queued:
+        plan.push(desc)
+    plan.script.append("wait_job 70 traffic")
+    plan.script.append("w 00c 00000001")
+    plan.script.append("w 01c 00000070")
+    plan.script.append("wait_idle")
+    plan.started(victim, model.CAUSE_ABORT)
+    plan.status(victim, model.CAUSE_ABORT, aborted=1)
+    plan.script.append("wait 100")
+    plan.script.append("r 010 00000077 00000022")
+    plan.script.append("reset_engine")
+
+
+def case_ecc(plan, target):
+    """One flipped bit is corrected and counted, two flipped bits mark the
+    job corrupt, and a clean job counts nothing."""
+    # Writes to the RAM instance before the one that takes the flip, about
+    # four rows into the job
+    skips = {"rect": 12, "cost": 2, "pbuf": 3 * 128, "rowmin": 3 * 128, "post": 128 // 4}
+    single = plan.job(0x80, 128, 16, groups=2)
+    double = plan.job(0x81, 128, 16, groups=1)
+    clean = plan.job(0x82, 96, 12, groups=1)
+    plan.flip(single, target, 1, skips[target])
+    plan.flip(double, target, 2, skips[target])
+    plan.script.append("ecc_check")
+    plan.push(single)
+    plan.started(single, model.CAUSE_OK)
+    plan.status(single, model.CAUSE_OK, check_crc=True)
+    plan.script.append("ecc_check")
+    plan.push(double)
+    plan.started(double, model.CAUSE_OK, "corrupt")
+    plan.status(double, model.CAUSE_OK, corrupt=1)
+    plan.script.append("ecc_check")
+    plan.push(clean)
+    plan.started(clean, model.CAUSE_OK)
+    plan.status(clean, model.CAUSE_OK, check_crc=True)
+    plan.script.append("ecc_check")
+
+
+def case_campaign(plan, jobs):
+    """Random jobs with one random event each, two in flight at a time."""
+    rng = np.random.default_rng(plan.seed + 1000)
+    kinds = ["none", "read", "write", "watchdog", "abort_reads", "abort_writes", "abort_wrong",
+             "ecc1", "ecc2"]
+    planned = []
+    for index in range(jobs):
+        tag = 0x90 + index
+        kind = kinds[int(rng.integers(0, len(kinds)))]
+        width = 128 if kind == "write" else int(rng.choice([64, 96, 128]))
+        height = int(rng.integers(8, 17))
+        groups = int(rng.integers(1, 3))
+        desc = plan.job(tag, width, height, groups=groups, dmin=int(rng.integers(0, 8)))
+        event = {"kind": kind, "cause": model.CAUSE_OK, "addr": 0, "aborted": 0, "corrupt": 0}
+        if kind == "read":
+            resp = int(rng.choice([RESP_SLVERR, RESP_DECERR]))
+            stream = STREAMS[int(rng.integers(0, 4))]
+            event["addr"] = plan.read_error(desc, stream, resp)
+            event["cause"] = CAUSE_OF_RESP[resp]
+        elif kind == "write":
+            resp = int(rng.choice([RESP_SLVERR, RESP_DECERR]))
+            region = WRITES[int(rng.integers(0, 2))]
+            event["addr"] = plan.write_error(desc, region, resp)
+            event["cause"] = CAUSE_OF_RESP[resp]
+        elif kind == "watchdog":
+            # Shorter than any job of this size can take at 3 cycles a pixel
+            desc.watchdog = int(rng.integers(600, 2000))
+            event["cause"] = model.CAUSE_WATCHDOG
+        elif kind in ("abort_reads", "abort_writes"):
+            event["cause"] = model.CAUSE_ABORT
+            event["aborted"] = 1
+        elif kind in ("ecc1", "ecc2"):
+            target = list(FLIP_TARGETS)[int(rng.integers(0, len(FLIP_TARGETS)))]
+            skip = {"rect": width // 16, "cost": 1, "pbuf": 2 * width, "rowmin": 2 * width,
+                    "post": width // 4}[target]
+            plan.flip(desc, target, 1 if kind == "ecc1" else 2, skip)
+            event["corrupt"] = 1 if kind == "ecc2" else 0
+            event["target"] = target
+        planned.append((desc, event))
+        print(f"job {tag:#x}: {width}x{height}, {groups} groups, event {kind}"
+              + (f" at {event['addr']:#x}" if event["addr"] else "")
+              + (f" in {event['target']}" if "target" in event else ""))
+
+    plan.push(planned[0][0])
+    if len(planned) > 1:
+        plan.push(planned[1][0])
+    for index, (desc, event) in enumerate(planned):
+        kind = event["kind"]
+        if kind == "abort_reads":
+            plan.script.append(f"wait_job {desc.tag:02x} reads")
+            plan.script.append(f"w 01c {desc.tag:08x}")
+        elif kind == "abort_writes":
+            plan.script.append(f"wait_job {desc.tag:02x} writes")
+            plan.script.append(f"w 01c {desc.tag:08x}")
+        elif kind == "abort_wrong":
+            plan.script.append(f"wait_job {desc.tag:02x} writes")
+            plan.script.append(f"w 01c {desc.tag ^ 0x40:08x}")
+        clean = event["cause"] == model.CAUSE_OK and not event["corrupt"]
+        plan.started(desc, event["cause"], None if clean else "event")
+        plan.status(desc, event["cause"], event["addr"], corrupt=event["corrupt"],
+                    aborted=event["aborted"], check_crc=clean)
+        if index + 2 < len(planned):
+            plan.push(planned[index + 2][0])
+    plan.script.append("ecc_check")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=6, help="jobs of a campaign")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    plan = Plan(args.seed)
+    case, _, argument = args.case.partition(":")
+    if case == "bus":
+        case_bus_error(plan, argument)
+    elif case == "watchdog":
+        case_watchdog(plan)
+    elif case == "abort":
+        case_abort(plan)
+    elif case == "abort_race":
+        case_abort_race(plan)
+    elif case == "abort_aw_hold":
+        case_abort_aw_hold(plan)
+    elif case == "drain_timeout":
+        case_drain_timeout(plan)
+    elif case == "stop_reset":
+        case_stop_reset(plan)
+    elif case == "ecc":
+        case_ecc(plan, argument)
+    elif case == "campaign":
+        case_campaign(plan, args.jobs)
+    else:
+        raise SystemExit(f"unknown case {args.case}")
+    plan.follower(0xE0)
+    plan.write(args.out)
+
+
+if __name__ == "__main__":
+    main()
