@@ -29,7 +29,8 @@ Findings on the plan
        read in a register, and the written-back column advances only when
        both the costs and the minimum are in their RAMs.
      - cnk_sgm bench with random empty slots in both lanes, bit-exact
-       (``sgm_*`` tests)
+       against the model (``sgm_g2_48x7_random``, ``sgm_g3_96x9`` and the
+       other ``sgm_`` tests); passes
    * - 2
      - With three post rows and raster output, row r + 2 needs a row that
        is freed only after row r's last pixels pass the left-right check,
@@ -37,17 +38,18 @@ Findings on the plan
      - critical
      - Four post rows, per-column credits, two winner windows per lane and
        per-row output.
-     - Left-right check is not built yet. The credit and per-row output
-       structure is exercised by the cnk_post bench and every top-level
-       test.
+     - The left-right check is not built yet, so the deadlock case itself
+       cannot run. The four banks, credits and per-row output are exercised
+       by ``post_stall_long``, ``post_lane_b_late`` and every top-level
+       test; these pass. Open until the check is built.
    * - 3
      - The windows keep the previous row's columns, so the first two pixels
        of every row use stale data.
      - critical
      - The first feature entry of a row carries the clamped columns that
        prime both windows.
-     - cnk_dsi bench with strong left-edge texture and DMIN 0 to 3
-       (``dsi_edge_*`` tests)
+     - cnk_dsi bench with strong left-edge texture, DMIN 0 to 3, bit-exact
+       on every column (``dsi_edge_dmin0`` to ``dsi_edge_dmin3``)
    * - 4
      - Start-up at one sample per cycle, raster-order output, a histogram
        counting at half a pixel per cycle and fills stalling the sampler
@@ -55,7 +57,9 @@ Findings on the plan
      - critical
      - Two samples per cycle, per-row output, histogram in flops, a burst of
        beats buffered per camera, an itemised budget.
-     - ``perf_1920x32`` and ``perf_1920x64`` (``make perf``)
+     - ``top_perf_1920x32`` and ``top_perf_1920x64`` with
+       ``dv/tests/perf.py`` (``make perf``); the measured lines are in the
+       README
    * - 5
      - One write and three median reads of single pixels per output pixel
        need four to six accesses per slot from a single-port RAM.
@@ -67,8 +71,9 @@ Findings on the plan
        halves the rate.
      - major
      - The plan states the four-cycle budget.
-     - cnk_sgm bench with full slots (one pixel per lane every 6 cycles);
-       ``make timing-sgm``
+     - ``sgm_g1_full`` to ``sgm_g3_full`` (one pixel per lane every 6
+       cycles, bit-exact) and ``make timing-sgm`` (the left-path loop has
+       about 1.2 ns of slack before placement); pass
    * - 7
      - A zooming mesh frees cache rows late, so a read issued 650 cycles
        before the last write response returns in the next job on the same
@@ -76,40 +81,49 @@ Findings on the plan
      - critical
      - Done also waits for every issued read, and reads not issued by then
        are dropped.
-     - ``top_zoom_then_latency``
+     - ``top_zoom_stale``: a zooming mesh job, then a job at 850 cycles of
+       read latency, bit-exact; passes
    * - 8
      - The engine alone is reset with reads and writes outstanding, and the
        old responses are taken as the new job's.
      - critical
      - The specification requires a reset together with the AXI fabric and
        memory, or only while idle.
-     - ``top_reset_mid_frame``
+     - ``top_reset_mid`` (reset with the memory model in mid-frame, an APB
+       access in the first cycle after reset, then a bit-exact job) and
+       ``err_stop_reset`` (stop, abort, wait for idle, reset the engine
+       alone); both pass
    * - 9
      - Abort withdraws a raised AWVALID whose W beats were accepted, and the
        orphan beats pair with the next job's first AW.
      - critical
      - Only new bursts stop, a raised valid stays up, and every burst with a
        presented address or data beat is completed.
-     - cnk_wdma bench stop-issue test; top-level abort test not written yet
+     - ``err_abort_aw_hold`` (abort with AWREADY held low after W beats
+       were accepted, next job bit-exact) and the cnk_wdma stop tests;
+       pass
    * - 10
      - A drain time-out with four queued jobs halts the engine, and reset
        clears the queue, so four jobs never get a status.
      - major
      - Queued descriptors get a not-started status while halted.
-     - ``csr_drain_timeout``
+     - ``csr_drain_timeout`` and ``err_drain_timeout``: five statuses for a
+       stuck job with four queued; pass
    * - 11
      - An abort written during the last write burst hits the finished job,
        nothing, or the next job, depending on one cycle.
      - major
      - The abort names the job's tag and the status says whether it was
        applied.
-     - ``csr_abort_*``
+     - ``csr_abort`` and ``err_abort_race`` (abort from two cycles before
+       to three after the last write response); pass
    * - 12
      - Six simulator builds compile the 64-wide datapath twice and a full
        frame is 7.4 million cycles.
      - major
      - One Verilator build for all benches, full frame derived from strips.
-     - CI wall time in the README
+     - One build in ``make test``; CI wall time of ``make lint test elab``
+       is in the README
 
 Second review of the plan
 -------------------------
@@ -131,7 +145,7 @@ Second review of the plan
      - ``CTRL.STOP`` keeps the next descriptor in the queue and
        ``STATUS.IDLE`` is set only with no AXI transaction outstanding. The
        specification gives the sequence stop, abort, wait for idle, reset.
-     - ``csr_stop_idle``
+     - ``csr_stop`` and ``err_stop_reset``; pass
    * - 14
      - One node column of an identity mesh points far outside the image, so
        the lowest source row of every output row is 80 rows too low and
@@ -139,7 +153,8 @@ Second review of the plan
      - major
      - Row bounds are taken over the positions that lie inside the image
        only, computed a row ahead.
-     - cnk_rect bench ``rect_edge_column`` and the model self-checks
+     - ``rect_far_column`` (bit-exact with the model) and the model's
+       far-column self-check; pass
    * - 15
      - One error log for a queue of jobs lets a failing address be reported
        with the wrong job.
@@ -147,4 +162,5 @@ Second review of the plan
      - Each status entry carries its own cause and first failing address.
        The error log keeps the first entry since it was cleared, with its
        tag.
-     - ``csr_error_log``
+     - ``csr_irq_errlog`` and ``err_campaign_1`` to ``err_campaign_4``;
+       pass

@@ -5,11 +5,11 @@ import argparse
 import concurrent.futures
 import glob
 import os
-import random
 import shlex
 import subprocess
 import sys
 import time
+import zlib
 
 REPO = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
@@ -143,8 +143,8 @@ def main():
         problem, spent = run_pytest(args.pytest, out_root, args.timeout)
         results.append(("model-selfcheck", problem, spent))
 
-    random.seed(1)
-    seeds = {test["name"]: random.randrange(1, 1 << 30) for test in tests}
+    # The simulator seed follows the test name, so adding tests moves no other seed
+    seeds = {test["name"]: 1 + zlib.crc32(test["name"].encode()) % ((1 << 30) - 1) for test in tests}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_test, test, sim, out_root, args.timeout, seeds[test["name"]])
                    for test in tests]
