@@ -176,7 +176,7 @@ module cnk_csr
   end
 
   assign stat_head = cnk_status_t'(stat_head_bits);
-  assign s_word_value = (APB_DATA_W'(1) << S_WORD_VALID) |
+  assign s_word_value = (APB_DATA_W'(1'b1) << S_WORD_VALID) |
       (APB_DATA_W'(stat_head.abort_applied) << S_WORD_ABORTED) |
       (APB_DATA_W'(stat_head.corrupt) << S_WORD_CORRUPT) |
       (APB_DATA_W'(stat_head.cause) << S_WORD_CAUSE_LSB) |
@@ -190,7 +190,7 @@ module cnk_csr
   // Read mux
   always_comb begin
     read_data = '0;
-    unique case (word)
+    case (word)
       REG_ID: read_data = CNK_ID;
       REG_VERSION: read_data = CNK_VERSION;
       REG_FEATURES: read_data = APB_DATA_W'(FEATURES_BUILT);
@@ -249,7 +249,7 @@ module cnk_csr
     staging_nxt = staging_r;
     merged = '0;
     if (write_access) begin
-      unique case (word)
+      case (word)
         REG_D_TAG: begin
           merged = merge(APB_DATA_W'(staging_r.tag), i_pwdata, strobe_mask);
           staging_nxt.tag = merged[7:0];

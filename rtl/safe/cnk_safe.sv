@@ -153,7 +153,7 @@ module cnk_safe
 
   always_comb begin
     state_nxt = state_r;
-    unique case (state_r)
+    case (state_r)
       ST_IDLE: begin
         if (launch) begin
           state_nxt = ST_RUN;
@@ -199,9 +199,9 @@ module cnk_safe
 
       // Job cycle count from the pop, saturating
       if (launch) begin
-        cycles_r <= CYCLES_W'(1);
+        cycles_r <= CYCLES_W'(1'b1);
       end else if (running && cycles_r != CYCLES_MAX) begin
-        cycles_r <= cycles_r + CYCLES_W'(1);
+        cycles_r <= cycles_r + CYCLES_W'(1'b1);
       end
 
       if (state_r != ST_DRAIN) begin
