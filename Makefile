@@ -26,7 +26,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) \
   --Mdir $(BUILD)/sim -o Vcnk_tb
 
 .PHONY: all lint lint-verilator lint-slang elab sim test \
-        perf timing timing-sgm timing-dsi clean help
+        perf timing clean help
 
 all: lint test elab
 
@@ -35,7 +35,7 @@ help:
 	@echo "make test   model self-checks, unit benches and top-level tests"
 	@echo "make elab   Yosys elaboration check of the whole design"
 	@echo "make perf   1920x32 and 1920x64 strip jobs and the derived frame rate"
-	@echo "make timing ASAP7 slow-corner timing of cnk_sgm and cnk_dsi alone"
+	@echo "make timing ASAP7 slow-corner timing of each unit alone (make timing-<unit> for one)"
 
 # Lint
 lint: lint-verilator lint-slang
@@ -51,7 +51,7 @@ lint-slang:
 # Elaboration check
 elab:
 	mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	ELAB_OUT=$(BUILD)/elab $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 	@echo "elab: clean"
 
 # Simulation build, one binary for every bench
@@ -70,13 +70,12 @@ perf: $(SIM)
 	$(PYTHON) dv/tests/perf.py --out $(BUILD)/perf
 
 # Unit timing on ASAP7 at the slow corner
-timing: timing-sgm timing-dsi
+TIMING_UNITS := sgm dsi cost sel post rect mesh rdma wdma csr safe
 
-timing-sgm:
-	bash syn/unit_timing.sh sgm $(BUILD)/timing
+timing: $(addprefix timing-,$(TIMING_UNITS))
 
-timing-dsi:
-	bash syn/unit_timing.sh dsi $(BUILD)/timing
+timing-%:
+	bash syn/unit_timing.sh $* $(BUILD)/timing
 
 clean:
 	rm -rf $(BUILD)

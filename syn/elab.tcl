@@ -5,4 +5,4 @@ yosys proc
 yosys opt_clean
 yosys select -assert-none {t:$dlatch t:$adlatch t:$dlatchsr t:$sr}
 yosys check -assert
-yosys tee -o build/elab/stat.txt stat
+yosys tee -o $::env(ELAB_OUT)/stat.txt stat
