@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+"""Vectors for the cnk_cost + cnk_dsi bench, with expected values from the reference model."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+import cnk_inputs  # noqa: E402
+import cnk_model  # noqa: E402
+
+MAX_BENCH_PIXELS = 1920 * 64
+MAX_BENCH_ELEMENTS = 1_600_000
+
+
+def hex_lines(values, digits):
+    table = np.array([f"{value:0{digits}x}\n" for value in range(16 ** digits)])
+    return "".join(table[np.asarray(values, np.int64).ravel()])
+
+
+def scene(args, rng):
+    levels = 64 * args.groups
+    if args.case == "edge":
+        disparity = int(rng.integers(args.dmin, args.dmin + min(levels, 24)))
+        pair = cnk_inputs.left_edge_scene(args.width, args.height, disparity, args.seed)
+    elif args.case == "flat":
+        pair = cnk_inputs.flat_scene(args.width, args.height, int(rng.integers(0, 256)))
+    else:
+        pair = cnk_inputs.plane_scene(args.width, args.height, args.seed, args.dmin, levels)
+    left = pair.left.astype(np.uint8)
+    right = pair.right.astype(np.uint8)
+    left_flag = np.zeros(left.shape, bool)
+    right_flag = np.zeros(right.shape, bool)
+    if args.case == "flags":
+        # Scattered flags, a flagged block in each view and flagged edge columns
+        left_flag |= rng.random(left.shape) < args.flag_rate
+        right_flag |= rng.random(right.shape) < args.flag_rate
+        for flags in (left_flag, right_flag):
+            y0 = int(rng.integers(0, args.height))
+            x0 = int(rng.integers(0, args.width))
+            flags[y0:y0 + 3, x0:x0 + 9] = True
+        right_flag[:, :2] |= rng.random((args.height, 2)) < 0.5
+        left_flag[:, -2:] |= rng.random((args.height, 2)) < 0.5
+    # A flagged pixel reaches cost with value 0
+    left[left_flag] = 0
+    right[right_flag] = 0
+    return left, left_flag, right, right_flag
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", choices=["edge", "flags", "planes", "flat"], default="planes")
+    parser.add_argument("--width", type=int, required=True)
+    parser.add_argument("--height", type=int, required=True)
+    parser.add_argument("--dmin", type=int, default=0)
+    parser.add_argument("--groups", type=int, default=1)
+    parser.add_argument("--weight-census", type=int)
+    parser.add_argument("--weight-sad", type=int)
+    parser.add_argument("--shift", type=int)
+    parser.add_argument("--flag-rate", type=float, default=0.03)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    rng = np.random.default_rng(args.seed)
+    desc = cnk_model.Desc(
+        width=args.width, height=args.height, dmin=args.dmin, groups=args.groups,
+        weight_census=args.weight_census if args.weight_census is not None
+        else int(rng.integers(0, 16)),
+        weight_sad=args.weight_sad if args.weight_sad is not None else int(rng.integers(0, 16)),
+        cost_shift=args.shift if args.shift is not None else int(rng.integers(0, 8)))
+    levels = desc.levels
+    if args.width * args.height > MAX_BENCH_PIXELS or \
+            args.width * args.height * levels > MAX_BENCH_ELEMENTS:
+        raise SystemExit("case is larger than the bench arrays")
+    if args.dmin + levels > cnk_model.DISP_LIMIT or args.width % 16 or args.width < 16:
+        raise SystemExit("descriptor outside the specification's limits")
+
+    left, left_flag, right, right_flag = scene(args, rng)
+    cost, invalid = cnk_model.cost_volume(desc, left, left_flag, right, right_flag)
+    p2 = cnk_model.p2_indices(desc, left)
+
+    os.makedirs(args.out, exist_ok=True)
+    with open(os.path.join(args.out, "config.txt"), "w", encoding="utf-8") as handle:
+        for name in ("width", "height", "dmin", "groups", "weight_census", "weight_sad",
+                     "cost_shift"):
+            handle.write(f"{name} {getattr(desc, name)}\n")
+    for name, pix, flag in (("left", left, left_flag), ("right", right, right_flag)):
+        with open(os.path.join(args.out, f"{name}.hex"), "w", encoding="utf-8") as handle:
+            handle.write(hex_lines(pix.astype(np.int64) | (flag.astype(np.int64) << 8), 3))
+    with open(os.path.join(args.out, "expect.hex"), "w", encoding="utf-8") as handle:
+        handle.write(hex_lines(cost.astype(np.int64) | (invalid.astype(np.int64) << 8), 3))
+    packed = sum(p2[path].astype(np.int64) << (4 * path) for path in range(cnk_model.PATHS))
+    with open(os.path.join(args.out, "p2.hex"), "w", encoding="utf-8") as handle:
+        handle.write(hex_lines(packed, 4))
+    print(f"gen_dsi: {args.case} {args.width}x{args.height} dmin {args.dmin} levels {levels} "
+          f"weights {desc.weight_census}/{desc.weight_sad} shift {desc.cost_shift}, "
+          f"{int(invalid.sum())} of {invalid.size} elements invalid")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,37 @@
+// Window sizes and pipeline depth of cnk_dsi
+package cnk_dsi_pkg;
+
+  import cnk_pkg::*;
+
+  // Slots
+  localparam int unsigned SLOT_CYCLES = MAX_GROUPS;
+  localparam int unsigned PHASE_W = 2;
+
+  // Windows
+  localparam int unsigned LEFT_COLS = SAD_SIZE;
+  localparam int unsigned PRIME_COLS = SAD_SIZE - 1;
+  localparam int unsigned RIGHT_CENTRE_COLS = MAX_DISP;
+  localparam int unsigned RIGHT_SAD_COLS = MAX_DISP + SAD_SIZE - 1;
+  localparam int unsigned GROUP_SAD_COLS = GROUP_DISP + SAD_SIZE - 1;
+
+  // Issue to group 0 in the mux registers, then the cost leaf
+  localparam int unsigned ISSUE_TO_MUX = SLOT_CYCLES + 1;
+  localparam int unsigned PE_LATENCY = 5;
+  localparam int unsigned DSI_LATENCY = ISSUE_TO_MUX + PE_LATENCY;
+
+  // Signed column, wide enough for x - DMIN - 128
+  localparam int unsigned DCOL_W = COL_W + 2;
+
+  typedef logic signed [DCOL_W-1:0] cnk_dcol_t;
+
+  // Everything a lane holds for its current pixel
+  typedef struct packed {
+    cnk_row_t row;
+    cnk_col_t col;
+    logic left_flag;
+    logic [CENSUS_W-1:0] left_census;
+    cnk_sad_col_t [LEFT_COLS-1:0] left_columns;
+    logic [PATHS-1:0][P2_IDX_W-1:0] p2_index;
+  } cnk_dsi_pixel_t;
+
+endpackage
