@@ -702,8 +702,10 @@ Writing ``ABORT`` with the running job's tag aborts it, and ``ABORTED`` is set
 in its status. An abort whose tag does not match the running job, or that is
 written while no job runs, is ignored and has no later effect. Software must
 give jobs distinct tags, because an abort always applies to the running job
-with that tag. An abort written in the same cycle as the job's completion wins
-and the job ends with cause ``ABORT``.
+with that tag. A job counts as running until the cycle of its status push, so
+an abort written up to and including that cycle applies to it. If no other
+event came first, such an abort wins over the completion and the job ends with
+cause ``ABORT``.
 
 Every event except ``BAD_DESC`` and ``NOT_STARTED`` ends the job through the
 same drain. No new read or write burst is started. Every burst already
@@ -741,7 +743,7 @@ Same-cycle rules
    * - ``ECC_CLEAR`` and a new event
      - the counter holds this cycle's events only
    * - ``ABORT`` and the job's completion
-     - the abort wins
+     - the abort wins if it is written by the cycle of the status push
    * - ``ABORT`` and a descriptor being taken with the same tag
      - ignored, the job was not running when the abort was written
    * - a staging write and ``D_PUSH``
