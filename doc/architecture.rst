@@ -66,7 +66,7 @@ Units
    * - cnk_mesh (two)
      - node rows, vertical then horizontal interpolation, source-row
        bounds of each output row
-     - three node rows, two interpolated rows
+     - four node rows
    * - cnk_rect (two)
      - 64-row line cache filled from read beats, window base, bilinear
        sampler at up to two samples per cycle
@@ -183,10 +183,14 @@ path earlier.
 Rectification window
 --------------------
 
-cnk_mesh computes the bounds of output row y one row ahead, while the
-positions of row y - 1 are being sent, so cnk_rect knows the window base of a
-row before it samples it. cnk_rect moves its base to base(y), frees every
-cached row below it and raises ``rows_allowed`` to base(y) + 64. Before it
+cnk_mesh runs two walkers over the node rows it holds. The scan walker
+computes the bounds of output rows ahead of the send walker, which produces the
+positions, so cnk_rect knows the window base of a row before it samples it.
+Each walker interpolates vertically per node pair as it goes, so no
+interpolated row is stored. cnk_rect moves its base to base(y) and frees every
+cached row below it. Its credit base follows once no read of an older row is
+still waiting to issue, and ``rows_allowed`` is the credit base plus 64, capped
+at H, so a refill never overwrites a row that is still in use. Before it
 samples row y it waits until every source row up to min(hi(y), base(y) + 63,
 H - 1) is in the cache. Samples that need a row outside the window are
 flagged, never stalled.
@@ -208,8 +212,8 @@ fakeram macros, smaller ones are flops.
      - 4 banks (row parity, 16-byte word parity), 32 rows x 60 words each
      - 128 data bits
    * - cost line buffers, per image
-     - at least 10 row slots of 1920 bytes
-     - at least 64 data bits
+     - 10 row slots, each 240 words of 8 pixels with their flags
+     - 72 data bits
    * - sgm path buffer, per upper path
      - 3 banks by disparity group, 1920 words of 8 granules of 8 costs
      - 72 data bits
