@@ -1,0 +1,129 @@
+# Chinook-SGM
+
+Chinook-SGM is a stereo depth engine in SystemVerilog. It reads a left and a
+right 8-bit luma image of up to 1920x1280 pixels over AXI4, rectifies both
+through per-camera warp meshes, matches them with a census and SAD cost at 64
+disparities per cycle, aggregates the costs along four semi-global paths and
+writes a 16-bit disparity map and a 256-bin histogram back to memory. Jobs are
+queued through APB4 registers, and each job ends with one status entry that
+carries CRC-32 signatures of both rectified images and of the map. The whole
+block runs on one 425 MHz clock on ASAP7.
+
+```
+ APB4 --> cnk_csr <----> cnk_safe  (job sequencer, drain, watchdog, ECC counters, CRCs)
+                            |  descriptor, start, clear, stop_issue
+                            v
+ AXI4 AR/R  cnk_rdma --> cnk_mesh L --> cnk_rect L --+
+            4 streams    cnk_mesh R --> cnk_rect R --+--> cnk_cost --> cnk_dsi (64 cost leaves)
+                                                                          |
+ AXI4 AW/W/B  cnk_wdma <-- cnk_post <-- cnk_sel <-- cnk_sgm (4 paths) <----+
+```
+
+The specification is doc/interface.rst, the design is explained in
+doc/architecture.rst, and doc/design_review.rst keeps the review of the plan
+with the test that covers each finding.
+
+## Features
+
+| feature | state |
+| --- | --- |
+| APB4 registers, four-deep descriptor queue, status queue with per-job cause, error address and CRCs | built |
+| descriptor check, interrupt, error log, `CTRL.STOP` and `STATUS.IDLE` | built |
+| AXI4 reads of both images and both meshes, 2D strided, reserve-before-issue credits | built |
+| mesh interpolation, 64-row line cache, bilinear sampling at up to two samples per cycle | built |
+| 9x7 census and 5x5 SAD cost, 64 disparities per cycle, ranges of 64, 128 and 192 levels | built |
+| four-path SGM with P1 and a 16-entry P2 table, lagged-pair schedule | built |
+| integer argmin with the lowest-disparity tie rule, invalid codes, histogram | built |
+| SECDED on every RAM with per-source counters and the corrupt flag | built |
+| watchdog, error responses and software abort ending a job through one drain | built |
+| sub-pixel fit, uniqueness test, left-right check, 3x3 median, confidence | specified, not built; the descriptor check refuses jobs that enable them |
+| ASAP7 SRAM macros and place and route | not started |
+
+## Running
+
+The tools are Verilator 5.052, slang, Yosys with read_slang, Python 3 with
+NumPy and pytest, and for timing OpenSTA with the ASAP7 platform of the
+OpenROAD flow scripts.
+
+```
+make lint test elab     # the CI command
+make perf               # strip performance and the derived frame rate
+make timing             # cnk_sgm and cnk_dsi alone on ASAP7, slow corner
+```
+
+`make test` builds one Verilator binary that holds the top-level testbench
+and every unit bench, and runs the test lists in dv/tests with fixed seeds and
+random initial state. It ends with a line `tests: N passed, N failed`. Tests
+that fail for a reason listed under Known issues are named in
+dv/tests/known_failures.txt and do not fail the run.
+
+## Measured results
+
+Performance figures come from the 1920x32 and 1920x64 jobs at 192 levels with
+200 cycles of memory latency and 75% random ready on every channel, counted
+from the first descriptor write to the status push. Timing is synthesis with
+Yosys and ASAP7 RVT cells at the slow corner, timed with OpenSTA at 2353 ps,
+before placement, with every RAM as a black box whose read data arrives 500 ps
+after the clock.
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| cycles per output pixel, 1920x32 | at most 3.2 | 3.105 | `make perf` (also `top_perf_1920x32` in `make test`) |
+| cycles per output pixel, 1920x64 | | 3.053 | `make perf` |
+| frame pairs per second at 1920x1280, derived from the two strips | 30 with margin | 57.6 | `make perf` |
+| rectifier samples per cycle, near-identity mesh, 1920 wide | above 1.8 | 1.94 and 1.89 (two cameras) | `make test` (`rect_rate_1920`) |
+| read rate per image stream at 850 cycles of latency | 2 B per cycle | 2.20 B per cycle | `make test` (`rdma_bandwidth_s1`) |
+| cycles from an error or abort to its status | at most 4,000 | at most 619 seen | `make test` (`err_` tests) |
+| worst setup slack, cnk_sgm | 0 or more | +556 ps | `make timing-sgm` |
+| worst setup slack, cnk_dsi | 0 or more | +499 ps | `make timing-dsi` |
+| worst setup slack, cnk_cost | 0 or more | +316 ps | `make timing-cost` |
+| worst setup slack, cnk_sel, cnk_post | 0 or more | +999 ps, +961 ps | `make timing-sel`, `make timing-post` |
+| worst setup slack, cnk_rect, cnk_mesh | 0 or more | +733 ps, +882 ps | `make timing-rect`, `make timing-mesh` |
+| worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +1201 ps, +791 ps | `make timing-rdma`, `make timing-wdma` |
+| worst setup slack, cnk_csr, cnk_safe | 0 or more | +224 ps, +885 ps | `make timing-csr`, `make timing-safe` |
+| `make test` | every test passes | 214 passed, 1 known failure | `make test` |
+
+## Known issues
+
+- Sub-pixel refinement, the uniqueness test, the left-right check, the median
+  and the confidence codes are specified and modelled but not built.
+  ``FEATURES`` reads 0, and the descriptor check refuses a job that enables
+  any of them (the `top_feat_` tests check that refusal). Review finding 2,
+  the left-right deadlock, cannot be exercised until the check is built.
+- `err_ecc_rowmin` fails. After a double-bit error is injected into a
+  row-minimum word of cnk_sgm in one job, the path-cost bound assertion fires
+  two jobs later. With assertions off the maps, CRCs and ECC counters of every
+  job are exact, so the assertion or the read of a stale word is at fault; the
+  cause has not been found.
+- Timing is measured per unit, before placement, at the slow corner only, with
+  the RAMs as black boxes. The margins rely on synthesis buffering the wide
+  window-shift and buffer-select nets. The full design has not been
+  synthesized as one block, the RAMs are not mapped to ASAP7 macros and no
+  place and route has been run.
+- `IRQ_STATUS.ECC` is derived from changes of the ECC counters, so an event on
+  a counter that has saturated at 0xFFFF does not set it.
+- cnk_sgm reports at most 7 ECC events per cycle although up to 27 of its RAM
+  reads can complete in one cycle, so simultaneous errors can be undercounted.
+- Coverage collection, formal proofs and the mutation table are not set up.
+- The top-level testbench observes five internal nets of cnk_top (start,
+  descriptor, queue pop, status push and status entry), and the ECC tests
+  flip bits through fixed instance paths.
+- The reference model shows 7.6% bad pixels on a slanted plane with a
+  textureless quarter (expected failure in its self-check), above the 4%
+  figure of the requirements, which applies to textured scenes.
+- The specification does not bound the delay from an error or abort to the
+  last new AR or AW. The testbench accepts 8 cycles.
+- CI takes about 13 minutes on 8 cores, above the ten-minute aim, because the
+  single Verilator build of every bench takes about 4.5 minutes.
+
+## Repository
+
+| folder | contents |
+| --- | --- |
+| rtl/ | one folder per unit with its file list, rtl/common for the shared leaves, rtl/cnk_top.f for the whole design |
+| dv/tb | testbench root, unit benches, top-level testbench, AXI4 memory model, APB host and its C glue |
+| dv/model | bit-exact reference model, floating-point SGM and their self-checks |
+| dv/tests | test lists, generators and the performance report |
+| doc/ | specification, architecture, verification plan, design review |
+| syn/ | elaboration check and the unit timing flow |
+| sw/ | register header and driver |
