@@ -82,6 +82,7 @@ after the clock.
 | worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +1201 ps, +791 ps | `make timing-rdma`, `make timing-wdma` |
 | worst setup slack, cnk_csr, cnk_safe | 0 or more | +224 ps, +885 ps | `make timing-csr`, `make timing-safe` |
 | `make test` | every test passes | 214 passed, 1 known failure | `make test` |
+| wall time of `make lint test elab` in a clean clone, 8 cores | about 10 minutes | 502 s | `.ci/run` |
 
 ## Known issues
 
@@ -113,8 +114,6 @@ after the clock.
   figure of the requirements, which applies to textured scenes.
 - The specification does not bound the delay from an error or abort to the
   last new AR or AW. The testbench accepts 8 cycles.
-- CI takes about 13 minutes on 8 cores, above the ten-minute aim, because the
-  single Verilator build of every bench takes about 4.5 minutes.
 
 ## Repository
 
