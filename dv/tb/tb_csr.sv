@@ -84,6 +84,7 @@ module tb_csr;
   logic [ECC_SOURCES-1:0][ECC_COUNT_W-1:0] ecc_corr_count;
   logic [ECC_SOURCES-1:0][ECC_COUNT_W-1:0] ecc_uncorr_count;
   logic ecc_clear;
+  logic ecc_event;
   cnk_desc_t desc;
   logic start;
   logic clear;
@@ -147,6 +148,7 @@ module tb_csr;
       .i_run_tag         (run_tag),
       .i_ecc_corr_count  (ecc_corr_count),
       .i_ecc_uncorr_count(ecc_uncorr_count),
+      .i_ecc_event       (ecc_event),
       .o_ecc_clear       (ecc_clear),
       .o_irq             (irq)
   );
@@ -181,6 +183,7 @@ module tb_csr;
       .i_ecc_clear       (ecc_clear),
       .o_ecc_corr_count  (ecc_corr_count),
       .o_ecc_uncorr_count(ecc_uncorr_count),
+      .o_ecc_event       (ecc_event),
       .i_rect_left_fire  (left_fire),
       .i_rect_left_pix   (left_pix),
       .i_rect_right_fire (right_fire),

@@ -47,13 +47,13 @@ module cnk_csr
     // ECC counters
     input  logic [ECC_SOURCES-1:0][ECC_COUNT_W-1:0] i_ecc_corr_count,
     input  logic [ECC_SOURCES-1:0][ECC_COUNT_W-1:0] i_ecc_uncorr_count,
+    input  logic                                    i_ecc_event,
     output logic                                    o_ecc_clear,
 
     output logic o_irq
 );
 
   localparam int unsigned STATUS_W = $bits(cnk_status_t);
-  localparam int unsigned ECC_LOW_W = ECC_EVT_W;
   localparam int unsigned BYTES = APB_DATA_W / 8;
   localparam int unsigned P2_REGS = P2_ENTRIES / P2_PER_REG;
   localparam int unsigned P2_REG_W = $clog2(P2_REGS);
@@ -96,11 +96,7 @@ module cnk_csr
   logic                                               push_refused;
   logic                                               pop_refused;
 
-  // ECC event detection
-  logic           [  ECC_SOURCES-1:0][ ECC_LOW_W-1:0] corr_low_r;
-  logic           [  ECC_SOURCES-1:0][ ECC_LOW_W-1:0] uncorr_low_r;
-  logic                                               ecc_cleared_r;
-  logic                                               ecc_changed;
+  // Register windows
   logic           [  WORD_ADDR_W-1:0]                 ecc_offset;
   logic           [  WORD_ADDR_W-2:0]                 ecc_source;
   logic           [     P2_REG_W-1:0]                 p2_reg;
@@ -351,38 +347,6 @@ module cnk_csr
 
   assign o_stop = stop_r;
 
-  // ECC events. Only the counters cross from cnk_safe, so an event shows as a
-  // change in the low bits of a counter. At most 7 events arrive per source and
-  // cycle, so the low three bits always move unless the counter has saturated.
-  always_comb begin
-    ecc_changed = 1'b0;
-    for (int s = 0; s < ECC_SOURCES; s++) begin
-      if (ecc_cleared_r) begin
-        if (i_ecc_corr_count[s][ECC_LOW_W-1:0] != '0 ||
-            i_ecc_uncorr_count[s][ECC_LOW_W-1:0] != '0) begin
-          ecc_changed = 1'b1;
-        end
-      end else if (i_ecc_corr_count[s][ECC_LOW_W-1:0] != corr_low_r[s] ||
-                   i_ecc_uncorr_count[s][ECC_LOW_W-1:0] != uncorr_low_r[s]) begin
-        ecc_changed = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      corr_low_r <= '0;
-      uncorr_low_r <= '0;
-      ecc_cleared_r <= 1'b0;
-    end else begin
-      for (int s = 0; s < ECC_SOURCES; s++) begin
-        corr_low_r[s]   <= i_ecc_corr_count[s][ECC_LOW_W-1:0];
-        uncorr_low_r[s] <= i_ecc_uncorr_count[s][ECC_LOW_W-1:0];
-      end
-      ecc_cleared_r <= o_ecc_clear;
-    end
-  end
-
   // Interrupt status, a new event beats a clear of the same bit
   always_comb begin
     irq_event = '0;
@@ -390,7 +354,7 @@ module cnk_csr
     irq_event[IRQ_ERROR] = i_stat_push & ((i_stat_entry.cause != CAUSE_OK) | i_stat_entry.corrupt);
     irq_event[IRQ_FATAL] = i_stat_push & (i_stat_entry.cause == CAUSE_DRAIN_TIMEOUT);
     irq_event[IRQ_OVERFLOW] = o_pslverr;
-    irq_event[IRQ_ECC] = ecc_changed;
+    irq_event[IRQ_ECC] = i_ecc_event;
 
     irq_status_nxt = irq_status_r;
     if (write_access && word == REG_IRQ_STATUS && i_pstrb[0]) begin
@@ -494,6 +458,9 @@ module cnk_csr
 
   a_stat_push_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stat_push |-> !stat_full);
+
+  a_ecc_event_sets_irq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ecc_event |=> irq_status_r[IRQ_ECC]);
 
   a_head_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_pop |-> o_head_valid);

@@ -50,6 +50,7 @@ module cnk_safe
     input  logic                                            i_ecc_clear,
     output logic         [ECC_SOURCES-1:0][ECC_COUNT_W-1:0] o_ecc_corr_count,
     output logic         [ECC_SOURCES-1:0][ECC_COUNT_W-1:0] o_ecc_uncorr_count,
+    output logic                                            o_ecc_event,
 
     // Signature taps
     input logic      i_rect_left_fire,
@@ -279,7 +280,8 @@ module cnk_safe
       .i_clear       (i_ecc_clear),
       .o_corr_count  (o_ecc_corr_count),
       .o_uncorr_count(o_ecc_uncorr_count),
-      .o_uncorr_any  (uncorr_any)
+      .o_uncorr_any  (uncorr_any),
+      .o_event       (o_ecc_event)
   );
 
   // Signatures

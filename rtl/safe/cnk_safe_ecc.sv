@@ -9,7 +9,8 @@ module cnk_safe_ecc
     input  logic                                            i_clear,
     output logic         [ECC_SOURCES-1:0][ECC_COUNT_W-1:0] o_corr_count,
     output logic         [ECC_SOURCES-1:0][ECC_COUNT_W-1:0] o_uncorr_count,
-    output logic                                            o_uncorr_any
+    output logic                                            o_uncorr_any,
+    output logic                                            o_event
 );
 
   localparam logic [ECC_COUNT_W-1:0] COUNT_MAX = '1;
@@ -19,6 +20,8 @@ module cnk_safe_ecc
   logic [ECC_SOURCES-1:0][ECC_COUNT_W-1:0] corr_nxt;
   logic [ECC_SOURCES-1:0][ECC_COUNT_W-1:0] uncorr_nxt;
   logic [ECC_SOURCES-1:0]                  uncorr_seen;
+  logic [ECC_SOURCES-1:0]                  event_seen;
+  logic                                    event_r;
 
   function automatic logic [ECC_COUNT_W-1:0] bump(logic [ECC_COUNT_W-1:0] count,
                                                   logic [ECC_EVT_W-1:0] events, logic clear);
@@ -36,6 +39,7 @@ module cnk_safe_ecc
       corr_nxt[s] = bump(corr_r[s], i_ecc[s].corr, i_clear);
       uncorr_nxt[s] = bump(uncorr_r[s], i_ecc[s].uncorr, i_clear);
       uncorr_seen[s] = i_ecc[s].uncorr != '0;
+      event_seen[s] = (i_ecc[s].corr != '0) || (i_ecc[s].uncorr != '0);
     end
   end
 
@@ -43,15 +47,20 @@ module cnk_safe_ecc
     if (!i_rst_n) begin
       corr_r   <= '0;
       uncorr_r <= '0;
+      event_r  <= 1'b0;
     end else begin
       corr_r   <= corr_nxt;
       uncorr_r <= uncorr_nxt;
+      event_r  <= |event_seen;
     end
   end
 
-  assign o_corr_count   = corr_r;
+  assign o_corr_count = corr_r;
   assign o_uncorr_count = uncorr_r;
-  assign o_uncorr_any   = |uncorr_seen;
+  assign o_uncorr_any = |uncorr_seen;
+
+  // Flagged with the counter update, also when a counter is saturated
+  assign o_event = event_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -66,6 +75,9 @@ module cnk_safe_ecc
         uncorr_r[s]
     ));
   end
+
+  a_event_follows_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) event_r == $past(|event_seen));
 `endif
 
 endmodule

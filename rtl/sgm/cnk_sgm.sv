@@ -85,6 +85,7 @@ module cnk_sgm
   cnk_ecc_evt_t ecc_r;
   logic [ECC_SUM_W-1:0] corr_sum;
   logic [ECC_SUM_W-1:0] uncorr_sum;
+  logic uncorr_seen_r;
 
   // Job settings
   // The descriptor is held from start to clear, but we keep our own copy of
@@ -268,19 +269,20 @@ module cnk_sgm
 
   for (genvar path = 0; path < PATHS; path++) begin : g_path
     cnk_sgm_path u_path (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_valid     (ctrl_p.valid),
-        .i_has_prev  (ctrl_p.group != '0),
-        .i_has_next  (!ctrl_p.last),
-        .i_pred      (pred_p[path]),
-        .i_next_first(next_first_p[path]),
-        .i_p1        (p1_r),
-        .i_first     (first_a[path]),
-        .i_cost      (cost_a),
-        .i_p2        (p2_a[path]),
-        .i_min       (min_l[path]),
-        .o_cost      (path_cost[path])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_valid      (ctrl_p.valid),
+        .i_has_prev   (ctrl_p.group != '0),
+        .i_has_next   (!ctrl_p.last),
+        .i_pred       (pred_p[path]),
+        .i_next_first (next_first_p[path]),
+        .i_p1         (p1_r),
+        .i_first      (first_a[path]),
+        .i_cost       (cost_a),
+        .i_p2         (p2_a[path]),
+        .i_min        (min_l[path]),
+        .i_bound_check(!uncorr_seen_r),
+        .o_cost       (path_cost[path])
     );
 
     cnk_sgm_min u_min (
@@ -349,7 +351,7 @@ module cnk_sgm
 
   assign o_wb = wb_r;
 
-  // ECC event counts, saturated
+  // ECC event counts
   always_comb begin
     corr_sum   = '0;
     uncorr_sum = '0;
@@ -363,12 +365,23 @@ module cnk_sgm
     if (!i_rst_n) begin
       ecc_r <= '0;
     end else begin
-      ecc_r.corr   <= (32'(corr_sum) > ECC_MAX) ? ECC_EVT_W'(ECC_MAX) : ECC_EVT_W'(corr_sum);
-      ecc_r.uncorr <= (32'(uncorr_sum) > ECC_MAX) ? ECC_EVT_W'(ECC_MAX) : ECC_EVT_W'(uncorr_sum);
+      ecc_r.corr   <= ECC_EVT_W'(corr_sum);
+      ecc_r.uncorr <= ECC_EVT_W'(uncorr_sum);
     end
   end
 
   assign o_ecc = ecc_r;
+
+  // Once a read in this job was uncorrectable, later path costs can wrap and
+  // leave the 255 + P2 bound. The job is reported CORRUPT and its map is not
+  // used, so we only stop the bound check until the next start.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start || i_clear) begin
+      uncorr_seen_r <= 1'b0;
+    end else if (uncorr_sum != '0) begin
+      uncorr_seen_r <= 1'b1;
+    end
+  end
 
   // Assertions
 `ifndef SYNTHESIS
@@ -433,6 +446,11 @@ module cnk_sgm
         wb_r[lane].cols
     ));
   end
+
+  a_ecc_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(corr_sum) <= ECC_MAX && 32'(uncorr_sum) <= ECC_MAX)
+  else $error("%0d/%0d ECC events do not fit the event field", corr_sum, uncorr_sum);
 
   a_write_distance :
   assert property (@(posedge i_clk) WRITE_DISTANCE % MAX_GROUPS == 1);

@@ -27,6 +27,9 @@ module cnk_sgm_path
     // Minimum stage, two cycles later
     input logic [PATH_W-1:0] i_min,
 
+    // Clear after an uncorrectable read in this job, for the bound check only
+    input logic i_bound_check,
+
     output cnk_sgm_vec_t o_cost
 );
 
@@ -164,7 +167,7 @@ module cnk_sgm_path
   endfunction
 
   a_cost_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) l_valid_r |-> within_bound(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) l_valid_r && i_bound_check |-> within_bound(
       cost_r, l_p2_r
   ))
   else $error("path cost above 255 + P2 (P2 %0d)", l_p2_r);

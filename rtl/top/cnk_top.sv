@@ -72,81 +72,82 @@ module cnk_top
 );
 
   // Queue and sequencer
-  logic                                    head_valid;
-  cnk_desc_t                               head_desc;
-  logic                                    head_ok;
-  logic                                    head_pop;
-  logic                                    stop;
-  logic                                    abort_req;
-  logic         [                     7:0] abort_tag;
-  logic                                    stat_room;
-  logic                                    stat_push;
-  cnk_status_t                             stat_entry;
-  logic                                    busy;
-  logic                                    idle;
-  logic                                    halted;
-  logic         [                     7:0] run_tag;
+  logic                                            head_valid;
+  cnk_desc_t                                       head_desc;
+  logic                                            head_ok;
+  logic                                            head_pop;
+  logic                                            stop;
+  logic                                            abort_req;
+  logic         [            7:0]                  abort_tag;
+  logic                                            stat_room;
+  logic                                            stat_push;
+  cnk_status_t                                     stat_entry;
+  logic                                            busy;
+  logic                                            idle;
+  logic                                            halted;
+  logic         [            7:0]                  run_tag;
   logic         [ECC_SOURCES-1:0][ECC_COUNT_W-1:0] ecc_corr_count;
   logic         [ECC_SOURCES-1:0][ECC_COUNT_W-1:0] ecc_uncorr_count;
-  logic                                    ecc_clear;
-  cnk_ecc_evt_t [ECC_SOURCES-1:0]          ecc;
+  logic                                            ecc_clear;
+  logic                                            ecc_event;
+  cnk_ecc_evt_t [ECC_SOURCES-1:0]                  ecc;
 
   // Job control
-  cnk_desc_t                               desc;
-  logic                                    start;
-  logic                                    clear;
-  logic                                    stop_issue;
+  cnk_desc_t                                       desc;
+  logic                                            start;
+  logic                                            clear;
+  logic                                            stop_issue;
 
   // DMA state
-  logic                                    rd_idle;
-  cnk_axi_err_t                            rd_err;
-  logic                                    wr_idle;
-  cnk_axi_err_t                            wr_err;
-  logic                                    map_done;
+  logic                                            rd_idle;
+  cnk_axi_err_t                                    rd_err;
+  logic                                            wr_idle;
+  cnk_axi_err_t                                    wr_err;
+  logic                                            map_done;
 
   // Read streams
-  cnk_beat_t                               left_beat;
-  cnk_beat_t                               right_beat;
-  cnk_beat_t                               lmesh_beat;
-  cnk_beat_t                               rmesh_beat;
-  cnk_rowcnt_t                             left_rows_allowed;
-  cnk_rowcnt_t                             right_rows_allowed;
-  cnk_rowcnt_t                             lmesh_rows_allowed;
-  cnk_rowcnt_t                             rmesh_rows_allowed;
+  cnk_beat_t                                       left_beat;
+  cnk_beat_t                                       right_beat;
+  cnk_beat_t                                       lmesh_beat;
+  cnk_beat_t                                       rmesh_beat;
+  cnk_rowcnt_t                                     left_rows_allowed;
+  cnk_rowcnt_t                                     right_rows_allowed;
+  cnk_rowcnt_t                                     lmesh_rows_allowed;
+  cnk_rowcnt_t                                     rmesh_rows_allowed;
 
   // Rectification
-  logic                                    left_bounds_valid;
-  logic                                    left_bounds_ready;
-  cnk_bounds_t                             left_bounds;
-  logic                                    left_pos_valid;
-  logic                                    left_pos_ready;
-  cnk_pos_t                                left_pos;
-  logic                                    right_bounds_valid;
-  logic                                    right_bounds_ready;
-  cnk_bounds_t                             right_bounds;
-  logic                                    right_pos_valid;
-  logic                                    right_pos_ready;
-  cnk_pos_t                                right_pos;
-  logic                                    left_pix_valid;
-  logic                                    left_pix_ready;
-  cnk_rpix_t                               left_pix;
-  logic                                    right_pix_valid;
-  logic                                    right_pix_ready;
-  cnk_rpix_t                               right_pix;
+  logic                                            left_bounds_valid;
+  logic                                            left_bounds_ready;
+  cnk_bounds_t                                     left_bounds;
+  logic                                            left_pos_valid;
+  logic                                            left_pos_ready;
+  cnk_pos_t                                        left_pos;
+  logic                                            right_bounds_valid;
+  logic                                            right_bounds_ready;
+  cnk_bounds_t                                     right_bounds;
+  logic                                            right_pos_valid;
+  logic                                            right_pos_ready;
+  cnk_pos_t                                        right_pos;
+  logic                                            left_pix_valid;
+  logic                                            left_pix_ready;
+  cnk_rpix_t                                       left_pix;
+  logic                                            right_pix_valid;
+  logic                                            right_pix_ready;
+  cnk_rpix_t                                       right_pix;
 
   // Matching core
-  logic         [LANES-1:0]                feat_valid;
-  logic         [LANES-1:0]                feat_ready;
-  cnk_feat_t    [LANES-1:0]                feat;
-  cnk_wb_t      [LANES-1:0]                wb;
-  logic         [LANES-1:0]                post_credit;
-  cnk_dsi_out_t                            dsi;
-  cnk_sgm_out_t                            sgm;
-  cnk_disp_t                               disp;
-  cnk_rwin_t                               rwin;
-  logic                                    opix_valid;
-  logic                                    opix_ready;
-  cnk_opix_t                               opix;
+  logic         [      LANES-1:0]                  feat_valid;
+  logic         [      LANES-1:0]                  feat_ready;
+  cnk_feat_t    [      LANES-1:0]                  feat;
+  cnk_wb_t      [      LANES-1:0]                  wb;
+  logic         [      LANES-1:0]                  post_credit;
+  cnk_dsi_out_t                                    dsi;
+  cnk_sgm_out_t                                    sgm;
+  cnk_disp_t                                       disp;
+  cnk_rwin_t                                       rwin;
+  logic                                            opix_valid;
+  logic                                            opix_ready;
+  cnk_opix_t                                       opix;
 
   // Fixed AXI attributes
   assign o_axi_arlock  = 1'b0;
@@ -187,6 +188,7 @@ module cnk_top
       .i_run_tag         (run_tag),
       .i_ecc_corr_count  (ecc_corr_count),
       .i_ecc_uncorr_count(ecc_uncorr_count),
+      .i_ecc_event       (ecc_event),
       .o_ecc_clear       (ecc_clear),
       .o_irq             (o_irq)
   );
@@ -221,6 +223,7 @@ module cnk_top
       .i_ecc_clear       (ecc_clear),
       .o_ecc_corr_count  (ecc_corr_count),
       .o_ecc_uncorr_count(ecc_uncorr_count),
+      .o_ecc_event       (ecc_event),
       .i_rect_left_fire  (left_pix_valid & left_pix_ready),
       .i_rect_left_pix   (left_pix),
       .i_rect_right_fire (right_pix_valid & right_pix_ready),
