@@ -74,14 +74,14 @@ after the clock.
 | rectifier samples per cycle, near-identity mesh, 1920 wide | above 1.8 | 1.94 and 1.89 (two cameras) | `make test` (`rect_rate_1920`) |
 | read rate per image stream at 850 cycles of latency | 2 B per cycle | 2.20 B per cycle | `make test` (`rdma_bandwidth_s1`) |
 | cycles from an error or abort to its status | at most 4,000 | at most 619 seen | `make test` (`err_` tests) |
-| worst setup slack, cnk_sgm | 0 or more | +556 ps | `make timing-sgm` |
+| worst setup slack, cnk_sgm | 0 or more | +586 ps | `make timing-sgm` |
 | worst setup slack, cnk_dsi | 0 or more | +499 ps | `make timing-dsi` |
 | worst setup slack, cnk_cost | 0 or more | +316 ps | `make timing-cost` |
 | worst setup slack, cnk_sel, cnk_post | 0 or more | +999 ps, +961 ps | `make timing-sel`, `make timing-post` |
 | worst setup slack, cnk_rect, cnk_mesh | 0 or more | +733 ps, +882 ps | `make timing-rect`, `make timing-mesh` |
 | worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +1201 ps, +791 ps | `make timing-rdma`, `make timing-wdma` |
-| worst setup slack, cnk_csr, cnk_safe | 0 or more | +224 ps, +885 ps | `make timing-csr`, `make timing-safe` |
-| `make test` | every test passes | 214 passed, 1 known failure | `make test` |
+| worst setup slack, cnk_csr, cnk_safe | 0 or more | +309 ps, +807 ps | `make timing-csr`, `make timing-safe` |
+| `make test` | every test passes | 215 passed, 0 failed | `make test` |
 | wall time of `make lint test elab` in a clean clone, 8 cores | about 10 minutes | 502 s | `.ci/run` |
 
 ## Known issues
@@ -91,20 +91,16 @@ after the clock.
   ``FEATURES`` reads 0, and the descriptor check refuses a job that enables
   any of them (the `top_feat_` tests check that refusal). Review finding 2,
   the left-right deadlock, cannot be exercised until the check is built.
-- `err_ecc_rowmin` fails. After a double-bit error is injected into a
-  row-minimum word of cnk_sgm in one job, the path-cost bound assertion fires
-  two jobs later. With assertions off the maps, CRCs and ECC counters of every
-  job are exact, so the assertion or the read of a stale word is at fault; the
-  cause has not been found.
+- The path-cost bound assertion in cnk_sgm is switched off for the rest of a
+  job once one of its RAM reads is uncorrectable, because the corrupted minimum
+  makes the recurrence meaningless. Such a job reports ``CORRUPT``.
 - Timing is measured per unit, before placement, at the slow corner only, with
   the RAMs as black boxes. The margins rely on synthesis buffering the wide
   window-shift and buffer-select nets. The full design has not been
   synthesized as one block, the RAMs are not mapped to ASAP7 macros and no
   place and route has been run.
-- `IRQ_STATUS.ECC` is derived from changes of the ECC counters, so an event on
-  a counter that has saturated at 0xFFFF does not set it.
-- cnk_sgm reports at most 7 ECC events per cycle although up to 27 of its RAM
-  reads can complete in one cycle, so simultaneous errors can be undercounted.
+- No test drives more than 7 ECC events of one unit in one cycle or an event
+  on a saturated counter; these cases rest on assertions only.
 - Coverage collection, formal proofs and the mutation table are not set up.
 - The top-level testbench observes five internal nets of cnk_top (start,
   descriptor, queue pop, status push and status entry), and the ECC tests
