@@ -1,4 +1,4 @@
-// Source-row bounds of one output row over its positions in_image the image
+// Source-row bounds of one output row over its positions inside the image
 module cnk_mesh_bounds
   import cnk_pkg::*;
 (
@@ -113,7 +113,7 @@ module cnk_mesh_bounds
     end
   end
 
-  // A row with no in_image position reports zero bounds
+  // A row with no position inside the image reports zero bounds
   always_ff @(posedge i_clk) begin
     if (class_valid_r && class_last_r) begin
       out_bounds_r.any <= row_any;
