@@ -82,7 +82,7 @@ after the clock.
 | worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +1201 ps, +791 ps | `make timing-rdma`, `make timing-wdma` |
 | worst setup slack, cnk_csr, cnk_safe | 0 or more | +309 ps, +807 ps | `make timing-csr`, `make timing-safe` |
 | `make test` | every test passes | 215 passed, 0 failed | `make test` |
-| wall time of `make lint test elab` in a clean clone, 8 cores | about 10 minutes | 502 s | `.ci/run` |
+| wall time of `make lint test elab` in a clean clone, 8 cores | about 10 minutes | 471 s | `.ci/run` |
 
 ## Known issues
 
