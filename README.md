@@ -75,7 +75,7 @@ after the clock.
 | read rate per image stream at 850 cycles of latency | 2 B per cycle | 2.20 B per cycle | `make test` (`rdma_bandwidth_s1`) |
 | cycles from an error or abort to its status | at most 4,000 | at most 619 seen | `make test` (`err_` tests) |
 | worst setup slack, cnk_sgm | 0 or more | +586 ps | `make timing-sgm` |
-| worst setup slack, cnk_dsi | 0 or more | +499 ps | `make timing-dsi` |
+| worst setup slack, cnk_dsi | 0 or more | +474 ps | `make timing-dsi` |
 | worst setup slack, cnk_cost | 0 or more | +316 ps | `make timing-cost` |
 | worst setup slack, cnk_sel, cnk_post | 0 or more | +999 ps, +961 ps | `make timing-sel`, `make timing-post` |
 | worst setup slack, cnk_rect, cnk_mesh | 0 or more | +733 ps, +882 ps | `make timing-rect`, `make timing-mesh` |
