@@ -164,3 +164,13 @@ Second review of the plan
        tag.
      - ``csr_irq_errlog`` and ``err_campaign_1`` to ``err_campaign_4``;
        pass
+   * - 16
+     - The abort rule named the cycle of completion, but the job's status is
+       pushed a few cycles after its last write response. An abort written
+       in between was applied by the design and could be read either way by
+       a test.
+     - minor
+     - A job counts as running until its status push, and an abort written
+       up to that cycle applies and wins.
+     - ``err_abort_race`` (abort from two cycles before to eight after the
+       last write response); passes
