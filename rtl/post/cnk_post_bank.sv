@@ -70,10 +70,8 @@ module cnk_post_bank
   assign o_written    = written_r;
   assign o_read_grant = !i_write;
 
-  // Array
-  // The request is gated with the reset because the write and read requests
-  // come from flops that hold random values until the first reset edge.
-  assign ram_req      = i_rst_n && (i_write || i_read);
+  // Array, cnk_ecc_ram itself ignores requests in reset
+  assign ram_req      = i_write || i_read;
   assign ram_addr     = i_write ? i_write_addr : i_read_addr;
 
   cnk_ecc_ram #(
