@@ -54,7 +54,7 @@ module tb_post;
   // DUT connections
   cnk_sgm_out_t sgm;
   cnk_disp_t disp;
-  cnk_rwin_t rwin;
+  cnk_rwin_t [LANES-1:0] rwin;
   cnk_ecc_evt_t sel_ecc;
   cnk_ecc_evt_t post_ecc;
   logic [LANES-1:0] credit;
@@ -230,7 +230,7 @@ module tb_post;
     int unsigned lane;
     int unsigned pixel;
     longint issued_at;
-    if (sel_ecc != '0 || rwin.valid) begin
+    if (sel_ecc != '0 || rwin[LANE_A].valid || rwin[LANE_B].valid) begin
       fail("cnk_sel o_ecc or o_rwin.valid", 0, 1);
     end
     if (!disp.valid) begin

@@ -293,10 +293,11 @@ package cnk_pkg;
     logic [CODE_W-1:0] code;
   } cnk_disp_t;
 
-  // Right-view winner of one right pixel, from cnk_sel to cnk_post
+  // Right-view winner of one right pixel, from cnk_sel to cnk_post. Each lane
+  // has its own port, gives every column of its row exactly once in increasing
+  // order, at most one per cycle, and is never held back.
   typedef struct packed {
     logic valid;
-    logic lane;
     cnk_row_t row;
     cnk_col_t col;
     logic found;

@@ -19,7 +19,7 @@ module cnk_post
     // The disparity field is packed at the input, so dint is not needed yet
     /* verilator lint_off UNUSEDSIGNAL */
     input  cnk_disp_t             i_disp,
-    input  cnk_rwin_t             i_rwin,
+    input  cnk_rwin_t [LANES-1:0] i_rwin,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic      [LANES-1:0] o_credit,
 
@@ -239,7 +239,7 @@ module cnk_post
                    && !(bank_rvalid[LANE_B] && bank_rvalid[LANE_B+LANES]));
 
   a_no_right_winners :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rwin.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rwin[LANE_A].valid && !i_rwin[LANE_B].valid);
 `endif
 
 endmodule

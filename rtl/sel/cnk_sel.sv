@@ -18,7 +18,7 @@ module cnk_sel
 
     input  cnk_sgm_out_t i_sgm,
     output cnk_disp_t    o_disp,
-    output cnk_rwin_t    o_rwin,
+    output cnk_rwin_t    [LANES-1:0] o_rwin,
     output cnk_ecc_evt_t o_ecc
 );
 
@@ -179,7 +179,7 @@ module cnk_sel
                    32'(i_desc.dmin) + 32'(win_r.level) < DISP_LIMIT);
 
   a_no_right_winners :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rwin.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rwin[LANE_A].valid && !o_rwin[LANE_B].valid);
 `endif
 
 endmodule

@@ -144,7 +144,7 @@ module cnk_top
   cnk_dsi_out_t                                    dsi;
   cnk_sgm_out_t                                    sgm;
   cnk_disp_t                                       disp;
-  cnk_rwin_t                                       rwin;
+  cnk_rwin_t    [      LANES-1:0]                  rwin;
   logic                                            opix_valid;
   logic                                            opix_ready;
   cnk_opix_t                                       opix;
