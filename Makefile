@@ -26,7 +26,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) \
   --Mdir $(BUILD)/sim -o Vcnk_tb
 
 .PHONY: all lint lint-verilator lint-slang elab sim test \
-        perf timing clean help
+        perf accuracy timing clean help
 
 all: lint test elab
 
@@ -35,6 +35,7 @@ help:
 	@echo "make test   model self-checks, unit benches and top-level tests"
 	@echo "make elab   Yosys elaboration check of the whole design"
 	@echo "make perf   1920x32 and 1920x64 strip jobs and the derived frame rate"
+	@echo "make accuracy bad pixels and float SGM agreement of the model on the scene set"
 	@echo "make timing ASAP7 slow-corner timing of each unit alone (make timing-<unit> for one)"
 
 # Lint
@@ -68,6 +69,12 @@ test: $(SIM)
 perf: $(SIM)
 	$(PYTHON) dv/run_tests.py --sim $(SIM) --out $(BUILD)/perf --jobs 2 --list dv/tests/perf.tests
 	$(PYTHON) dv/tests/perf.py --out $(BUILD)/perf
+
+# Accuracy of the bit-exact model on the synthetic scenes, two processes
+ACCURACY_JOBS ?= 2
+
+accuracy:
+	$(PYTHON) dv/tests/accuracy.py --jobs $(ACCURACY_JOBS)
 
 # Unit timing on ASAP7 at the slow corner
 TIMING_UNITS := sgm dsi cost sel post rect mesh rdma wdma csr safe

@@ -1,175 +1,312 @@
-"""Floating-point SGM and the accuracy metrics for Chinook-SGM."""
+"""Floating-point SGM of the Chinook-SGM algorithm, and the accuracy metrics.
+
+We keep the algorithm of the specification and drop its fixed-point
+arithmetic. Mesh positions and bilinear samples are real numbers (no 1/16
+rounding, no line-cache window), the cost blend is (WC H + WS SAD) / 2^SHIFT
+without the floor or the 255 ceiling, path costs are real and unbounded, and
+the sub-pixel offset is the real vertex of the parabola. Invalid disparities
+still cost 255, ties still go to the lowest disparity, and the uniqueness
+test, the left-right check and the median follow their rules on real values.
+Confidence codes do not move a disparity, so they are left out. Nothing is
+shared with cnk_model; desc can be any object with the descriptor field names.
+"""
+
+from __future__ import annotations
+
+from typing import NamedTuple
 
 import numpy as np
 
-SPACING = 32.0
+MESH_SPACING = 32.0
+SUBPIXEL = 16.0
+INVALID_COST = 255.0
+CENSUS_ROWS = 3
+CENSUS_COLUMNS = 4
+SAD_RADIUS = 2
+P2_STEP = 16
 OFF_BY = 1.0
+CODE_FIRST_INVALID = 8
+
+_POPCOUNT = np.array([bin(value).count("1") for value in range(256)], np.uint8)
 
 
+class FloatResult(NamedTuple):
+    disparity: np.ndarray
+    valid: np.ndarray
+    winner: np.ndarray
+    outside: np.ndarray
+
+
+# Rectification
 def positions(desc, mesh):
-    """Source position of every output pixel in pixels, bilinear in the mesh."""
-    nodes = np.asarray(mesh, np.float64) / 16.0
-    y = np.arange(desc.height) / SPACING
-    x = np.arange(desc.width) / SPACING
-    i, fy = np.floor(y).astype(int), (y - np.floor(y))[:, None]
-    j, fx = np.floor(x).astype(int), (x - np.floor(x))[None, :]
-    out = []
-    for c in range(2):
-        n = nodes[..., c]
-        rows = n[i] * (1 - fy) + n[i + 1] * fy
-        out.append(rows[:, j] * (1 - fx) + rows[:, j + 1] * fx)
-    return out
+    """Real source position (u, v) of every rectified pixel."""
+    nodes = np.asarray(mesh, np.float64) / SUBPIXEL
+    y = np.arange(desc.height) / MESH_SPACING
+    x = np.arange(desc.width) / MESH_SPACING
+    i = np.floor(y).astype(np.int64)
+    j = np.floor(x).astype(np.int64)
+    fy = (y - i)[:, None, None]
+    fx = (x - j)[None, :, None]
+    rows = nodes[i] * (1 - fy) + nodes[i + 1] * fy
+    grid = rows[:, j] * (1 - fx) + rows[:, j + 1] * fx
+    return grid[..., 0], grid[..., 1]
 
 
-def rectify(desc, src, mesh):
-    """Bilinear sample with no window limit. Returns (image, outside)."""
-    src = np.asarray(src, np.float64)
-    h, w = src.shape
+def rectify(desc, source, mesh):
+    """Bilinear sample at real positions. Returns the image and its outside flags."""
+    source = np.asarray(source, np.float64)
+    height, width = source.shape
     u, v = positions(desc, mesh)
-    outside = (u < 0) | (v < 0) | (u > w - 1) | (v > h - 1)
-    u0 = np.clip(np.floor(u), 0, w - 1).astype(int)
-    v0 = np.clip(np.floor(v), 0, h - 1).astype(int)
-    u1, v1 = np.minimum(u0 + 1, w - 1), np.minimum(v0 + 1, h - 1)
-    fu, fv = np.clip(u - u0, 0, 1), np.clip(v - v0, 0, 1)
-    value = ((1 - fu) * (1 - fv) * src[v0, u0] + fu * (1 - fv) * src[v0, u1]
-             + (1 - fu) * fv * src[v1, u0] + fu * fv * src[v1, u1])
-    return np.where(outside, 0.0, value), outside
+    outside = (u < 0) | (v < 0) | (u > width - 1) | (v > height - 1)
+    u = np.clip(u, 0, width - 1)
+    v = np.clip(v, 0, height - 1)
+    u0 = np.minimum(np.floor(u).astype(np.int64), width - 2)
+    v0 = np.minimum(np.floor(v).astype(np.int64), height - 2) if height > 1 else np.zeros_like(u0)
+    fu = u - u0
+    fv = v - v0
+    v1 = np.minimum(v0 + 1, height - 1)
+    top = source[v0, u0] * (1 - fu) + source[v0, u0 + 1] * fu
+    bottom = source[v1, u0] * (1 - fu) + source[v1, u0 + 1] * fu
+    image = top * (1 - fv) + bottom * fv
+    return np.where(outside, 0.0, image), outside
 
 
-def _window(img, ry, rx):
-    h, w = img.shape
-    padded = np.pad(img, ((ry, ry), (rx, rx)), mode="edge")
-    for dy in range(-ry, ry + 1):
-        for dx in range(-rx, rx + 1):
-            yield dy, dx, padded[ry + dy:ry + dy + h, rx + dx:rx + dx + w]
+# Cost
+def _clamped(image, dy, dx):
+    """image shifted so that pixel (x, y) reads (x + dx, y + dy), edges clamped."""
+    height, width = image.shape
+    rows = np.clip(np.arange(height) + dy, 0, height - 1)
+    cols = np.clip(np.arange(width) + dx, 0, width - 1)
+    return image[rows][:, cols]
 
 
-def _census_bits(img):
-    return np.stack([n < img for dy, dx, n in _window(img, 3, 4) if dy or dx], axis=-1)
+def census(image):
+    """62 census bits of every pixel packed into a uint64."""
+    code = np.zeros(image.shape, np.uint64)
+    bit = 0
+    for dy in range(-CENSUS_ROWS, CENSUS_ROWS + 1):
+        for dx in range(-CENSUS_COLUMNS, CENSUS_COLUMNS + 1):
+            if dy == 0 and dx == 0:
+                continue
+            less = _clamped(image, dy, dx) < image
+            code |= less.astype(np.uint64) << np.uint64(bit)
+            bit += 1
+    return code
 
 
-def costs(desc, left, lout, right, rout):
-    """Cost volume (H, W, R) in float and the invalid mask."""
-    h, w = left.shape
+def _hamming(a, b):
+    both = np.ascontiguousarray(a ^ b)
+    return _POPCOUNT[both.view(np.uint8)].reshape(both.shape + (8,)).sum(axis=-1)
+
+
+def _box_columns(image, radius):
+    """Sum over columns x - radius to x + radius of an image padded by radius."""
+    total = np.cumsum(image, axis=1)
+    total = np.concatenate([np.zeros((image.shape[0], 1)), total], axis=1)
+    return total[:, 2 * radius + 1:] - total[:, :-2 * radius - 1]
+
+
+def cost_volume(desc, left, lout, right, rout):
+    """Real cost (H, W, R) and the invalid mask."""
+    height, width = left.shape
     levels = 64 * desc.groups
-    lbits, rbits = _census_bits(left), _census_bits(right)
-    cost = np.full((h, w, levels), 255.0)
-    invalid = np.ones((h, w, levels), bool)
+    lcensus, rcensus = census(left), census(right)
     scale = 2.0 ** -desc.cost_shift
-    padded_r = np.pad(right, ((2, 2), (2, 2)), mode="edge")
-    padded_l = np.pad(left, ((2, 2), (2, 2)), mode="edge")
-    xs = np.arange(w)
+    pad = SAD_RADIUS
+    # Rows are clamped the same way in both views, so one row padding serves
+    # every disparity; columns are clamped per view below.
+    rows = np.clip(np.arange(-pad, height + pad), 0, height - 1)
+    columns = np.arange(-pad, width + pad)
+    lpad = left[rows][:, np.clip(columns, 0, width - 1)]
+
+    cost = np.full((height, width, levels), INVALID_COST)
+    invalid = np.ones((height, width, levels), bool)
     for k in range(levels):
         d = desc.dmin + k
-        if d >= w:
+        if d >= width:
             continue
-        ham = np.zeros((h, w))
-        ham[:, d:] = np.sum(lbits[:, d:] != rbits[:, :w - d], axis=-1)
-        sad = np.zeros((h, w))
-        for dy in range(5):
-            for dx in range(-2, 3):
-                lcol = np.clip(xs + dx, 0, w - 1) + 2
-                rcol = np.clip(xs - d + dx, 0, w - 1) + 2
-                sad += np.abs(padded_l[dy:dy + h, lcol] - padded_r[dy:dy + h, rcol])
-        valid = np.zeros((h, w), bool)
-        valid[:, d:] = ~lout[:, d:] & ~rout[:, :w - d]
-        value = np.minimum(255.0, (desc.weight_census * ham + desc.weight_sad * sad) * scale)
-        cost[..., k] = np.where(valid, value, 255.0)
+        rpad = right[rows][:, np.clip(columns - d, 0, width - 1)]
+        diff = np.abs(lpad - rpad)
+        vertical = sum(diff[dy:dy + height] for dy in range(2 * pad + 1))
+        sad = _box_columns(vertical, pad)
+        ham = np.zeros((height, width))
+        ham[:, d:] = _hamming(lcensus[:, d:], rcensus[:, :width - d])
+        valid = np.zeros((height, width), bool)
+        valid[:, d:] = ~lout[:, d:] & ~rout[:, :width - d]
+        blend = (desc.weight_census * ham + desc.weight_sad * sad) * scale
+        cost[..., k] = np.where(valid, blend, INVALID_COST)
         invalid[..., k] = ~valid
     return cost, invalid
 
 
+# Aggregation
+def _step(previous, cost, p1, p2):
+    """One path step for a batch of pixels: previous (N, R), cost (N, R), p2 (N)."""
+    low = previous.min(axis=-1, keepdims=True)
+    best = np.minimum(previous, low + p2[:, None])
+    best[:, 1:] = np.minimum(best[:, 1:], previous[:, :-1] + p1)
+    best[:, :-1] = np.minimum(best[:, :-1], previous[:, 1:] + p1)
+    return cost + best - low
+
+
 def aggregate(desc, cost, left):
-    """Sum of the four path costs, float."""
-    h, w, levels = cost.shape
+    """Sum over the four paths of the real path costs."""
+    height, width, _ = cost.shape
     table = np.asarray(desc.p2, np.float64)
+    p1 = float(desc.p1)
 
+    # Only the table index is floored, the intensity difference stays real
     def penalty(a, b):
-        return table[np.minimum(15, (np.abs(a - b) // 16).astype(int))]
-
-    def step(prev, c, p2):
-        low = prev.min(axis=-1, keepdims=True)
-        best = np.minimum(prev, low + p2[..., None])
-        best[..., 1:] = np.minimum(best[..., 1:], prev[..., :-1] + desc.p1)
-        best[..., :-1] = np.minimum(best[..., :-1], prev[..., 1:] + desc.p1)
-        return c + best - low
+        return table[np.minimum(len(table) - 1, (np.abs(a - b) // P2_STEP).astype(np.int64))]
 
     total = np.zeros_like(cost)
-    path = np.empty_like(cost)
-    path[:, 0] = cost[:, 0]
-    for x in range(1, w):
-        path[:, x] = step(path[:, x - 1], cost[:, x], penalty(left[:, x], left[:, x - 1]))
-    total += path
+    path = cost[:, 0].copy()
+    total[:, 0] += path
+    for x in range(1, width):
+        path = _step(path, cost[:, x], p1, penalty(left[:, x], left[:, x - 1]))
+        total[:, x] += path
+
+    columns = np.arange(width)
     for dx in (-1, 0, 1):
-        path = np.empty_like(cost)
-        path[0] = cost[0]
-        for y in range(1, h):
+        source = columns + dx
+        inside = (source >= 0) & (source < width)
+        path = cost[0].copy()
+        total[0] += path
+        for y in range(1, height):
             row = cost[y].copy()
-            xs = np.arange(w)
-            qs = xs + dx
-            ok = (qs >= 0) & (qs < w)
-            row[ok] = step(path[y - 1, qs[ok]], cost[y, ok], penalty(left[y, ok], left[y - 1, qs[ok]]))
-            path[y] = row
-        total += path
+            row[inside] = _step(path[source[inside]], cost[y, inside], p1,
+                                penalty(left[y, inside], left[y - 1, source[inside]]))
+            path = row
+            total[y] += path
     return total
 
 
-def disparity(desc, left_src, right_src, lmesh, rmesh):
-    """Float disparity of every pixel, NaN where no disparity is valid.
-
-    We run the engine's algorithm without the fixed-point rounding, shifts,
-    line-cache window and 9-bit path costs, so the gap between the two shows
-    what the fixed-point choices cost. Nothing is shared with cnk_model, and
-    desc can be any object with the descriptor field names.
-    """
-    left, lout = rectify(desc, left_src, lmesh)
-    right, rout = rectify(desc, right_src, rmesh)
-    cost, invalid = costs(desc, left, lout, right, rout)
-    total = np.where(invalid, np.inf, aggregate(desc, cost, left))
-    k = np.argmin(total, axis=-1)
-    best = np.take_along_axis(total, k[..., None], -1)[..., 0]
-    with np.errstate(invalid="ignore"):
-        return _refine(desc, total, k, best, lout)
-
-
-def _refine(desc, total, k, best, lout):
+# Selection
+def _second(total, invalid, k):
+    """Smallest sum over valid k' with |k' - k| > 1, inf when there is none."""
     levels = total.shape[-1]
-    c0 = np.take_along_axis(total, np.maximum(k - 1, 0)[..., None], -1)[..., 0]
-    c2 = np.take_along_axis(total, np.minimum(k + 1, levels - 1)[..., None], -1)[..., 0]
+    index = np.arange(levels)
+    far = np.abs(index - k[..., None]) > 1
+    return np.where(far & ~invalid, total, np.inf).min(axis=-1)
+
+
+def _pick(values, axis=-1):
+    return np.take_along_axis(values, axis, -1)[..., 0]
+
+
+def select(desc, total, invalid, lout):
+    """Winner, sub-pixel disparity and validity of every left pixel."""
+    levels = total.shape[-1]
+    masked = np.where(invalid, np.inf, total)
+    k = np.argmin(masked, axis=-1)
+    best = _pick(masked, k[..., None])
+    found = np.isfinite(best)
+
+    c0 = _pick(masked, np.maximum(k - 1, 0)[..., None])
+    c2 = _pick(masked, np.minimum(k + 1, levels - 1)[..., None])
     fit = (k > 0) & (k < levels - 1) & np.isfinite(c0) & np.isfinite(c2)
-    den = np.where(fit, c0 + c2 - 2 * best, 1.0)
-    offset = np.where(fit & (den > 0), (c0 - c2) / (2 * np.where(den > 0, den, 1.0)), 0.0)
-    out = desc.dmin + k + (offset if desc.subpix_en else 0.0)
-    return np.where(np.isfinite(best) & ~lout, out, np.nan)
+    c0, c1, c2 = (np.where(fit, value, 0.0) for value in (c0, best, c2))
+    den = c0 + c2 - 2 * c1
+    fit &= den != 0
+    offset = np.where(fit, (c0 - c2) / (2 * np.where(fit, den, 1.0)), 0.0)
+    winner = desc.dmin + k.astype(np.float64)
+    refined = winner + (offset if desc.subpix_en else 0.0)
+
+    valid = found & ~lout
+    if desc.uniq_en:
+        second = _second(masked, invalid, k)
+        valid &= ~(16 * second < (16 + desc.uniq_ratio) * best)
+    return k, winner, refined, valid, found
+
+
+def right_winners(desc, total, invalid):
+    """dR of every right pixel, by the lowest k among the smallest candidates."""
+    height, width, levels = total.shape
+    candidates = np.full((height, width, levels), np.inf)
+    for k in range(levels):
+        shift = desc.dmin + k
+        if shift >= width:
+            continue
+        # Right pixel xr pairs with left pixel xr + shift
+        candidates[:, :width - shift, k] = np.where(invalid[:, shift:, k], np.inf,
+                                                    total[:, shift:, k])
+    k = np.argmin(candidates, axis=-1)
+    return desc.dmin + k, np.isfinite(_pick(candidates, k[..., None]))
+
+
+def median3(disparity, valid):
+    """3x3 median of valid pixels, an invalid neighbour counted as the centre."""
+    stack = []
+    for dy in (-1, 0, 1):
+        for dx in (-1, 0, 1):
+            neighbour = _clamped(disparity, dy, dx)
+            neighbour_valid = _clamped(valid.astype(np.uint8), dy, dx).astype(bool)
+            stack.append(np.where(neighbour_valid, neighbour, disparity))
+    filtered = np.median(np.stack(stack), axis=0)
+    return np.where(valid, filtered, disparity)
+
+
+def run(desc, left_source, right_source, lmesh, rmesh):
+    """The whole job in floating point."""
+    left, lout = rectify(desc, left_source, lmesh)
+    right, rout = rectify(desc, right_source, rmesh)
+    cost, invalid = cost_volume(desc, left, lout, right, rout)
+    total = aggregate(desc, cost, left)
+    del cost
+    k, winner, refined, valid, found = select(desc, total, invalid, lout)
+    if desc.lr_en:
+        d_right, _ = right_winners(desc, total, invalid)
+        width = desc.width
+        xr = np.clip(np.arange(width)[None, :] - winner.astype(np.int64), 0, width - 1)
+        back = np.take_along_axis(d_right, xr, axis=1)
+        valid &= ~(np.abs(winner - back) > desc.lr_thresh)
+    disparity = median3(refined, valid) if desc.median_en else refined
+    disparity = np.where(found & ~lout, disparity, np.nan)
+    return FloatResult(disparity=disparity, valid=valid, winner=winner, outside=lout)
+
+
+def disparity(desc, left_source, right_source, lmesh, rmesh):
+    """Float disparity of every pixel that has a valid disparity, NaN elsewhere.
+
+    Pixels that the float uniqueness test or left-right check rejects keep
+    their refined winner, so that every valid map pixel has a value to be
+    compared with.
+    """
+    return run(desc, left_source, right_source, lmesh, rmesh).disparity
 
 
 # Metrics
 def map_disparity(out_map):
     """Disparity in pixels of every valid map pixel, NaN elsewhere."""
     out_map = np.asarray(out_map, np.uint16)
-    valid = (out_map >> 12) < 8
+    valid = (out_map >> 12) < CODE_FIRST_INVALID
     return np.where(valid, (out_map & 0xFFF) / 16.0, np.nan)
 
 
 def bad_pixel_rate(out_map, truth, nonoccluded):
-    """Share of non-occluded pixels that are invalid or off by more than one.
+    """Bad pixels among non-occluded pixels.
 
-    Returns (rate counting invalid pixels as bad, rate over valid pixels only,
-    share of non-occluded pixels that are valid).
+    Returns (rate with invalid pixels counted as bad, rate over valid
+    pixels only, share of non-occluded pixels that are valid).
     """
     got = map_disparity(out_map)
     mask = np.asarray(nonoccluded, bool) & np.isfinite(truth)
     valid = mask & np.isfinite(got)
-    off = np.abs(np.where(valid, got, 0) - np.where(mask, truth, 0)) > OFF_BY
-    total = max(int(mask.sum()), 1)
-    return ((int((off & valid).sum()) + int((mask & ~valid).sum())) / total,
-            int((off & valid).sum()) / max(int(valid.sum()), 1),
-            int(valid.sum()) / total)
+    off = valid & (np.abs(np.where(valid, got, 0.0) - np.where(mask, truth, 0.0)) > OFF_BY)
+    total = int(mask.sum())
+    if total == 0:
+        raise ValueError("no non-occluded pixel to measure")
+    valid_count = int(valid.sum())
+    bad = int(off.sum()) + int((mask & ~valid).sum())
+    return (bad / total, int(off.sum()) / max(valid_count, 1), valid_count / total)
 
 
 def float_agreement(out_map, float_disp):
     """Share of valid map pixels within one disparity of the float SGM."""
     got = map_disparity(out_map)
     valid = np.isfinite(got)
-    close = valid & np.isfinite(float_disp) & (np.abs(got - np.nan_to_num(float_disp)) <= OFF_BY)
-    return int(close.sum()) / max(int(valid.sum()), 1)
+    if not valid.any():
+        raise ValueError("the map has no valid pixel")
+    reference = np.asarray(float_disp, np.float64)
+    close = valid & np.isfinite(reference) & (np.abs(got - np.nan_to_num(reference)) <= OFF_BY)
+    return int(close.sum()) / int(valid.sum())

@@ -1,0 +1,104 @@
+"""Self-checks of the scene generator and the floating-point SGM."""
+
+import sys
+from pathlib import Path
+from types import SimpleNamespace
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import float_sgm  # noqa: E402
+import scenes  # noqa: E402
+
+WARP_LEFT = scenes.Warp(rotate=0.3, scale=0.95, barrel=0.01, shift_u=0.7)
+WARP_RIGHT = scenes.Warp(rotate=-0.2, scale=0.94, shift_v=0.3)
+
+
+def settings(width, height, **changes):
+    desc = SimpleNamespace(
+        width=width, height=height, dmin=0, groups=1, weight_census=2, weight_sad=1,
+        cost_shift=3, p1=8, p2=[64, 56, 48, 44, 40, 36, 32, 32, 28, 28, 24, 24, 24, 20, 20, 20],
+        subpix_en=1, uniq_en=1, uniq_ratio=1, lr_en=1, lr_thresh=1, median_en=1)
+    for name, value in changes.items():
+        setattr(desc, name, value)
+    return desc
+
+
+def one_plane(disparity, left_warp=scenes.Warp(), right_warp=scenes.Warp(), noise=0.0):
+    return scenes.SceneSpec(name="plane", width=160, height=40, dmin=0, groups=1, noise=noise,
+                            planes=[scenes.Plane(a=disparity, seed=3)], left_warp=left_warp,
+                            right_warp=right_warp, seed=5)
+
+
+def test_mesh_inversion_round_trip():
+    mesh = scenes.make_mesh(WARP_LEFT, 160, 40)
+    v, u = np.meshgrid(np.arange(40.0), np.arange(160.0), indexing="ij")
+    x, y = scenes.invert_mesh(mesh, u, v)
+    position, _, _ = scenes.mesh_map(mesh, x, y)
+    assert np.max(np.abs(position[..., 0] - u)) < 1e-6
+    assert np.max(np.abs(position[..., 1] - v)) < 1e-6
+
+
+@pytest.mark.parametrize("warp", [scenes.Warp(), WARP_LEFT, WARP_RIGHT])
+def test_rectified_source_gives_the_view(warp):
+    # Resampling blurs the finest octave, so only the mean error is tight
+    spec = one_plane(12.0, left_warp=warp)
+    scene = scenes.render(spec)
+    image, outside = float_sgm.rectify(settings(160, 40), scene.left, scene.lmesh)
+    y, x = np.meshgrid(np.arange(40.0), np.arange(160.0), indexing="ij")
+    want, _ = scenes.surface(spec, x, y, right=False)
+    assert not outside.any()
+    error = np.abs(image - want)
+    limit = 0.5 if warp.is_identity() else 6.0
+    assert error.mean() < limit
+
+
+def test_ground_truth_of_a_nearer_box():
+    box = scenes.Plane(a=30.0, x0=80, x1=120, y0=-np.inf, y1=np.inf, seed=4)
+    spec = scenes.SceneSpec(name="box", width=160, height=16, dmin=0, groups=1, noise=0.0,
+                            planes=[scenes.Plane(a=10.0, seed=3), box])
+    scene = scenes.render(spec)
+    assert np.all(scene.disparity[:, 80:120] == 30.0)
+    assert np.all(scene.disparity[:, 120:] == 10.0)
+    # The box hides right columns 50 to 89, which background columns 60 to 79 would match
+    assert not scene.nonoccluded[:, 60:80].any()
+    assert scene.nonoccluded[:, 10:60].all()
+    assert scene.nonoccluded[:, 80:].all()
+    assert not scene.nonoccluded[:, :10].any()
+
+
+@pytest.mark.parametrize("shift", [9, 23])
+def test_float_sgm_recovers_an_integer_shift(shift):
+    scene = scenes.render(one_plane(float(shift)))
+    result = float_sgm.run(settings(160, 40), scene.left, scene.right, scene.lmesh, scene.rmesh)
+    mask = scene.nonoccluded
+    assert mask.sum() > 0.8 * (160 - shift) * 40
+    assert result.valid[mask].mean() > 0.99
+    # A few columns next to the left edge see clamped windows
+    assert np.mean(np.abs(result.disparity[mask] - shift) < 0.5) > 0.995
+
+
+def test_float_sgm_through_warped_meshes():
+    scene = scenes.render(one_plane(12.4, WARP_LEFT, WARP_RIGHT, noise=2.0))
+    result = float_sgm.run(settings(160, 40), scene.left, scene.right, scene.lmesh, scene.rmesh)
+    error = np.abs(result.disparity - 12.4)[scene.nonoccluded]
+    assert np.mean(error < 0.5) > 0.99
+    assert abs(np.median(result.disparity[scene.nonoccluded]) - 12.4) < 0.25
+
+
+def test_float_sgm_without_subpixel_is_integer():
+    scene = scenes.render(one_plane(12.4))
+    result = float_sgm.run(settings(160, 40, subpix_en=0, median_en=0), scene.left,
+                           scene.right, scene.lmesh, scene.rmesh)
+    values = result.disparity[np.isfinite(result.disparity)]
+    assert np.all(values == np.round(values))
+
+
+def test_scene_file_loads():
+    path = Path(__file__).resolve().parents[1] / "tests" / "cases" / "accuracy_scenes.json"
+    specs = scenes.load_specs(path)
+    names = [spec.name for spec in specs]
+    assert len(names) == len(set(names))
+    assert {spec.levels for spec in specs} == {64, 128, 192}
+    assert all(spec.width >= 640 for spec in specs)

@@ -1,0 +1,217 @@
+#!/usr/bin/env python3
+"""Accuracy of the bit-exact model on the synthetic scene set."""
+
+import argparse
+import multiprocessing
+import os
+import sys
+import time
+
+import numpy as np
+
+REPO = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(REPO, "dv", "model"))
+
+import cnk_model as model  # noqa: E402
+import float_sgm  # noqa: E402
+import scenes  # noqa: E402
+
+# Limits of the requirements
+BAD_PIXEL_LIMIT = 0.04
+FLOAT_AGREEMENT = 0.99
+
+# The recommended settings of the specification, with every feature on
+RECOMMENDED = {
+    "weight_census": 2,
+    "weight_sad": 1,
+    "cost_shift": 3,
+    "p1": 8,
+    "p2": [64, 56, 48, 44, 40, 36, 32, 32, 28, 28, 24, 24, 24, 20, 20, 20],
+    "uniq_ratio": 1,
+    "lr_thresh": 1,
+    "conf_shift": 2,
+}
+ALL_FEATURES = {"subpix_en": 1, "uniq_en": 1, "lr_en": 1, "median_en": 1, "conf_en": 1}
+
+
+def scene_desc(spec, tag=1, settings=None):
+    desc = model.Desc(tag=tag, width=spec.width, height=spec.height, dmin=spec.dmin,
+                      groups=spec.groups, **ALL_FEATURES)
+    for name, value in (settings or RECOMMENDED).items():
+        setattr(desc, name, list(value) if isinstance(value, list) else value)
+    return model.layout(desc)
+
+
+def parse_settings(changes):
+    """The recommended settings with name=value changes (p2 as 16 comma-separated values)."""
+    settings = dict(RECOMMENDED)
+    for change in changes:
+        name, _, text = change.partition("=")
+        if name not in settings:
+            raise SystemExit(f"unknown setting {name}")
+        settings[name] = [int(value) for value in text.split(",")] if name == "p2" else int(text)
+        if name == "p2" and len(settings[name]) != len(RECOMMENDED["p2"]):
+            raise SystemExit("p2 needs 16 values")
+    return settings
+
+
+class Counts:
+    """Pixel counts of one map against its scene, summed over scenes for the total."""
+
+    def __init__(self, measured=0, bad=0, valid=0, off_valid=0, map_valid=0, close=0):
+        self.measured = measured
+        self.bad = bad
+        self.valid = valid
+        self.off_valid = off_valid
+        self.map_valid = map_valid
+        self.close = close
+
+    @classmethod
+    def of(cls, out_map, truth, nonoccluded, float_disp):
+        mask = np.asarray(nonoccluded, bool) & np.isfinite(truth)
+        if not mask.any():
+            raise ValueError("no non-occluded pixel to measure")
+        got = float_sgm.map_disparity(out_map)
+        valid = mask & np.isfinite(got)
+        off = valid & (np.abs(np.nan_to_num(got) - np.nan_to_num(truth)) > float_sgm.OFF_BY)
+        map_valid = np.isfinite(got)
+        if not map_valid.any():
+            raise ValueError("the map has no valid pixel")
+        close = map_valid & np.isfinite(float_disp) & (
+            np.abs(np.nan_to_num(got) - np.nan_to_num(float_disp)) <= float_sgm.OFF_BY)
+        counts = cls(int(mask.sum()), int(off.sum() + (mask & ~valid).sum()), int(valid.sum()),
+                     int(off.sum()), int(map_valid.sum()), int(close.sum()))
+
+        # Same figures through the metric functions, so the two cannot drift apart
+        rates = float_sgm.bad_pixel_rate(out_map, truth, nonoccluded)
+        agreement = float_sgm.float_agreement(out_map, float_disp)
+        if (abs(rates[0] - counts.bad_rate) > 1e-12 or abs(rates[2] - counts.valid_share) > 1e-12
+                or abs(agreement - counts.agreement) > 1e-12):
+            raise ValueError("pixel counts and metric functions disagree")
+        return counts
+
+    def __add__(self, other):
+        return Counts(*(getattr(self, name) + getattr(other, name) for name in vars(self)))
+
+    @property
+    def bad_rate(self):
+        return self.bad / self.measured
+
+    @property
+    def valid_share(self):
+        return self.valid / self.measured
+
+    @property
+    def bad_valid_rate(self):
+        return self.off_valid / max(self.valid, 1)
+
+    @property
+    def agreement(self):
+        return self.close / self.map_valid
+
+    def misses(self):
+        missed = []
+        if self.bad_rate > BAD_PIXEL_LIMIT:
+            missed.append("bad")
+        if self.agreement < FLOAT_AGREEMENT:
+            missed.append("float")
+        return missed
+
+
+def measure(spec, settings=None):
+    """Render one scene, run both models and count. Returns (name, counts, seconds)."""
+    start = time.time()
+    scene = scenes.render(spec)
+    desc = scene_desc(spec, settings=settings)
+    problems = model.descriptor_errors(desc)
+    if problems:
+        raise ValueError(f"{spec.name}: descriptor refused by the model: {problems}")
+    result = model.run_images(desc, scene.left, scene.right, scene.lmesh, scene.rmesh)
+    reference = float_sgm.run(desc, scene.left, scene.right, scene.lmesh, scene.rmesh)
+    counts = Counts.of(result.map, scene.disparity, scene.nonoccluded, reference.disparity)
+    return spec.name, counts, time.time() - start
+
+
+def _measure_safely(job):
+    spec, settings = job
+    try:
+        return measure(spec, settings), None
+    except Exception as error:  # noqa: BLE001 reported by the parent, which fails the run
+        return None, f"{spec.name}: {type(error).__name__}: {error}"
+
+
+def describe(spec):
+    pair = "identity" if spec.left_warp.is_identity() and spec.right_warp.is_identity() else "warped"
+    return (f"{spec.width}x{spec.height}", f"{spec.dmin}+{spec.levels}", f"{spec.noise:g}", pair)
+
+
+def row(name, shape, counts, verdict):
+    return (f"{name:24} {shape[0]:>8} {shape[1]:>7} {shape[2]:>5} {shape[3]:>8} "
+            f"{100 * counts.bad_rate:7.2f} {100 * counts.valid_share:7.2f} "
+            f"{100 * counts.bad_valid_rate:7.2f} {100 * counts.agreement:7.2f}  {verdict}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--scenes", default=os.path.join(REPO, "dv", "tests", "cases",
+                                                         "accuracy_scenes.json"))
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--only", help="run the scenes whose name contains this text")
+    parser.add_argument("--set", action="append", default=[], metavar="NAME=VALUE",
+                        help="change one recommended setting, to compare settings")
+    args = parser.parse_args()
+    settings = parse_settings(args.set)
+
+    start = time.time()
+    specs = scenes.load_specs(args.scenes)
+    if args.only:
+        specs = [spec for spec in specs if args.only in spec.name]
+    if not specs:
+        raise SystemExit("accuracy: no scene selected")
+    with multiprocessing.Pool(max(1, args.jobs)) as pool:
+        outcomes = pool.map(_measure_safely, [(spec, settings) for spec in specs], chunksize=1)
+
+    if args.set:
+        print("settings changed from the recommended ones: " + " ".join(args.set))
+
+    print(f"limits: bad pixels at most {100 * BAD_PIXEL_LIMIT:.0f}% of non-occluded pixels "
+          f"(invalid pixels counted as bad), at least {100 * FLOAT_AGREEMENT:.0f}% of valid "
+          f"pixels within one disparity of the float SGM")
+    print(f"{'scene':24} {'size':>8} {'range':>7} {'noise':>5} {'meshes':>8} "
+          f"{'bad%':>7} {'valid%':>7} {'badv%':>7} {'float%':>7}  verdict")
+    failures = [problem for _, problem in outcomes if problem is not None]
+    totals = {True: Counts(), False: Counts()}
+    missed = []
+    for spec, (measured, problem) in zip(specs, outcomes):
+        if problem is not None:
+            print(f"{spec.name:24} ERROR {problem}")
+            continue
+        name, counts, _ = measured
+        totals[spec.target] += counts
+        misses = counts.misses()
+        if spec.target:
+            verdict = "ok" if not misses else "MISS " + ",".join(misses)
+            missed += [name] if misses else []
+        else:
+            verdict = "outside the target set" + (" (" + ",".join(misses) + ")" if misses else "")
+        print(row(name, describe(spec), counts, verdict))
+
+    if totals[True].measured:
+        misses = totals[True].misses()
+        verdict = "ok" if not misses else "MISS " + ",".join(misses)
+        print(row("overall (target set)", ("", "", "", ""), totals[True], verdict))
+    print("columns: bad% counts invalid pixels as bad, valid% is the share of non-occluded "
+          "pixels that are valid, badv% is the bad share among those valid pixels, float% is "
+          "the share of valid map pixels within one disparity of the float SGM")
+    print(f"accuracy: {len(specs)} scenes, {len(missed)} missed"
+          f"{' (' + ', '.join(missed) + ')' if missed else ''}, {len(failures)} errors, "
+          f"wall time {time.time() - start:.0f} s with {args.jobs} processes")
+    if failures:
+        for problem in failures:
+            print(f"error: {problem}")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
