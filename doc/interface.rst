@@ -431,6 +431,46 @@ once with cause ``BAD_DESC`` and no bus transaction. Regions that overlap are
 not detected, and the map then written is unspecified, but the job still ends
 with exactly one status.
 
+Recommended settings
+~~~~~~~~~~~~~~~~~~~~
+
+Software should start from these values, with every feature enabled. They
+are the settings of ``make accuracy``, which measures the bad-pixel rate and
+the agreement with the floating-point SGM on the synthetic scene set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+     - reason
+   * - ``WC``, ``WS``, ``SHIFT``
+     - 2, 1, 3
+     - On the scene set a true match costs about 6 to 30 and a wrong one
+       mostly 40 to 60, so the 255 ceiling is not reached. Doubling ``WS`` or
+       taking ``SHIFT`` 2 raised the overall bad-pixel rate of the noisier
+       scenes from 1.4% to 1.7%.
+   * - ``P1``
+     - 12
+     - 8 and 5 gave 1.40% and 1.55% on the noisier scenes, 12 gave 1.31% and
+       16 only 1.27%, so we keep ``P1`` below the smallest P2 entry.
+   * - P2 table, entries 0 to 15
+     - 64 56 48 44 40 36 32 32 28 28 24 24 24 20 20 20
+     - Smaller penalties across strong intensity edges, where depth edges
+       are likely. Scaling the table by 1.5 or 0.75 made no scene better.
+   * - ``UNIQ_RATIO``
+     - 1
+     - The test rejects a pixel whose second cost is within 1/16 of its best.
+       2 rejected more good pixels than bad ones, and 0 disables the test.
+   * - ``LR_THRESH``
+     - 1
+     - 0 rejects the many pixels of a slanted surface whose right-view winner
+       rounds the other way (7% bad pixels). 2 gained less than 0.1%.
+   * - ``CONF_SHIFT``
+     - 2
+     - Codes 0 to 7 then cover margins of 0 to 31. The confidence code
+       moves no disparity, so ``make accuracy`` does not measure it.
+
 Memory layout
 -------------
 

@@ -25,7 +25,7 @@ RECOMMENDED = {
     "weight_census": 2,
     "weight_sad": 1,
     "cost_shift": 3,
-    "p1": 8,
+    "p1": 12,
     "p2": [64, 56, 48, 44, 40, 36, 32, 32, 28, 28, 24, 24, 24, 20, 20, 20],
     "uniq_ratio": 1,
     "lr_thresh": 1,
@@ -151,8 +151,40 @@ def row(name, shape, counts, verdict):
             f"{100 * counts.bad_valid_rate:7.2f} {100 * counts.agreement:7.2f}  {verdict}")
 
 
+def read_dump(path, tag):
+    """The map of one job from the testbench's map dump."""
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().splitlines()
+    for number, line in enumerate(lines):
+        fields = line.split()
+        if fields[:1] == ["map"] and int(fields[1]) == tag:
+            width, height = int(fields[2]), int(fields[3])
+            rows = [[int(word, 16) for word in text.split()]
+                    for text in lines[number + 1:number + 1 + height]]
+            if len(rows) != height or any(len(words) != width for words in rows):
+                raise ValueError(f"{path}: map of job {tag} is not {width}x{height}")
+            return np.array(rows, np.uint16)
+    raise ValueError(f"{path}: no map of job {tag}")
+
+
+def check_dump(folder):
+    """Both figures on the map the engine wrote, against the limits."""
+    reference = np.load(os.path.join(folder, "truth.npz"))
+    engine_map = read_dump(os.path.join(folder, "map_dump.txt"), int(reference["tag"]))
+    counts = Counts.of(engine_map, reference["disparity"], reference["nonoccluded"],
+                       reference["float_disparity"])
+    misses = counts.misses()
+    print(f"engine map: bad {100 * counts.bad_rate:.2f}% (limit {100 * BAD_PIXEL_LIMIT:.0f}%, "
+          f"invalid pixels counted as bad), valid {100 * counts.valid_share:.2f}%, float "
+          f"agreement {100 * counts.agreement:.2f}% (limit {100 * FLOAT_AGREEMENT:.0f}%): "
+          f"{'ok' if not misses else 'MISS ' + ','.join(misses)}")
+    return 1 if misses else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--check", metavar="FOLDER",
+                        help="check the map dumped by the testbench in a test's folder")
     parser.add_argument("--scenes", default=os.path.join(REPO, "dv", "tests", "cases",
                                                          "accuracy_scenes.json"))
     parser.add_argument("--jobs", type=int, default=2)
@@ -161,6 +193,8 @@ def main():
                         help="change one recommended setting, to compare settings")
     args = parser.parse_args()
     settings = parse_settings(args.set)
+    if args.check:
+        return check_dump(args.check)
 
     start = time.time()
     specs = scenes.load_specs(args.scenes)
