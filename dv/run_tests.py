@@ -23,9 +23,11 @@ def read_lists(paths):
                 if not line or line.startswith("#"):
                     continue
                 fields = [field.strip() for field in line.split("|")]
-                if len(fields) != 3 or not fields[0]:
-                    raise SystemExit(f"{path}:{number}: expected 'name | generator | plusargs'")
-                tests.append({"name": fields[0], "gen": fields[1], "args": fields[2], "list": path})
+                if len(fields) not in (3, 4) or not fields[0]:
+                    raise SystemExit(f"{path}:{number}: expected 'name | generator | plusargs"
+                                     f" [| check]'")
+                tests.append({"name": fields[0], "gen": fields[1], "args": fields[2],
+                              "check": fields[3] if len(fields) == 4 else "", "list": path})
     names = [test["name"] for test in tests]
     duplicates = sorted({name for name in names if names.count(name) > 1})
     if duplicates:
@@ -96,7 +98,17 @@ def run_test(test, sim, out_root, timeout, seed):
     command = [sim] + plusargs + [f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
     code, output, spent = run_step(command, log, timeout)
     elapsed += spent
-    return test, verdict(code, output), elapsed
+    problem = verdict(code, output)
+
+    # A check step reads what the simulation left in the test's folder
+    if problem is None and test["check"]:
+        command = shlex.split(test["check"].replace("{out}", out))
+        code, output, spent = run_step(command, log, timeout)
+        elapsed += spent
+        if code != 0:
+            tail = output.strip().splitlines()[-1:] or ["no output"]
+            problem = f"check failed: {tail[0]}" if code is not None else "check time-out"
+    return test, problem, elapsed
 
 
 def run_pytest(path, out_root, timeout):

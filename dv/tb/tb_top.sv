@@ -1905,6 +1905,32 @@ module tb_top;
     end
   endtask
 
+  // Map regions as the engine left them, one row of 16-bit words a line
+  task automatic dump_maps(string path);
+    int fd;
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      fail($sformatf("cannot write %s", path));
+      return;
+    end
+    foreach (map_checks[index]) begin
+      map_check_t check;
+      check = map_checks[index];
+      $fdisplay(fd, "map %0d %0d %0d", check.tag, check.width, check.height);
+      for (longint y = 0; y < longint'(check.height); y++) begin
+        string line;
+        line = "";
+        for (longint x = 0; x < longint'(check.width); x++) begin
+          longint address;
+          address = check.base + y * check.stride + 2 * x;
+          line = {line, $sformatf(" %h", {memory_byte(address + 1), memory_byte(address)})};
+        end
+        $fdisplay(fd, "%s", line.substr(1, line.len() - 1));
+      end
+    end
+    $fclose(fd);
+  endtask
+
   // o_irq against the two registers it is made of
   task automatic check_interrupt();
     logic [APB_DATA_W-1:0] status;
@@ -1945,6 +1971,7 @@ module tb_top;
     int ready_pct;
     int mem_seed;
     int sequence_errors;
+    string dump_path;
 
     // Options
     if (!$value$plusargs("vectors=%s", vectors)) begin
@@ -2027,6 +2054,7 @@ module tb_top;
     check_job_counts();
     check_interrupt();
     compare_memory();
+    if ($value$plusargs("map_dump=%s", dump_path)) dump_maps(dump_path);
     $display(
         "AXI: %0d read bursts, %0d write bursts, memory model peak outstanding reads %0d, writes %0d",
         read_bursts_total, write_bursts_total, u_mem.max_reads_outstanding,
