@@ -139,6 +139,7 @@ class Plane:
     y0: float = -math.inf
     y1: float = math.inf
     seed: int = 0
+    flat: bool = False
 
     def disparity(self, x, y):
         return self.a + self.b * x + self.c * y
@@ -194,7 +195,10 @@ def surface(spec, x, y, right):
         x_left = plane.left_x(x, y) if right else x
         d = plane.disparity(x_left, y)
         visible = plane.covers(x_left, y) & (d > best)
-        texture = value_noise(plane.seed, x_left, y, spec.octaves)
+        if plane.flat:
+            texture = np.full(np.shape(x), 0.5)
+        else:
+            texture = value_noise(plane.seed, x_left, y, spec.octaves)
         value = np.where(visible, texture, value)
         best = np.where(visible, d, best)
     return spec.offset + spec.contrast * value, best
@@ -261,7 +265,8 @@ def _plane(entry, spec_range, width, height, seed):
 
     at is the disparity at the image centre as a fraction of the range
     above dmin, slope_x and slope_y are in pixels of disparity per pixel,
-    and box gives x0, x1, y0, y1 as fractions of the image.
+    box gives x0, x1, y0, y1 as fractions of the image, and flat makes the
+    plane one grey level.
     """
     dmin, levels = spec_range
     slope_x = entry.get("slope_x", 0.0)
@@ -274,21 +279,22 @@ def _plane(entry, spec_range, width, height, seed):
                  x1=math.inf if x1 is None else x1 * width,
                  y0=-math.inf if y0 is None else y0 * height,
                  y1=math.inf if y1 is None else y1 * height,
-                 seed=seed)
+                 seed=seed, flat=entry.get("flat", False))
 
 
 def load_specs(path):
     """Scene specs of a parameter file, in a fixed order.
 
     The file names geometries, warps, camera pairs, noise levels and
-    ranges, and the scene set is every combination of them. Scenes under
-    "extra" are single entries with the same fields, and those marked
-    "target": false are reported outside the target set.
+    ranges, and the scene set is every combination of them, over the
+    geometries listed in "crossed". Scenes under "extra" are single entries
+    with the same fields, and those marked "target": false are reported
+    outside the target set.
     """
     text = json.loads(Path(path).read_text(encoding="utf-8"))
     width, height = text["size"]
     entries = []
-    for geometry in text["geometries"]:
+    for geometry in text.get("crossed", list(text["geometries"])):
         for noise in text["noise"]:
             for pair in text["camera_pairs"]:
                 for span in text["ranges"]:

@@ -2,7 +2,7 @@
 """Accuracy of the bit-exact model on the synthetic scene set."""
 
 import argparse
-import multiprocessing
+import concurrent.futures
 import os
 import sys
 import time
@@ -202,8 +202,9 @@ def main():
         specs = [spec for spec in specs if args.only in spec.name]
     if not specs:
         raise SystemExit("accuracy: no scene selected")
-    with multiprocessing.Pool(max(1, args.jobs)) as pool:
-        outcomes = pool.map(_measure_safely, [(spec, settings) for spec in specs], chunksize=1)
+    # A worker that dies breaks the pool, and the exception ends the run
+    with concurrent.futures.ProcessPoolExecutor(max(1, args.jobs)) as pool:
+        outcomes = list(pool.map(_measure_safely, [(spec, settings) for spec in specs]))
 
     if args.set:
         print("settings changed from the recommended ones: " + " ".join(args.set))
