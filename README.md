@@ -48,6 +48,7 @@ OpenROAD flow scripts.
 ```
 make lint test elab     # the CI command
 make perf               # strip performance and the derived frame rate
+make accuracy           # bad pixels and float SGM agreement of the model on the scene set
 make timing             # cnk_sgm and cnk_dsi alone on ASAP7, slow corner
 ```
 
@@ -84,6 +85,60 @@ after the clock.
 | `make test` | every test passes | 215 passed, 0 failed | `make test` |
 | wall time of `make lint test elab` in a clean clone, 8 cores | about 10 minutes | 471 s | `.ci/run` |
 
+## Accuracy
+
+`make accuracy` runs the bit-exact model with all five features on and the
+recommended settings of the specification over 36 synthetic scenes of 640x120
+pixels, and over one more scene outside the target set. Each scene is a set
+of textured planes with a known disparity, rendered into both source images
+so that rectification through each camera's mesh gives the intended pair,
+with Gaussian noise added to the source images.
+The set crosses three geometries (one fronto-parallel plane, one slanted
+plane, and four planes at different depths with occlusion edges), two noise
+levels (2 and 8 grey levels on a texture of about 16 grey levels standard
+deviation), identity and warped meshes for both cameras, and ranges of 64
+levels from 8, 128 from 0 and 192 from 0. The scene outside the target set
+has a textureless box in front of a textured plane. The generator is
+dv/model/scenes.py, and its parameters are in dv/tests/cases.
+
+A pixel is bad when its disparity is more than one pixel from the truth. We
+measure on non-occluded pixels only, that is pixels whose match is not hidden
+by a nearer plane, not left of the right image and inside both source images.
+A non-occluded pixel that the engine marks invalid (no match, uniqueness or
+left-right check) counts as bad. Rejecting a pixel then never improves the
+figure, so a map cannot pass by giving up on hard pixels. The share of valid
+pixels and the bad share among valid pixels are printed next to it. A scene
+that misses a limit is printed with MISS and stays in the set. The run fails
+only when a scene cannot be run or a figure cannot be computed.
+
+The floating-point SGM in dv/model/float_sgm.py is written from the
+specification and shares no code with the model. It keeps the algorithm
+(census and SAD, four paths with P1 and the P2 table, the lowest-disparity
+tie rule, uniqueness, left-right check, median) and drops the fixed-point
+arithmetic: mesh positions and samples are real, the cost blend has no floor
+and no 255 ceiling, path costs are real and unbounded, and the sub-pixel
+offset is the real vertex of the parabola. Its agreement with the model
+therefore measures what the fixed-point choices cost, not how good the
+algorithm is.
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| bad pixels per scene, invalid counted as bad | at most 4% | 0.02% to 3.84% on 35 scenes, 4.63% on `planes_n8_warp_192` | `make accuracy` |
+| bad pixels over the 36 scenes of the target set | | 1.01% | `make accuracy` |
+| bad pixels, textureless box outside the target set | | 21.29% | `make accuracy` |
+| valid share of non-occluded pixels | | 97.05% to 99.98%, 99.35% overall | `make accuracy` |
+| valid pixels within one disparity of the float SGM | at least 99% | 99.98% to 100.00% per scene | `make accuracy` |
+| wall time, two processes, 37 scenes | about 20 minutes | 110 s | `make accuracy` |
+| both figures on the engine's own map, 160x32 at 64 levels | at most 4%, at least 99% | not measured, the descriptor is refused | `make test` (`top_accuracy_ci`) |
+
+`top_accuracy_ci` runs one scene of dv/tests/cases/accuracy_ci.json (a
+background plane and a nearer full-height box, warped meshes, noise 2) through
+the RTL, compares the map with the model bit for bit, then reads the map back
+from the testbench's memory model and checks both figures against the same
+limits. The model gives 2.51% bad pixels and 99.93% agreement on it. The box
+spans the full height because a horizontal depth edge in a 32-row image
+weighs far more than in a full frame.
+
 ## Known issues
 
 - Sub-pixel refinement, the uniqueness test, the left-right check, the median
@@ -110,6 +165,17 @@ after the clock.
   figure of the requirements, which applies to textured scenes.
 - The specification does not bound the delay from an error or abort to the
   last new AR or AW. The testbench accepts 8 cycles.
+- `planes_n8_warp_192` misses the bad-pixel limit with 4.63% (limit 4%).
+  Three quarters of its bad pixels lie within 5 pixels of a depth edge of the
+  nearer planes and one eighth in the top three rows, where the downward
+  paths have no history. The model's default P1 of 8 gave 4.76%, and P1 of 12
+  or 16 or a left-right threshold of 2 gave 4.55% to 4.63%.
+- `top_accuracy_ci` fails until the five features are built in the RTL,
+  because the engine refuses its descriptor with ``BAD_DESC``. It is listed in
+  dv/tests/known_failures.txt.
+- The float SGM has no line-cache window, so a mesh that moves the window
+  differs from the engine there by more than rounding. No accuracy scene
+  does this.
 
 ## Repository
 
