@@ -436,7 +436,10 @@ Recommended settings
 
 Software should start from these values, with every feature enabled. They
 are the settings of ``make accuracy``, which measures the bad-pixel rate and
-the agreement with the floating-point SGM on the synthetic scene set.
+the agreement with the floating-point SGM on the synthetic scene set. Each
+comparison below changes one value, starting from ``P1`` = 8, and gives the
+overall bad-pixel rate of the 18 scenes with noise 8 (``dv/tests/accuracy.py
+--only n8 --set name=value``).
 
 .. list-table::
    :header-rows: 1
@@ -447,29 +450,31 @@ the agreement with the floating-point SGM on the synthetic scene set.
    * - ``WC``, ``WS``, ``SHIFT``
      - 2, 1, 3
      - On the scene set a true match costs about 6 to 30 and a wrong one
-       mostly 40 to 60, so the 255 ceiling is not reached. Doubling ``WS`` or
-       taking ``SHIFT`` 2 raised the overall bad-pixel rate of the noisier
-       scenes from 1.4% to 1.7%.
+       mostly 40 to 60, so the 255 ceiling is not reached. Against 1.40%,
+       ``WC`` 4 gave 1.45%, ``WS`` 2 gave 1.72% and ``SHIFT`` 2 gave 1.73%.
    * - ``P1``
      - 12
-     - 8 and 5 gave 1.40% and 1.55% on the noisier scenes, 12 gave 1.31% and
-       16 only 1.27%, so we keep ``P1`` below the smallest P2 entry.
+     - 5 gave 1.55%, 8 gave 1.40%, 12 gave 1.31% and 16 gave 1.27%. We take
+       12 to keep ``P1`` well below the smallest P2 entry.
    * - P2 table, entries 0 to 15
      - 64 56 48 44 40 36 32 32 28 28 24 24 24 20 20 20
      - Smaller penalties across strong intensity edges, where depth edges
-       are likely. Scaling the table by 1.5 or 0.75 made no scene better.
+       are likely. The table scaled by 1.5 gave 1.60%, scaled by 0.75 it
+       gave 1.41%.
    * - ``UNIQ_RATIO``
      - 1
      - The test rejects a pixel whose second cost is within 1/16 of its best.
-       2 rejected more good pixels than bad ones, and 0 disables the test.
+       2 gave 1.56% because it rejected more good pixels than bad ones, and 0
+       disables the test.
    * - ``LR_THRESH``
      - 1
-     - 0 rejects the many pixels of a slanted surface whose right-view winner
-       rounds the other way (7% bad pixels). 2 gained less than 0.1%.
+     - 0 rejects the many pixels whose right-view winner differs by one, as
+       on a slanted surface (6.95%). 2 gave 1.36%.
    * - ``CONF_SHIFT``
      - 2
-     - Codes 0 to 7 then cover margins of 0 to 31. The confidence code
-       moves no disparity, so ``make accuracy`` does not measure it.
+     - Codes 0 to 6 then cover margins up to 27, and 7 every larger margin.
+       The confidence code moves no disparity, so ``make accuracy`` does not
+       measure it.
 
 Memory layout
 -------------
