@@ -76,8 +76,59 @@ module cnk_safe_ecc
     ));
   end
 
-  a_event_follows_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) event_r == $past(|event_seen));
+  // Shadow counts kept from the event inputs alone. They never saturate, so
+  // the saturation and the clear rule are checked against plain totals.
+  longint unsigned corr_shadow  [ECC_SOURCES];
+  longint unsigned uncorr_shadow[ECC_SOURCES];
+  longint unsigned events_now;
+  longint unsigned event_total;
+
+  function automatic logic [ECC_COUNT_W-1:0] saturated(longint unsigned count);
+    return (count > 64'(COUNT_MAX)) ? COUNT_MAX : ECC_COUNT_W'(count);
+  endfunction
+
+  always_comb begin
+    events_now = 0;
+    for (int s = 0; s < ECC_SOURCES; s++) begin
+      events_now += 64'(i_ecc[s].corr) + 64'(i_ecc[s].uncorr);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < ECC_SOURCES; s++) begin
+        corr_shadow[s]   <= 0;
+        uncorr_shadow[s] <= 0;
+      end
+      event_total <= 0;
+    end else begin
+      for (int s = 0; s < ECC_SOURCES; s++) begin
+        corr_shadow[s]   <= (i_clear ? 64'd0 : corr_shadow[s]) + 64'(i_ecc[s].corr);
+        uncorr_shadow[s] <= (i_clear ? 64'd0 : uncorr_shadow[s]) + 64'(i_ecc[s].uncorr);
+      end
+      event_total <= event_total + events_now;
+    end
+  end
+
+  for (genvar s = 0; s < ECC_SOURCES; s++) begin : g_shadow
+    a_corr_matches_shadow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_corr_count[s] == saturated(
+        corr_shadow[s]
+    ));
+
+    a_uncorr_matches_shadow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_uncorr_count[s] == saturated(
+        uncorr_shadow[s]
+    ));
+  end
+
+  // One flag for every cycle that brought events, saturated counters included
+  a_event_matches_shadow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_event == (event_total != $past(
+      event_total
+  )));
 `endif
 
 endmodule
