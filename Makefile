@@ -69,6 +69,15 @@ perf: $(SIM)
 	$(PYTHON) dv/run_tests.py --sim $(SIM) --out $(BUILD)/perf --jobs 2 --list dv/tests/perf.tests
 	$(PYTHON) dv/tests/perf.py --out $(BUILD)/perf
 
+# Mutants, each built on a copy of the tree with only its bench as the top
+.PHONY: mutants
+MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
+
+mutants:
+	mkdir -p $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --build-jobs 2 \
+	  --results $(BUILD)/mutants/results.tsv
+
 # Unit timing on ASAP7 at the slow corner
 TIMING_UNITS := sgm dsi cost sel post rect mesh rdma wdma csr safe
 
