@@ -269,8 +269,9 @@ def main():
             failures += 1
         counts[state] = counts.get(state, 0) + 1
         place = str(numbers.get(row["id"], row["line"]))
+        detail = detail.replace("\t", " ").replace(scratch + os.sep, "")
         lines.append("\t".join([row["id"], row["unit"], row["file"], place, row["class"],
-                                row["operator"], row["test"], state, detail.replace("\t", " ")]))
+                                row["operator"], row["test"], state, detail]))
     print()
     width = [max(len(line.split("\t")[column]) for line in lines) for column in range(8)]
     for line in lines:
