@@ -708,14 +708,35 @@ event came first, such an abort wins over the completion and the job ends with
 cause ``ABORT``.
 
 Every event except ``BAD_DESC`` and ``NOT_STARTED`` ends the job through the
-same drain. No new read or write burst is started. Every burst already
-presented or accepted is completed: each outstanding read is taken to its last
-beat and dropped, and each write burst with a presented or accepted address or
-data beat is finished with all its beats and its response. Then the datapath
-is cleared, the status is pushed and the next job can start. From the event to
-the status push takes at most 4,000 cycles with memory latency up to 850
-cycles. A second event during the drain does not change the cause, but a
-matching abort still sets ``ABORTED``.
+same drain. No new read or write burst is started after the short delay given
+below. Every burst already presented or accepted is completed: each
+outstanding read is taken to its last beat and dropped, and each write burst
+with a presented or accepted address or data beat is finished with all its
+beats and its response. Then the datapath is cleared, the status is pushed and
+the next job can start. From the event to the status push takes at most 4,000
+cycles with memory latency up to 850 cycles. A second event during the drain
+does not change the cause, but a matching abort still sets ``ABORTED``.
+
+The stop takes a few cycles to reach the DMAs, so bursts can still appear on
+AR and AW just after the event. A new AR or AW is first presented at most 3
+cycles after the event cycle. The one exception is a read burst that was
+queued behind an AR still waiting for ``ARREADY``. It is presented in the
+cycle after that AR's handshake, however late that is, and no further burst
+follows it. The event cycle of each event is given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - event cycle
+   * - read beat with SLVERR or DECERR
+     - the R handshake of that beat
+   * - write response with SLVERR or DECERR
+     - the B handshake
+   * - watchdog expiry
+     - ``D_WATCHDOG`` cycles after the cycle in which the descriptor was taken
+   * - software abort
+     - the APB access phase of the ``ABORT`` write
 
 If the drain does not finish within 16,384 cycles, the engine pushes a
 ``DRAIN_TIMEOUT`` status, sets ``STATUS.HALTED`` and ``IRQ_STATUS.FATAL`` and

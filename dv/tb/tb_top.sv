@@ -37,10 +37,10 @@ module tb_top;
   localparam logic [APB_DATA_W-1:0] IRQ_ECC = 32'h0000_0010;
 
   // Event checks: the longest time from an event to its status, the spec's
-  // drain limit, and the cycles a DMA may take to stop issuing after an event
+  // drain limit, and the spec's bound from an event to the last new AR or AW
   localparam longint EVENT_TO_STATUS_LIMIT = 4000;
   localparam longint DRAIN_TIMEOUT_CYCLES = 16384;
-  localparam longint ISSUE_STOP_GRACE = 8;
+  localparam longint ISSUE_STOP_LIMIT = 3;
   localparam int unsigned JOB_WAIT_LIMIT = 400000;
   localparam int unsigned W_BEAT_WAIT_LIMIT = 5000;
   localparam int unsigned B_HOLD_CYCLES = 64;
@@ -878,34 +878,45 @@ module tb_top;
         !arvalid && !awvalid && !wvalid;
   endfunction
 
-  // Earliest event of a job seen so far, -1 if none
+  // Earliest event of a job seen so far, -1 if none. The watchdog expires
+  // D_WATCHDOG cycles after the descriptor is taken, and start is seen one
+  // cycle after that.
   function automatic longint job_event_cycle(job_record job);
     longint first;
-    first = -1;
+    longint expiry;
+    first  = -1;
+    expiry = job.start_cycle - 1 + job.watchdog_limit;
     if (job.error_cycle >= 0) first = job.error_cycle;
     if (job.abort_cycle >= 0 && (first < 0 || job.abort_cycle < first)) first = job.abort_cycle;
-    if (job.watchdog_limit > 0 && job.start_cycle >= 0 && cycle >= job.start_cycle + job.watchdog_limit &&
-        (first < 0 || job.start_cycle + job.watchdog_limit < first))
-      first = job.start_cycle + job.watchdog_limit;
+    if (job.watchdog_limit > 0 && job.start_cycle >= 0 && cycle >= expiry &&
+        (first < 0 || expiry < first))
+      first = expiry;
     return first;
   endfunction
 
-  // No burst may be presented after an event. A short grace covers the
-  // engine's own reaction time.
+  // No AR or AW may be presented later than the spec's bound after an event,
+  // except one read burst queued behind an AR that waits for ARREADY. That
+  // one comes in the cycle after the waiting AR's handshake.
+  longint ar_accepted_at = -1;
+  longint ar_accepted_presented = -1;
+
   function automatic void check_issue_after_event();
     longint event_cycle;
+    bit queued_read;
     if (arvalid && ar_presented < 0) ar_presented = cycle;
     if (awvalid && aw_presented < 0) aw_presented = cycle;
     event_cycle = (running != null) ? job_event_cycle(running) : -1;
     if (err_checks && event_cycle >= 0) begin
-      if (arvalid && arready && ar_presented > event_cycle + ISSUE_STOP_GRACE)
+      queued_read = ar_presented == ar_accepted_at + 1 &&
+          ar_accepted_presented <= event_cycle + ISSUE_STOP_LIMIT;
+      if (arvalid && arready && ar_presented > event_cycle + ISSUE_STOP_LIMIT && !queued_read)
         fail($sformatf(
              "job %0d: AR at %h presented %0d cycles after the event",
              running.tag,
              araddr,
              ar_presented - event_cycle
              ));
-      if (awvalid && awready && aw_presented > event_cycle + ISSUE_STOP_GRACE)
+      if (awvalid && awready && aw_presented > event_cycle + ISSUE_STOP_LIMIT)
         fail($sformatf(
              "job %0d: AW at %h presented %0d cycles after the event",
              running.tag,
@@ -913,7 +924,11 @@ module tb_top;
              aw_presented - event_cycle
              ));
     end
-    if (arvalid && arready) ar_presented = -1;
+    if (arvalid && arready) begin
+      ar_accepted_at = cycle;
+      ar_accepted_presented = ar_presented;
+      ar_presented = -1;
+    end
     if (awvalid && awready) aw_presented = -1;
   endfunction
 
