@@ -41,6 +41,13 @@ def make_mesh(kind, width, height, camera, rng):
         return inputs.rotated_mesh(width, height, 0.05 * sign) + np.array([5 * sign, 3])
     if kind == "random":
         return inputs.random_mesh(width, height, rng)
+    if kind == "edge":
+        # Camera 0 lands column 0 half a pixel inside the right edge and
+        # camera 1 lands row 0 half a pixel inside the bottom edge, so the far
+        # neighbour of those samples is just past the image
+        if camera == 0:
+            return inputs.shifted_mesh(width, height, width - 0.5, 0.0)
+        return inputs.shifted_mesh(width, height, 0.0, height - 0.5)
     if kind == "extreme":
         rows, cols = model.mesh_dims(model.Desc(width=width, height=height))
         return rng.choice(np.array([-32768, -32767, -1, 0, 1, 32766, 32767]), (rows, cols, 2))
