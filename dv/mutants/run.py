@@ -18,6 +18,7 @@ import draw  # noqa: E402
 
 # How far from its recorded number a row's line is looked for
 SEARCH_WINDOW = 60
+MAX_WAIVERS = 2
 COPY_FOLDERS = ["rtl", "dv", "sw"]
 C_SOURCES = ["sw/cnk_driver.c", "dv/tb/cnk_dpi_hal.c", "dv/tb/cnk_sequences.c"]
 
@@ -260,6 +261,9 @@ def main():
     lines = ["\t".join(["id", "unit", "file", "line", "class", "operator", "test", "outcome", "detail"])]
     failures = 0
     counts = {}
+    # A survivor passes only with one of at most MAX_WAIVERS waivers, each
+    # with its reason in the table
+    waivers = [row for row in rows if row["waiver"].strip()]
     for row in rows:
         state, detail = outcome[row["id"]]
         if state == "survived" and row["waiver"].strip():
@@ -287,6 +291,9 @@ def main():
                          "dv/mutants/run.py\n")
             handle.write("\n".join(lines) + "\n")
             handle.write(f"# {summary}\n")
+    if len(waivers) > MAX_WAIVERS:
+        print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+        return 1
     if failures:
         print(f"mutants: {failures} rows neither killed nor waived")
         return 1
