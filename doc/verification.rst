@@ -89,6 +89,11 @@ Test lists
    * - post.tests
      - tb_post
      - selection and output pixels bit-exact, ties, row order and credits
+   * - safe.tests
+     - tb_safe
+     - ECC counters of every source against the register rules, with up to
+       31 events of one source in a cycle, saturation and clears that meet
+       new events
    * - top.tests
      - tb_top
      - whole jobs bit-exact on map, histogram, CRCs and status across
@@ -106,10 +111,72 @@ Test lists
 Every failing test that is not yet fixed is named in
 ``dv/tests/known_failures.txt`` and in the known-issues list of the README.
 
+Mutants
+-------
+
+``make mutants`` checks that the tests can see a fault. The table
+``dv/mutants/mutants.tsv`` holds 30 one-line faults, and each row names the
+test that must fail when its fault is present. These are deliberate test bugs,
+and they are only ever applied to a copy of the tree under the build folder.
+
+``dv/mutants/draw.py`` made the table once. It lists the statement and
+condition lines of the eleven units (blank lines, comments, declarations,
+instance connections, assertions and code under ``ifndef SYNTHESIS`` are left
+out). A line is a control line when it tests a condition or assigns a signal
+whose name marks state, valid, ready, credit, count, select and the like, and
+a data line otherwise. The script draws 15 of each with ``shuf`` from a seeded
+random source. The seed is recorded in the table. Each
+drawn line gets one fault, picked with the same seed from the operators that
+apply to it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - operator
+     - example
+   * - ``invert_condition``
+     - ``if (pix_fire)`` becomes ``if (!(pix_fire))``
+   * - ``swap_eq_ne``, ``swap_lt_le``
+     - ``==`` and ``!=``, ``<`` and ``<=``, ``>`` and ``>=``
+   * - ``swap_and_or``, ``swap_plus_minus``
+     - ``&&`` and ``||``, ``&`` and ``|``, ``+`` and ``-``
+   * - ``drop_term``
+     - ``a && b`` becomes ``a``
+   * - ``constant_by_one``
+     - ``1'b0`` becomes ``1'b1``, ``COL_W'(2)`` becomes ``COL_W'(3)``
+   * - ``stick_bit``
+     - an operand of a logic operator, or ``'0``, replaced by a constant
+   * - ``swap_ternary``
+     - ``c ? a : b`` becomes ``c ? b : a``
+
+The test of a row is chosen by hand from the unit's bench after the draw.
+Rows only leave the table when their fault does not build or their line is
+gone, and new rows are added with ``draw.py --top-up --seed N --control C
+--data D``, which draws from the lines not yet in the table and appends.
+
+``dv/mutants/run.py`` finds each row's line by its old text within 60 lines
+of the recorded number, so edits above it do not matter. It builds every bench
+that the table uses once without a fault and runs each named test there, which
+must pass. Then, for every row, it copies the tree, replaces the line, builds
+only that row's bench as the Verilator top (``--top-module tb_<bench>``) and
+runs the test with ``dv/run_tests.py``, so the seeds are those of ``make
+test``. Mutant builds compile the start-up code without optimisation and go
+through ccache, so the C++ files that a fault does not touch are not compiled
+again.
+
+A row is killed when its test fails with ``TEST FAILED``, an assertion or the
+bench's cycle watchdog. It survived when the test passed. A build error, a
+wall-clock time-out (four times the unmutated run plus two minutes), a crash
+and a line that is gone are reported as such and are not kills. ``make
+mutants`` prints the table with the outcome of each row and fails when a row
+survived without a waiver in its table row, or when a row could not be run. A
+survivor gets a new or stronger test, or an equivalence proof with eqy or
+mcy, and at most two rows may carry a waiver with its reason.
+
 Not yet in place
 ----------------
 
-Coverage collection, formal proofs and the mutation table are not set up.
+Coverage collection and formal proofs are not set up.
 Accuracy against the floating-point SGM is checked on the model only, because
 the sub-pixel, uniqueness, left-right, median and confidence stages are not
 built in the RTL.

@@ -482,7 +482,7 @@ def main():
     pool = candidates(exclude)
 
     chosen = []
-    for kind, count, offset in (("control", args.control, 0), ("data", args.data, 1)):
+    for kind, count in (("control", args.control), ("data", args.data)):
         for item in shuf(pool[kind], count, f"{args.seed}-{kind}"):
             chosen.append((kind, item))
 
