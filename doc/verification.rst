@@ -173,6 +173,15 @@ survived without a waiver in its table row, or when a row could not be run. A
 survivor gets a new or stronger test, or an equivalence proof with eqy or
 mcy, and at most two rows may carry a waiver with its reason.
 
+The last run of ``make mutants`` killed 25 rows. Rows 1 and 19 carry the two
+waivers. Rows 10, 25 and 27 survive, so ``make mutants`` fails. Each of them
+changes the reset value of a register that is written again before anything
+reads it (``err_addr_r`` in cnk_safe, ``ok_r`` in cnk_csr_desc_queue,
+``word_r`` in cnk_rdma_stream), so no test can see the fault. An eqy proof was
+tried and does not apply, because eqy starts the mutant from any state rather
+than from reset. Row 12 was killed only after the ``edge`` rectifier mesh and
+the ``rect_right_edge`` test were added for it.
+
 Not yet in place
 ----------------
 
