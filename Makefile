@@ -76,6 +76,15 @@ ACCURACY_JOBS ?= 2
 accuracy:
 	$(PYTHON) dv/tests/accuracy.py --jobs $(ACCURACY_JOBS)
 
+# Mutants, each built on a copy of the tree with only its bench as the top
+.PHONY: mutants
+MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
+
+mutants:
+	mkdir -p $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --build-jobs 2 \
+	  --results $(BUILD)/mutants/results.tsv
+
 # Unit timing on ASAP7 at the slow corner
 TIMING_UNITS := sgm dsi cost sel post rect mesh rdma wdma csr safe
 
