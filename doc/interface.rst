@@ -357,6 +357,36 @@ The ECC sources are 0 left line cache, 1 right line cache, 2 cost line
 buffers, 3 path buffer and row minimum, 4 selection storage and 5 disparity
 rows. The counters count since reset or the last clear, over all jobs.
 
+Each RAM word is stored as one or more SECDED granules, each with its own
+Hsiao code. A read counts one corrected error for every granule with a
+single-bit error and one double-bit error for every granule with an error it
+cannot correct, so one word can add more than one to a counter. Two
+single-bit errors in different granules of a word are both corrected. Granule
+g occupies bits 39g to 39g + 38 of a stored word of (39,32) granules, with its
+data in the low 32 bits and the check bits above them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - RAM
+     - granules per word
+   * - 0, 1
+     - line cache bank
+     - four (39,32)
+   * - 2
+     - cost line buffer slot
+     - one (80,72)
+   * - 3
+     - path buffer bank
+     - eighteen (39,32)
+   * - 3
+     - row minimum
+     - one (14,9)
+   * - 5
+     - disparity row bank
+     - one (72,64)
+
 ``STATUS.BUSY`` is set from a job's start to its status push. ``STATUS.IDLE``
 is set when no job is running and no AXI transaction is outstanding or
 waiting for its handshake. ``RUN_TAG`` is the tag of the running job or of

@@ -376,8 +376,9 @@ module tb_rect;
       flip_pending <= 1'b0;
       if (flip_pending) begin
         g_cam[0].u_rect.u_cache.g_bank[0].u_bank.u_ram.flip_bit(int'(flip_addr), 5);
+        // Bit 30 is in the same (39,32) granule as bit 5, so the pair is a double error
         if (inject == 2) begin
-          g_cam[0].u_rect.u_cache.g_bank[0].u_bank.u_ram.flip_bit(int'(flip_addr), 70);
+          g_cam[0].u_rect.u_cache.g_bank[0].u_bank.u_ram.flip_bit(int'(flip_addr), 30);
         end
       end
       if (g_cam[0].u_rect.u_cache.bank_we[0]) begin

@@ -11,8 +11,8 @@ module tb_sgm;
   localparam int unsigned DRAIN_CYCLES = 40;
   localparam int unsigned SLOT_CYCLES = 3;
   localparam int unsigned LANE_CYCLES = 2 * SLOT_CYCLES;
-  localparam int unsigned GRANULES = 8;
-  localparam int unsigned CODE_BITS = 80;
+  localparam int unsigned GRANULES = 18;
+  localparam int unsigned CODE_BITS = 39;
   localparam int unsigned MAX_FLIPS = 16;
   localparam int unsigned FULL_RATE_PCT = 90;
 
@@ -109,15 +109,14 @@ module tb_sgm;
       .o_ecc  (ecc)
   );
 
-  // Bit flips go through the SRAM model of the chosen granule
+  // Bit flips go through the SRAM model of the chosen bank, whose word holds
+  // the granule code words side by side, granule 0 in the low bits
   for (genvar path = PATH_UP_LEFT; path < PATHS; path++) begin : g_flip_path
     for (genvar bank = 0; bank < MAX_GROUPS; bank++) begin : g_flip_bank
-      for (genvar granule = 0; granule < GRANULES; granule++) begin : g_flip_granule
-        always @(flip_now) begin
-          if (target_path == path && target_bank == bank && target_granule == granule) begin
-            u_dut.g_buf[path].u_pbuf.g_bank[bank].g_granule[granule].u_ram.u_ram.flip_bit(
-                target_col, target_bit);
-          end
+      always @(flip_now) begin
+        if (target_path == path && target_bank == bank) begin
+          u_dut.g_buf[path].u_pbuf.g_bank[bank].u_ram.u_ram.flip_bit(
+              target_col, target_granule * CODE_BITS + target_bit);
         end
       end
     end

@@ -1015,9 +1015,9 @@ module tb_top;
         addr = int'(u_dut.u_cost.u_left_buffer.g_slot[3].u_ram.i_addr);
       end
       2: begin
-        req  = u_dut.u_sgm.g_buf[2].u_pbuf.g_bank[0].g_granule[0].u_ram.i_req;
-        we   = u_dut.u_sgm.g_buf[2].u_pbuf.g_bank[0].g_granule[0].u_ram.i_we;
-        addr = int'(u_dut.u_sgm.g_buf[2].u_pbuf.g_bank[0].g_granule[0].u_ram.i_addr);
+        req  = u_dut.u_sgm.g_buf[2].u_pbuf.g_bank[0].u_ram.i_req;
+        we   = u_dut.u_sgm.g_buf[2].u_pbuf.g_bank[0].u_ram.i_we;
+        addr = int'(u_dut.u_sgm.g_buf[2].u_pbuf.g_bank[0].u_ram.i_addr);
       end
       3: begin
         req  = u_dut.u_sgm.g_buf[2].u_pbuf.u_min_ram.i_req;
@@ -1036,7 +1036,7 @@ module tb_top;
     case (target)
       0: u_dut.u_rect_left.u_cache.g_bank[0].u_bank.u_ram.flip_bit(addr, bit_index);
       1: u_dut.u_cost.u_left_buffer.g_slot[3].u_ram.u_ram.flip_bit(addr, bit_index);
-      2: u_dut.u_sgm.g_buf[2].u_pbuf.g_bank[0].g_granule[0].u_ram.u_ram.flip_bit(addr, bit_index);
+      2: u_dut.u_sgm.g_buf[2].u_pbuf.g_bank[0].u_ram.u_ram.flip_bit(addr, bit_index);
       3: u_dut.u_sgm.g_buf[2].u_pbuf.u_min_ram.u_ram.flip_bit(addr, bit_index);
       default: u_dut.u_post.g_bank[1].u_bank.u_ram.u_ram.flip_bit(addr, bit_index);
     endcase

@@ -1,10 +1,15 @@
-// SECDED-protected single-port RAM. Write data is encoded on its way into the
-// array, and read data is decoded in the cycle after the array read and then
-// registered, so a read returns its data, error flags and address exactly two
-// cycles after the request. The stored word is not scrubbed on a corrected read.
+// SECDED-protected single-port RAM. The data word is cut into granules of
+// GRANULE_W bits, each with its own Hsiao code, and the code words sit side by
+// side in one RAM word (granule 0 in the low bits), so a granule can match the
+// width of a macro. Read data is decoded in the cycle after the array read and
+// then registered, so a read returns its data, per-granule error flags and
+// address exactly two cycles after the request. Corrected words are not
+// scrubbed.
 module cnk_ecc_ram #(
-    parameter int unsigned DEPTH  = 64,
-    parameter int unsigned DATA_W = 64
+    parameter  int unsigned DEPTH     = 64,
+    parameter  int unsigned DATA_W    = 64,
+    parameter  int unsigned GRANULE_W = DATA_W,
+    localparam int unsigned GRANULES  = DATA_W / GRANULE_W
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
@@ -14,41 +19,55 @@ module cnk_ecc_ram #(
     input  logic [       DATA_W-1:0] i_wdata,
     output logic                     o_rvalid,
     output logic [       DATA_W-1:0] o_rdata,
-    output logic                     o_corr,
-    output logic                     o_uncorr,
+    output logic [     GRANULES-1:0] o_corr,
+    output logic [     GRANULES-1:0] o_uncorr,
     output logic [$clog2(DEPTH)-1:0] o_err_addr
 );
 
   localparam int unsigned ADDR_W = unsigned'($clog2(DEPTH));
-  localparam int unsigned CODE_W = DATA_W + cnk_secded_pkg::secded_check_width(DATA_W);
+  localparam int unsigned GRANULE_CODE_W = GRANULE_W + cnk_secded_pkg::secded_check_width(
+      GRANULE_W
+  );
+  localparam int unsigned CODE_W = GRANULES * GRANULE_CODE_W;
 
-  logic [CODE_W-1:0] write_code;
-  logic [CODE_W-1:0] read_code;
-  logic [DATA_W-1:0] decoded_data;
-  logic              decoded_corr;
-  logic              decoded_uncorr;
-  logic              read_req;
+  logic [  CODE_W-1:0] write_code;
+  logic [  CODE_W-1:0] read_code;
+  logic [  DATA_W-1:0] decoded_data;
+  logic [GRANULES-1:0] decoded_corr;
+  logic [GRANULES-1:0] decoded_uncorr;
+  logic                read_req;
 
-  logic              read_r;
-  logic [ADDR_W-1:0] read_addr_r;
-  logic              rvalid_r;
-  logic              ram_req;
-  logic [DATA_W-1:0] rdata_r;
-  logic              corr_r;
-  logic              uncorr_r;
-  logic [ADDR_W-1:0] err_addr_r;
+  logic                read_r;
+  logic [  ADDR_W-1:0] read_addr_r;
+  logic                rvalid_r;
+  logic                ram_req;
+  logic [  DATA_W-1:0] rdata_r;
+  logic [GRANULES-1:0] corr_r;
+  logic [GRANULES-1:0] uncorr_r;
+  logic [  ADDR_W-1:0] err_addr_r;
 
   // No access in reset, because the requesting state is not yet defined then
   assign ram_req  = i_req & i_rst_n;
   assign read_req = ram_req & ~i_we;
 
-  // Encode
-  cnk_secded_enc #(
-      .DATA_W(DATA_W)
-  ) u_enc (
-      .i_data(i_wdata),
-      .o_code(write_code)
-  );
+  // Encode and decode per granule
+  for (genvar granule = 0; granule < GRANULES; granule++) begin : g_granule
+    cnk_secded_enc #(
+        .DATA_W(GRANULE_W)
+    ) u_enc (
+        .i_data(i_wdata[granule*GRANULE_W+:GRANULE_W]),
+        .o_code(write_code[granule*GRANULE_CODE_W+:GRANULE_CODE_W])
+    );
+
+    cnk_secded_dec #(
+        .DATA_W(GRANULE_W)
+    ) u_dec (
+        .i_code  (read_code[granule*GRANULE_CODE_W+:GRANULE_CODE_W]),
+        .o_data  (decoded_data[granule*GRANULE_W+:GRANULE_W]),
+        .o_corr  (decoded_corr[granule]),
+        .o_uncorr(decoded_uncorr[granule])
+    );
+  end
 
   // Array
   cnk_ram_1p #(
@@ -63,30 +82,20 @@ module cnk_ecc_ram #(
       .o_rdata(read_code)
   );
 
-  // Decode
-  cnk_secded_dec #(
-      .DATA_W(DATA_W)
-  ) u_dec (
-      .i_code  (read_code),
-      .o_data  (decoded_data),
-      .o_corr  (decoded_corr),
-      .o_uncorr(decoded_uncorr)
-  );
-
   // Read pipeline control
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_r      <= 1'b0;
       read_addr_r <= '0;
       rvalid_r    <= 1'b0;
-      corr_r      <= 1'b0;
-      uncorr_r    <= 1'b0;
+      corr_r      <= '0;
+      uncorr_r    <= '0;
       err_addr_r  <= '0;
     end else begin
       read_r   <= read_req;
       rvalid_r <= read_r;
-      corr_r   <= read_r & decoded_corr;
-      uncorr_r <= read_r & decoded_uncorr;
+      corr_r   <= read_r ? decoded_corr : '0;
+      uncorr_r <= read_r ? decoded_uncorr : '0;
       if (read_req) begin
         read_addr_r <= i_addr;
       end
@@ -110,12 +119,16 @@ module cnk_ecc_ram #(
   assign o_err_addr = err_addr_r;
 
   // Assertions
+  if (GRANULES * GRANULE_W != DATA_W) begin : g_granule_check
+    $error("DATA_W %0d is not a whole number of %0d-bit granules", DATA_W, GRANULE_W);
+  end
+
 `ifndef SYNTHESIS
   a_flags_with_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_corr || o_uncorr) |-> o_rvalid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_corr != '0 || o_uncorr != '0) |-> o_rvalid);
 
   a_flags_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_corr && o_uncorr));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_corr & o_uncorr) == '0);
 `endif
 
 endmodule

@@ -135,7 +135,7 @@ package cnk_pkg;
   localparam int unsigned ECC_SEL = 4;
   localparam int unsigned ECC_POST = 5;
   localparam int unsigned ECC_SOURCES = 6;
-  localparam int unsigned ECC_EVT_W = 5;
+  localparam int unsigned ECC_EVT_W = 6;
   localparam int unsigned ECC_COUNT_W = 16;
 
   typedef logic [COL_W-1:0] cnk_col_t;

@@ -27,24 +27,24 @@ module cnk_rect_cache
     output cnk_ecc_evt_t o_ecc
 );
 
-  cnk_fill_t                         fill_in;
-  cnk_fill_t                         fill_head;
-  logic                              fill_full;
-  logic                              fill_empty;
-  logic           [FILL_COUNT_W-1:0] fill_count;
-  logic                              fill_write;
-  logic           [ BANK_ADDR_W-1:0] fill_addr;
-  logic           [  HALF_ROW_W-1:0] fill_half_row;
-  cnk_bank_mask_t                    fill_bank;
-  logic                              yield_r;
-  cnk_rowcnt_t                       rows_written_r;
+  cnk_fill_t                          fill_in;
+  cnk_fill_t                          fill_head;
+  logic                               fill_full;
+  logic                               fill_empty;
+  logic            [FILL_COUNT_W-1:0] fill_count;
+  logic                               fill_write;
+  logic            [ BANK_ADDR_W-1:0] fill_addr;
+  logic            [  HALF_ROW_W-1:0] fill_half_row;
+  cnk_bank_mask_t                     fill_bank;
+  logic                               yield_r;
+  cnk_rowcnt_t                        rows_written_r;
 
-  cnk_bank_mask_t                    bank_req;
-  cnk_bank_mask_t                    bank_we;
-  cnk_bank_addr_t                    bank_addr;
-  cnk_bank_mask_t                    bank_rvalid;
-  cnk_bank_mask_t                    bank_corr;
-  cnk_bank_mask_t                    bank_uncorr;
+  cnk_bank_mask_t                     bank_req;
+  cnk_bank_mask_t                     bank_we;
+  cnk_bank_addr_t                     bank_addr;
+  cnk_bank_mask_t                     bank_rvalid;
+  cnk_bank_flags_t                    bank_corr;
+  cnk_bank_flags_t                    bank_uncorr;
 
   // Beat buffer
   always_comb begin
@@ -113,8 +113,9 @@ module cnk_rect_cache
     logic [BANK_ADDR_W-1:0] err_addr;
     /* verilator lint_on UNUSEDSIGNAL */
     cnk_ecc_ram #(
-        .DEPTH (BANK_DEPTH),
-        .DATA_W(AXI_DATA_W)
+        .DEPTH    (BANK_DEPTH),
+        .DATA_W   (AXI_DATA_W),
+        .GRANULE_W(GRANULE_W)
     ) u_bank (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
@@ -135,8 +136,10 @@ module cnk_rect_cache
     o_ecc.corr   = '0;
     o_ecc.uncorr = '0;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      o_ecc.corr   = o_ecc.corr + ECC_EVT_W'(bank_corr[bank]);
-      o_ecc.uncorr = o_ecc.uncorr + ECC_EVT_W'(bank_uncorr[bank]);
+      for (int unsigned granule = 0; granule < GRANULES; granule++) begin
+        o_ecc.corr   = o_ecc.corr + ECC_EVT_W'(bank_corr[bank][granule]);
+        o_ecc.uncorr = o_ecc.uncorr + ECC_EVT_W'(bank_uncorr[bank][granule]);
+      end
     end
   end
 
@@ -151,8 +154,11 @@ module cnk_rect_cache
   a_one_owner_per_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_we & i_req) == '0);
 
-  a_events_with_reads :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((bank_corr | bank_uncorr) & ~bank_rvalid) == '0);
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_event_check
+    a_events_with_reads :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (bank_corr[bank] != '0 || bank_uncorr[bank] != '0) |-> bank_rvalid[bank]);
+  end
 `endif
 
 endmodule

@@ -15,6 +15,10 @@ package cnk_rect_pkg;
   localparam int unsigned HALF_WORD_W = WORD_W - 1;
   localparam int unsigned BYTE_SEL_W = $clog2(BEAT_BYTES);
 
+  // A bank word is a beat in four (39,32) SECDED granules, one per macro column
+  localparam int unsigned GRANULE_W = 32;
+  localparam int unsigned GRANULES = AXI_DATA_W / GRANULE_W;
+
   // Beat buffer, one burst plus the yield margin
   localparam int unsigned FILL_DEPTH = 24;
   localparam int unsigned FILL_COUNT_W = $clog2(FILL_DEPTH + 1);
@@ -29,6 +33,7 @@ package cnk_rect_pkg;
 
   typedef logic [BANKS-1:0] cnk_bank_mask_t;
   typedef logic [BANKS-1:0][BANK_ADDR_W-1:0] cnk_bank_addr_t;
+  typedef logic [BANKS-1:0][GRANULES-1:0] cnk_bank_flags_t;
 
   // Beat waiting for its bank
   typedef struct packed {

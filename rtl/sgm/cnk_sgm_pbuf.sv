@@ -1,6 +1,7 @@
-// Row store of one upper path: three group banks of eight 72-bit SECDED words
-// per column, and the row-minimum RAM. The caller keeps reads and writes of
-// one bank in different cycles, and does the same for the row-minimum RAM.
+// Row store of one upper path: three group banks of one 576-bit word per
+// column in (39,32) SECDED granules, and the row-minimum RAM. The caller keeps
+// reads and writes of one bank in different cycles, and does the same for the
+// row-minimum RAM.
 module cnk_sgm_pbuf
   import cnk_pkg::*;
   import cnk_sgm_pkg::*;
@@ -31,10 +32,8 @@ module cnk_sgm_pbuf
     output logic [BUF_EVT_W-1:0] o_uncorr_count
 );
 
-  typedef logic [GRANULE_COSTS-1:0][PATH_W-1:0] granule_t;
-
-  logic [ BUF_RAMS-1:0] corr;
-  logic [ BUF_RAMS-1:0] uncorr;
+  logic [BUF_FLAGS-1:0] corr;
+  logic [BUF_FLAGS-1:0] uncorr;
   logic [BUF_EVT_W-1:0] corr_count_r;
   logic [BUF_EVT_W-1:0] uncorr_count_r;
 
@@ -43,39 +42,37 @@ module cnk_sgm_pbuf
     logic                  bank_rd;
     logic                  bank_wr;
     logic [BUF_ADDR_W-1:0] bank_addr;
+    logic [BUF_DATA_W-1:0] rdata;
 
     assign bank_rd   = i_rd_req && (i_rd_bank == GROUP_W'(unsigned'(bank)));
     assign bank_wr   = i_wr_req && (i_wr_bank == GROUP_W'(unsigned'(bank)));
     assign bank_addr = bank_wr ? i_wr_addr : i_rd_addr;
 
-    for (genvar granule = 0; granule < GRANULES; granule++) begin : g_granule
-      logic                  rvalid;
-      logic [ GRANULE_W-1:0] rdata;
-      logic [BUF_ADDR_W-1:0] err_addr;
+    // The unit reports counts only, so the valid and the address go unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                  rvalid;
+    logic [BUF_ADDR_W-1:0] err_addr;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-      assign o_bank_data[bank][granule*GRANULE_COSTS+:GRANULE_COSTS] = granule_t'(rdata);
+    cnk_ecc_ram #(
+        .DEPTH    (BUF_DEPTH),
+        .DATA_W   (BUF_DATA_W),
+        .GRANULE_W(GRANULE_W)
+    ) u_ram (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_req     (bank_rd || bank_wr),
+        .i_we      (bank_wr),
+        .i_addr    (bank_addr),
+        .i_wdata   (BUF_DATA_W'(i_wr_data)),
+        .o_rvalid  (rvalid),
+        .o_rdata   (rdata),
+        .o_corr    (corr[bank*GRANULES+:GRANULES]),
+        .o_uncorr  (uncorr[bank*GRANULES+:GRANULES]),
+        .o_err_addr(err_addr)
+    );
 
-      cnk_ecc_ram #(
-          .DEPTH (BUF_DEPTH),
-          .DATA_W(GRANULE_W)
-      ) u_ram (
-          .i_clk     (i_clk),
-          .i_rst_n   (i_rst_n),
-          .i_req     (bank_rd || bank_wr),
-          .i_we      (bank_wr),
-          .i_addr    (bank_addr),
-          .i_wdata   (GRANULE_W'(i_wr_data[granule*GRANULE_COSTS+:GRANULE_COSTS])),
-          .o_rvalid  (rvalid),
-          .o_rdata   (rdata),
-          .o_corr    (corr[bank*GRANULES+granule]),
-          .o_uncorr  (uncorr[bank*GRANULES+granule]),
-          .o_err_addr(err_addr)
-      );
-
-      // The unit reports counts only, so the valid and the address go unused
-      logic unused_ram;
-      assign unused_ram = ^{rvalid, err_addr};
-    end
+    assign o_bank_data[bank] = cnk_sgm_vec_t'(rdata);
   end
 
   // Row minimum
@@ -95,8 +92,8 @@ module cnk_sgm_pbuf
       .i_wdata   (i_min_wr_data),
       .o_rvalid  (min_rvalid),
       .o_rdata   (o_min_data),
-      .o_corr    (corr[BUF_RAMS-1]),
-      .o_uncorr  (uncorr[BUF_RAMS-1]),
+      .o_corr    (corr[BUF_FLAGS-1]),
+      .o_uncorr  (uncorr[BUF_FLAGS-1]),
       .o_err_addr(min_err_addr)
   );
 

@@ -3,10 +3,11 @@ package cnk_sgm_pkg;
 
   import cnk_pkg::*;
 
-  // Path buffer word layout
-  localparam int unsigned GRANULES = 8;
-  localparam int unsigned GRANULE_COSTS = GROUP_DISP / GRANULES;
-  localparam int unsigned GRANULE_W = GRANULE_COSTS * PATH_W;
+  // Path buffer word layout. A bank word holds the 64 path costs of a group
+  // in (39,32) SECDED granules, one per column of fakeram7_2048x39 macros.
+  localparam int unsigned BUF_DATA_W = GROUP_DISP * PATH_W;
+  localparam int unsigned GRANULE_W = 32;
+  localparam int unsigned GRANULES = BUF_DATA_W / GRANULE_W;
   localparam int unsigned BUF_DEPTH = MAX_WIDTH;
   localparam int unsigned BUF_ADDR_W = $clog2(BUF_DEPTH);
 
@@ -28,9 +29,9 @@ package cnk_sgm_pkg;
   // STAGE_WRITE. It must be 1 modulo 3 to keep writes off the bank being read.
   localparam int unsigned WRITE_DISTANCE = STAGE_WRITE;
 
-  // Event counts of one path buffer in one cycle
-  localparam int unsigned BUF_RAMS = MAX_GROUPS * GRANULES + 1;
-  localparam int unsigned BUF_EVT_W = $clog2(BUF_RAMS + 1);
+  // Event counts of one path buffer in one cycle, one flag per granule
+  localparam int unsigned BUF_FLAGS = MAX_GROUPS * GRANULES + 1;
+  localparam int unsigned BUF_EVT_W = $clog2(BUF_FLAGS + 1);
 
   typedef logic [GROUP_DISP-1:0][PATH_W-1:0] cnk_sgm_vec_t;
   typedef logic [GROUP_DISP-1:0][COST_W-1:0] cnk_sgm_cost_t;
