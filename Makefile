@@ -26,7 +26,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) \
   --Mdir $(BUILD)/sim -o Vcnk_tb
 
 .PHONY: all lint lint-verilator lint-slang elab sim test \
-        perf timing clean help
+        perf timing synth clean help
 
 all: lint test elab
 
@@ -36,6 +36,7 @@ help:
 	@echo "make elab   Yosys elaboration check of the whole design"
 	@echo "make perf   1920x32 and 1920x64 strip jobs and the derived frame rate"
 	@echo "make timing ASAP7 slow-corner timing of each unit alone (make timing-<unit> for one)"
+	@echo "make synth  whole-engine synthesis with the RAMs on macros, and its timing (not in CI)"
 
 # Lint
 lint: lint-verilator lint-slang
@@ -76,6 +77,16 @@ timing: $(addprefix timing-,$(TIMING_UNITS))
 
 timing-%:
 	bash syn/unit_timing.sh $* $(BUILD)/timing
+
+# Whole-engine synthesis on ASAP7 macros and slow-corner timing, outside CI.
+# SYNTH_JOBS units are synthesized at once, each in its own Yosys.
+SYNTH_JOBS ?= 3
+
+synth:
+	mkdir -p $(BUILD)/synth
+	/usr/bin/time -v -o $(BUILD)/synth/time.txt bash syn/synth.sh $(BUILD) $(SYNTH_JOBS) \
+	  | tee $(BUILD)/synth/report.txt
+	grep -E "Elapsed|Maximum resident" $(BUILD)/synth/time.txt | tee -a $(BUILD)/synth/report.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -200,29 +200,80 @@ Memories
 
 Every RAM is single-port, sits behind ``cnk_ram_1p`` and is wrapped in SECDED
 by ``cnk_ecc_ram`` (two-cycle read). Arrays above 4,096 bits map to ASAP7
-fakeram macros, smaller ones are flops.
+fakeram macros, smaller ones are flops. ``cnk_ecc_ram`` can cut a word into
+granules, each with its own Hsiao code, and we size the granules so that a
+code word fills a macro column. For example, a path buffer bank word holds 64
+costs of 9 bits, or 576 bits, which is exactly 18 (39,32) granules and so 18
+fakeram7_2048x39 macros side by side. Eight 80-bit granules of 72 data bits,
+by comparison, would fill only 80 of the 117 bits of three macros each.
+
+In synthesis ``cnk_ram_1p`` hands an array to ``cnk_ram_tiles``, which picks
+the macro shape with the smallest footprint, counting a 2 um placement halo
+around every macro, and tiles the array in rows and columns of that macro.
+When there is more than one row, the read row is selected with the registered
+upper address bits after the macro outputs, in the same cycle. The macros have
+no write mask, and no RAM user writes part of a word, because every write goes
+through the SECDED encoder of the whole word.
+
+The table lists every array above 4,096 bits at full size. The last column is
+the share of the macro bits that hold a code bit, depth and width together.
 
 .. list-table::
    :header-rows: 1
 
-   * - RAM
-     - organisation
-     - ECC word
-   * - rect line cache, per camera
-     - 4 banks (row parity, 16-byte word parity), 32 rows x 60 words each
-     - 128 data bits
-   * - cost line buffers, per image
-     - 10 row slots, each 240 words of 8 pixels with their flags
-     - 72 data bits
-   * - sgm path buffer, per upper path
-     - 3 banks by disparity group, 1920 words of 8 granules of 8 costs
-     - 72 data bits
-   * - sgm row minimum, per upper path
-     - 1920 x 9 bits
-     - designer's choice
-   * - post disparity rows
-     - 4 row banks (row mod 4), words of 4 pixels
-     - designer's choice
+   * - array
+     - words x bits, ECC word
+     - macro
+     - count
+     - use of the macro bits
+   * - rect line cache, 4 banks per camera
+     - 1920 x 156, four (39,32)
+     - fakeram7_2048x39
+     - 4 per bank, 32
+     - 94%
+   * - cost line buffers, 10 row slots per image
+     - 240 x 80, one (80,72)
+     - fakeram7_256x32
+     - 3 per slot, 60
+     - 78%
+   * - sgm path buffer, 3 banks per upper path
+     - 1920 x 702, eighteen (39,32)
+     - fakeram7_2048x39
+     - 18 per bank, 162
+     - 94%
+   * - sgm row minimum, one per upper path
+     - 1920 x 14, one (14,9)
+     - fakeram7_2048x39
+     - 1 per path, 3
+     - 34%
+   * - post disparity rows, 4 banks (as built)
+     - 480 x 72, one (72,64)
+     - fakeram7_256x32, 2 rows of 3
+     - 6 per bank, 24
+     - 70%
+   * - post disparity rows, 4 banks (recommended)
+     - 240 x 156, four (39,32), words of 8 pixels
+     - fakeram7_256x32
+     - 5 per bank, 20
+     - 91%
+   * - sel right-view winners, per lane (recommended)
+     - a window of 192 columns in flops, 192 x 20 bits
+     - none
+     - 0
+     -
+
+All together the engine holds 197 fakeram7_2048x39 and 84 fakeram7_256x32
+macros as built, 281 in all.
+
+The row minimum is the one poor fit. It is read at column x + 1 by the up-right
+path and at column x by the other two, so the three paths cannot share a word,
+and a 1920-deep array has no narrower macro of that depth. Tiling it from
+64-deep macros would take 30 of them for a smaller footprint gain than the halos
+cost. For the right-view winners of cnk_sel we assume 20 bits per column (an
+11-bit sum, an 8-bit level and a valid bit). A window of the last 192 columns
+per lane stays below 4,096 bits and in flops, which also suits its 64 updates
+per cycle. A full-row array would instead be 1920 x 26 bits with a (26,20) word
+on one fakeram7_2048x39 per lane.
 
 The path buffer holds one row per upper path. Each cycle reads one group bank
 and writes back a result read L cycles earlier, with L mod 3 = 1, so the read

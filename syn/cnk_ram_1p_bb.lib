@@ -35,8 +35,8 @@ library (cnk_ram_1p_bb) {
   type (data_bus) {
     base_type : array;
     data_type : bit;
-    bit_width : 256;
-    bit_from : 255;
+    bit_width : 1024;
+    bit_from : 1023;
     bit_to : 0;
     downto : true;
   }

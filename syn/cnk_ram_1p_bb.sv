@@ -6,7 +6,7 @@ module cnk_ram_1p #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
     localparam int unsigned ADDR_PINS = 16,
-    localparam int unsigned DATA_PINS = 256
+    localparam int unsigned DATA_PINS = 1024
 ) (
     input  logic                 i_clk,
     input  logic                 i_req,

@@ -1,4 +1,8 @@
-// Single-port synchronous RAM, behavioural model of the SRAM macro
+// Single-port synchronous RAM wrapper. Simulation gets a behavioural model
+// with random power-up contents and a flip_bit task. In synthesis an array over
+// FLOP_BITS_MAX bits becomes a tiling of ASAP7 fakeram macros (cnk_ram_tiles)
+// and a smaller one becomes flops. Read data is only promised for the cycle
+// after a read, because a macro also drives its output on a write.
 module cnk_ram_1p #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32
@@ -11,6 +15,37 @@ module cnk_ram_1p #(
     output logic [        WIDTH-1:0] o_rdata
 );
 
+`ifdef SYNTHESIS
+  localparam int unsigned FLOP_BITS_MAX = 4096;
+
+  if (DEPTH * WIDTH > FLOP_BITS_MAX) begin : g_macro
+    cnk_ram_tiles #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_tiles (
+        .i_clk  (i_clk),
+        .i_req  (i_req),
+        .i_we   (i_we),
+        .i_addr (i_addr),
+        .i_wdata(i_wdata),
+        .o_rdata(o_rdata)
+    );
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_req && i_we) begin
+        mem_r[i_addr] <= i_wdata;
+      end
+      if (i_req && !i_we) begin
+        rdata_r <= mem_r[i_addr];
+      end
+    end
+
+    assign o_rdata = rdata_r;
+  end
+`else
   logic [WIDTH-1:0] mem_r[DEPTH];
   logic [WIDTH-1:0] rdata_r;
 
@@ -32,7 +67,6 @@ module cnk_ram_1p #(
 
   assign o_rdata = rdata_r;
 
-`ifndef SYNTHESIS
   // Random power-up contents
   initial begin
     logic [31:0] random_bits;
@@ -52,10 +86,8 @@ module cnk_ram_1p #(
     else $error("flip_bit(%0d, %0d) outside the %0d x %0d array", addr, bit_index, DEPTH, WIDTH);
     mem_r[addr][bit_index] = ~mem_r[addr][bit_index];
   endtask
-`endif
 
   // Assertions
-`ifndef SYNTHESIS
   a_addr_in_range :
   assert property (@(posedge i_clk) i_req |-> 32'(i_addr) < DEPTH);
 `endif

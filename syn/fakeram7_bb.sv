@@ -1,0 +1,100 @@
+// Black-box views of the ASAP7 fakeram macros for Yosys, pins as in their liberty files
+
+(* blackbox *)
+module fakeram7_2048x39 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [10:0] addr_in,
+    input  logic [38:0] wd_in,
+    output logic [38:0] rd_out
+);
+endmodule
+
+(* blackbox *)
+module fakeram7_256x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+endmodule
+
+(* blackbox *)
+module fakeram7_64x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  5:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+endmodule
+
+(* blackbox *)
+module fakeram7_128x64 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 6:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+endmodule
+
+(* blackbox *)
+module fakeram7_256x32 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [31:0] wd_in,
+    output logic [31:0] rd_out
+);
+endmodule
+
+(* blackbox *)
+module fakeram7_256x34 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [33:0] wd_in,
+    output logic [33:0] rd_out
+);
+endmodule
+
+(* blackbox *)
+module fakeram7_64x21 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 5:0] addr_in,
+    input  logic [20:0] wd_in,
+    output logic [20:0] rd_out
+);
+endmodule
+
+(* blackbox *)
+module fakeram7_64x25 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 5:0] addr_in,
+    input  logic [24:0] wd_in,
+    output logic [24:0] rd_out
+);
+endmodule
+
+(* blackbox *)
+module fakeram7_64x28 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 5:0] addr_in,
+    input  logic [27:0] wd_in,
+    output logic [27:0] rd_out
+);
+endmodule
