@@ -279,6 +279,110 @@ The path buffer holds one row per upper path. Each cycle reads one group bank
 and writes back a result read L cycles earlier, with L mod 3 = 1, so the read
 and the write always use different banks.
 
+Synthesis and layout
+--------------------
+
+``make synth`` synthesizes every unit on its own with Yosys onto the ASAP7 RVT
+cells of the slow corner, with the RAMs tiled onto macros, and then
+synthesizes ``cnk_top`` around the units. ABC sees a net into the macros as
+one output with a light load, so it leaves small gates driving up to 54 macro
+pins. The platform resizer (``repair_design`` in OpenROAD) therefore resizes
+and buffers each unit netlist before timing, as the layout flow would before
+placement, and changes no logic. OpenSTA then times the linked hierarchy at
+2353 ps against ``syn/cnk_top.sdc``, which gives every port its own input or
+output delay, maximum and minimum. The fakeram macros come with one typical
+corner only, so the macro pins are timed at that corner. The reset is not
+timed before placement, and hold is only meaningful after clock tree
+synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - copies
+     - standard cells
+     - area, um2
+     - macros
+   * - cnk_dsi
+     - 1
+     - 419,253
+     - 52,957
+     - 0
+   * - cnk_sgm
+     - 1
+     - 233,479
+     - 581,386
+     - 165
+   * - cnk_wdma
+     - 1
+     - 99,286
+     - 12,461
+     - 0
+   * - cnk_cost
+     - 1
+     - 86,943
+     - 30,541
+     - 60
+   * - cnk_mesh
+     - 2
+     - 85,163
+     - 8,905
+     - 0
+   * - cnk_post
+     - 1
+     - 51,226
+     - 14,696
+     - 24
+   * - cnk_rect
+     - 2
+     - 35,702
+     - 57,755
+     - 16
+   * - cnk_csr
+     - 1
+     - 31,414
+     - 3,645
+     - 0
+   * - cnk_rdma
+     - 1
+     - 12,705
+     - 1,623
+     - 0
+   * - cnk_safe
+     - 1
+     - 7,195
+     - 908
+     - 0
+   * - cnk_sel
+     - 1
+     - 4,430
+     - 454
+     - 0
+
+The figures are per copy and the area includes the macros. The cell counts and
+areas are those of Yosys, before the resizer, which resized 952 cells in
+``cnk_sgm``, ``cnk_cost``, ``cnk_post`` and ``cnk_rect`` and added no buffers. In all the engine has 1,187,661 standard cells and
+281 macros (689,295 um2 of the 831,991 um2 total). The worst setup slack is
++38 ps, on the address of a path buffer bank in ``cnk_sgm``. That path starts
+at the write-stage register, decodes the bank and selects the write address
+for 18 macros of each of the three upper paths, which share one decoded
+enable.
+
+With ``SYNTH_JOBS=2`` a ``make synth`` run took 17 min 49 s of wall time on
+an 8-core machine shared with other work. Its largest process peaked at
+3.3 GB, and the largest Yosys run (``cnk_dsi``) at 2.3 GB.
+
+``make pnr`` takes the engine unit by unit, every block from one config and
+the one SDC. A whole-engine layout is out of reach, since 60,000 cells already
+take 18 GB. A smaller ``MAX_WIDTH`` would shrink the RAM depths and little
+else, because the big units owe their size to the 64-disparity datapath.
+``cnk_csr``, ``cnk_safe``, ``cnk_rdma``, ``cnk_rect`` and ``cnk_sel`` are below
+40,000 cells at full size and go whole. ``cnk_dsi``, ``cnk_sgm``, ``cnk_wdma``,
+``cnk_cost``, ``cnk_mesh`` and ``cnk_post`` are above it at any width and have
+to be split below the unit level. Their submodule sizes have not been
+measured, and ``cnk_dsi`` may not split below 40,000 cells without changes to
+its RTL.
+
 Budget of a 1920x32 job at 192 levels
 -------------------------------------
 

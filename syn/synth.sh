@@ -1,8 +1,9 @@
 #!/bin/bash
 # Whole-engine synthesis with the RAMs on fakeram macros, and slow-corner STA
 # usage: syn/synth.sh [build folder] [parallel jobs]
-# Each unit is synthesized on its own and cnk_top around them, then OpenSTA
-# times the linked hierarchy. Reports go to <build folder>/synth/.
+# Each unit is synthesized on its own and its nets are buffered by the platform
+# resizer, cnk_top is synthesized around the units, then OpenSTA times the
+# linked hierarchy. Reports go to <build folder>/synth/.
 set -euo pipefail
 
 build=${1:-build}
@@ -14,7 +15,7 @@ case $build in
 esac
 platform=${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}/platforms/asap7/lib/NLDM
 
-for tool in yosys sta; do
+for tool in yosys openroad sta; do
   command -v $tool > /dev/null || { echo "synth: $tool not found" >&2; exit 1; }
 done
 
@@ -48,6 +49,7 @@ export SYNTH_CELL_LIBS=$cell_libs
 export SYNTH_MACRO_LIBS=$macro_libs
 export SYNTH_SEQ_LIB=$seq_lib
 export SYNTH_SDC=$root/syn/cnk_top.sdc
+export SYNTH_PLATFORM=$FLOW_HOME/platforms/asap7
 export TMPDIR=${TMPDIR:-/tmp}
 
 run_unit() {
@@ -58,6 +60,10 @@ run_unit() {
     SYNTH_SOURCES="-f rtl/common/common.f -f rtl/$unit/$unit.f $extra" \
     yosys -q -l "$dir/synth.log" -c syn/synth.tcl > /dev/null 2>&1 \
     || { echo "synth: cnk_$unit failed, see $dir/synth.log" >&2; return 1; }
+  SYNTH_TOP=cnk_$unit SYNTH_OUT=$dir \
+    openroad -no_init -no_splash -exit syn/synth_repair.tcl > "$dir/repair.log" 2>&1 \
+    || { echo "synth: repair of cnk_$unit failed, see $dir/repair.log" >&2; return 1; }
+  [ -s "$dir/cnk_${unit}_repaired.v" ] || { echo "synth: cnk_$unit has no repaired netlist" >&2; return 1; }
   echo "synth: cnk_$unit done"
 }
 
@@ -104,7 +110,7 @@ STRIP
 # Timing of the linked netlists
 netlists="$out/top/cnk_top.v"
 for unit in $units; do
-  netlists="$netlists $out/$unit/cnk_$unit.v"
+  netlists="$netlists $out/$unit/cnk_${unit}_repaired.v"
 done
 SYNTH_OUT=$out SYNTH_NETLISTS=$netlists sta -no_init -no_splash -exit syn/synth_sta.tcl > "$out/sta.log" 2>&1
 
