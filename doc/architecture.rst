@@ -207,7 +207,8 @@ costs of 9 bits, or 576 bits, which is exactly 18 (39,32) granules and so 18
 fakeram7_2048x39 macros side by side. Eight 80-bit granules of 72 data bits,
 by comparison, would fill only 80 of the 117 bits of three macros each.
 
-In synthesis ``cnk_ram_1p`` hands an array to ``cnk_ram_tiles``, which picks
+With ``CNK_RAM_MACROS`` defined, as ``make synth`` does, ``cnk_ram_1p`` hands
+an array to ``cnk_ram_tiles``, which picks
 the macro shape with the smallest footprint, counting a 2 um placement halo
 around every macro, and tiles the array in rows and columns of that macro.
 When there is more than one row, the read row is selected with the registered

@@ -19,7 +19,7 @@ set blackbox_args {}
 foreach module $blackboxes {
   lappend blackbox_args --blackboxed-module $module
 }
-read_slang -D SYNTHESIS --top $top {*}$blackbox_args {*}$sources
+read_slang -D SYNTHESIS -D CNK_RAM_MACROS --top $top {*}$blackbox_args {*}$sources
 hierarchy -check -top $top
 synth -flatten -noabc -top $top
 opt_clean -purge

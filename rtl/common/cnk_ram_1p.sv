@@ -1,8 +1,9 @@
-// Single-port synchronous RAM wrapper. Simulation gets a behavioural model
-// with random power-up contents and a flip_bit task. In synthesis an array over
-// FLOP_BITS_MAX bits becomes a tiling of ASAP7 fakeram macros (cnk_ram_tiles)
-// and a smaller one becomes flops. Read data is only promised for the cycle
-// after a read, because a macro also drives its output on a write.
+// Single-port synchronous RAM wrapper. The default is a behavioural model,
+// with random power-up contents and a flip_bit task in simulation. With
+// CNK_RAM_MACROS defined, as make synth does, an array over FLOP_BITS_MAX bits
+// becomes a tiling of ASAP7 fakeram macros (cnk_ram_tiles) and a smaller one
+// becomes flops. Read data is only promised for the cycle after a read,
+// because a macro also drives its output on a write.
 module cnk_ram_1p #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32
@@ -15,7 +16,7 @@ module cnk_ram_1p #(
     output logic [        WIDTH-1:0] o_rdata
 );
 
-`ifdef SYNTHESIS
+`ifdef CNK_RAM_MACROS
   localparam int unsigned FLOP_BITS_MAX = 4096;
 
   if (DEPTH * WIDTH > FLOP_BITS_MAX) begin : g_macro
@@ -67,6 +68,7 @@ module cnk_ram_1p #(
 
   assign o_rdata = rdata_r;
 
+`ifndef SYNTHESIS
   // Random power-up contents
   initial begin
     logic [31:0] random_bits;
@@ -90,6 +92,7 @@ module cnk_ram_1p #(
   // Assertions
   a_addr_in_range :
   assert property (@(posedge i_clk) i_req |-> 32'(i_addr) < DEPTH);
+`endif
 `endif
 
 endmodule
