@@ -51,7 +51,6 @@ module cnk_sgm
   logic [PATHS-1:0][BUF_EVT_W-1:0] corr_count;
   logic [PATHS-1:0][BUF_EVT_W-1:0] uncorr_count;
   cnk_sgm_vec_t [PATHS-1:UPPER_FIRST] wr_data_r;
-  logic wr_req;
   logic min_wr_req;
 
   // Recurrence inputs and outputs
@@ -162,7 +161,6 @@ module cnk_sgm
   end
 
   // Write-back of path costs and row minimums
-  assign wr_req     = ctrl_r[STAGE_WRITE].valid;
   assign min_wr_req = ctrl_r[STAGE_MIN_WRITE].valid && (ctrl_r[STAGE_MIN_WRITE].group == '0);
 
   always_ff @(posedge i_clk) begin
@@ -177,12 +175,13 @@ module cnk_sgm
     cnk_sgm_pbuf u_pbuf (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
+        .i_clear       (i_clear),
         .i_rd_req      (rd_req[path]),
         .i_rd_bank     (i_dsi.group),
         .i_rd_addr     (rd_addr[path]),
-        .i_wr_req      (wr_req),
-        .i_wr_bank     (ctrl_r[STAGE_WRITE].group),
-        .i_wr_addr     (ctrl_r[STAGE_WRITE].col),
+        .i_wr_req      (ctrl_r[STAGE_WRITE-1].valid),
+        .i_wr_bank     (ctrl_r[STAGE_WRITE-1].group),
+        .i_wr_addr     (ctrl_r[STAGE_WRITE-1].col),
         .i_wr_data     (wr_data_r[path]),
         .o_bank_data   (bank_data[path]),
         .i_min_rd_req  (min_rd_req[path]),

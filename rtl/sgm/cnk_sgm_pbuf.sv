@@ -1,13 +1,16 @@
 // Row store of one upper path: three group banks of one 576-bit word per
-// column in (39,32) SECDED granules, and the row-minimum RAM. The caller keeps
-// reads and writes of one bank in different cycles, and does the same for the
-// row-minimum RAM.
+// column in (39,32) SECDED granules, and the row-minimum RAM. A path cost write
+// is requested one cycle before it happens, so that each bank's write enable
+// and address select leave a register towards the bank's 18 macros. The caller
+// keeps reads and writes of one bank in different cycles, and does the same
+// for the row-minimum RAM.
 module cnk_sgm_pbuf
   import cnk_pkg::*;
   import cnk_sgm_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_clear,
 
     // Path costs
     input  logic                          i_rd_req,
@@ -32,10 +35,27 @@ module cnk_sgm_pbuf
     output logic [BUF_EVT_W-1:0] o_uncorr_count
 );
 
-  logic [BUF_FLAGS-1:0] corr;
-  logic [BUF_FLAGS-1:0] uncorr;
-  logic [BUF_EVT_W-1:0] corr_count_r;
-  logic [BUF_EVT_W-1:0] uncorr_count_r;
+  logic [ BUF_FLAGS-1:0] corr;
+  logic [ BUF_FLAGS-1:0] uncorr;
+  logic [ BUF_EVT_W-1:0] corr_count_r;
+  logic [ BUF_EVT_W-1:0] uncorr_count_r;
+  logic [MAX_GROUPS-1:0] wr_bank_r;
+  logic [BUF_ADDR_W-1:0] wr_addr_r;
+
+  // Write request of the next cycle, decoded per bank
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      wr_bank_r <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < MAX_GROUPS; bank++) begin
+        wr_bank_r[bank] <= i_wr_req && (i_wr_bank == GROUP_W'(bank));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_addr_r <= i_wr_addr;
+  end
 
   // Group banks
   for (genvar bank = 0; bank < MAX_GROUPS; bank++) begin : g_bank
@@ -45,8 +65,8 @@ module cnk_sgm_pbuf
     logic [BUF_DATA_W-1:0] rdata;
 
     assign bank_rd   = i_rd_req && (i_rd_bank == GROUP_W'(unsigned'(bank)));
-    assign bank_wr   = i_wr_req && (i_wr_bank == GROUP_W'(unsigned'(bank)));
-    assign bank_addr = bank_wr ? i_wr_addr : i_rd_addr;
+    assign bank_wr   = wr_bank_r[bank];
+    assign bank_addr = bank_wr ? wr_addr_r : i_rd_addr;
 
     // The unit reports counts only, so the valid and the address go unused
     /* verilator lint_off UNUSEDSIGNAL */
@@ -116,8 +136,7 @@ module cnk_sgm_pbuf
   // Assertions
 `ifndef SYNTHESIS
   a_bank_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_rd_req && i_wr_req && i_rd_bank == i_wr_bank))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rd_req && wr_bank_r[i_rd_bank]))
   else $error("path buffer bank %0d read and written in one cycle", i_rd_bank);
 
   a_min_rule :
