@@ -311,8 +311,8 @@ synthesis.
      - 0
    * - cnk_sgm
      - 1
-     - 233,479
-     - 581,386
+     - 233,208
+     - 581,363
      - 165
    * - cnk_wdma
      - 1
@@ -361,15 +361,15 @@ synthesis.
      - 0
 
 The figures are per copy and the area includes the macros. The cell counts and
-areas are those of Yosys, before the resizer, which resized 952 cells in
-``cnk_sgm``, ``cnk_cost``, ``cnk_post`` and ``cnk_rect`` and added no buffers. In all the engine has 1,187,661 standard cells and
-281 macros (689,295 um2 of the 831,991 um2 total). The worst setup slack is
-+38 ps, on the address of a path buffer bank in ``cnk_sgm``. That path starts
-at the write-stage register, decodes the bank and selects the write address
-for 18 macros of each of the three upper paths, which share one decoded
-enable.
+areas are those of Yosys, before the resizer, which resized 948 cells in
+``cnk_sgm``, ``cnk_cost``, ``cnk_post`` and ``cnk_rect`` and added no buffers.
+In all the engine has 1,187,390 standard cells and 281 macros (689,295 um2 of
+the 831,967 um2 total). The worst setup slack is +204 ps, on the chip enable
+of path buffer macros in ``cnk_sgm``. Its register holds the write enable of
+one bank, and because the three upper paths write the same bank in the same
+cycle, synthesis merges their three copies into one flop with 64 loads.
 
-With ``SYNTH_JOBS=2`` a ``make synth`` run took 17 min 49 s of wall time on
+With ``SYNTH_JOBS=3`` a ``make synth`` run took 14 min 23 s of wall time on
 an 8-core machine shared with other work. Its largest process peaked at
 3.3 GB, and the largest Yosys run (``cnk_dsi``) at 2.3 GB.
 
