@@ -371,7 +371,7 @@ cycle, synthesis merges their three copies into one flop with 64 loads.
 
 With ``SYNTH_JOBS=3`` a ``make synth`` run took 14 min 23 s of wall time on
 an 8-core machine shared with other work. Its largest process peaked at
-3.3 GB, and the largest Yosys run (``cnk_dsi``) at 2.3 GB.
+3.3 GB, and the largest Yosys run (``cnk_dsi``) at 2.4 GB.
 
 ``make pnr`` takes the engine unit by unit, every block from one config and
 the one SDC. A whole-engine layout is out of reach, since 60,000 cells already
