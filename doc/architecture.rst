@@ -200,33 +200,189 @@ Memories
 
 Every RAM is single-port, sits behind ``cnk_ram_1p`` and is wrapped in SECDED
 by ``cnk_ecc_ram`` (two-cycle read). Arrays above 4,096 bits map to ASAP7
-fakeram macros, smaller ones are flops.
+fakeram macros, smaller ones are flops. ``cnk_ecc_ram`` can cut a word into
+granules, each with its own Hsiao code, and we size the granules so that a
+code word fills a macro column. For example, a path buffer bank word holds 64
+costs of 9 bits, or 576 bits, which is exactly 18 (39,32) granules and so 18
+fakeram7_2048x39 macros side by side. Eight 80-bit granules of 72 data bits,
+by comparison, would fill only 80 of the 117 bits of three macros each.
+
+With ``CNK_RAM_MACROS`` defined, as ``make synth`` does, ``cnk_ram_1p`` hands
+an array to ``cnk_ram_tiles``, which picks
+the macro shape with the smallest footprint, counting a 2 um placement halo
+around every macro, and tiles the array in rows and columns of that macro.
+When there is more than one row, the read row is selected with the registered
+upper address bits after the macro outputs, in the same cycle. The macros have
+no write mask, and no RAM user writes part of a word, because every write goes
+through the SECDED encoder of the whole word.
+
+The table lists every array above 4,096 bits at full size. The last column is
+the share of the macro bits that hold a code bit, depth and width together.
 
 .. list-table::
    :header-rows: 1
 
-   * - RAM
-     - organisation
-     - ECC word
-   * - rect line cache, per camera
-     - 4 banks (row parity, 16-byte word parity), 32 rows x 60 words each
-     - 128 data bits
-   * - cost line buffers, per image
-     - 10 row slots, each 240 words of 8 pixels with their flags
-     - 72 data bits
-   * - sgm path buffer, per upper path
-     - 3 banks by disparity group, 1920 words of 8 granules of 8 costs
-     - 72 data bits
-   * - sgm row minimum, per upper path
-     - 1920 x 9 bits
-     - designer's choice
-   * - post disparity rows
-     - 4 row banks (row mod 4), words of 4 pixels
-     - designer's choice
+   * - array
+     - words x bits, ECC word
+     - macro
+     - count
+     - use of the macro bits
+   * - rect line cache, 4 banks per camera
+     - 1920 x 156, four (39,32)
+     - fakeram7_2048x39
+     - 4 per bank, 32
+     - 94%
+   * - cost line buffers, 10 row slots per image
+     - 240 x 80, one (80,72)
+     - fakeram7_256x32
+     - 3 per slot, 60
+     - 78%
+   * - sgm path buffer, 3 banks per upper path
+     - 1920 x 702, eighteen (39,32)
+     - fakeram7_2048x39
+     - 18 per bank, 162
+     - 94%
+   * - sgm row minimum, one per upper path
+     - 1920 x 14, one (14,9)
+     - fakeram7_2048x39
+     - 1 per path, 3
+     - 34%
+   * - post disparity rows, 4 banks (as built)
+     - 480 x 72, one (72,64)
+     - fakeram7_256x32, 2 rows of 3
+     - 6 per bank, 24
+     - 70%
+   * - post disparity rows, 4 banks (recommended)
+     - 240 x 156, four (39,32), words of 8 pixels
+     - fakeram7_256x32
+     - 5 per bank, 20
+     - 91%
+   * - sel right-view winners, per lane (recommended)
+     - a window of 192 columns in flops, 192 x 20 bits
+     - none
+     - 0
+     -
+
+All together the engine holds 197 fakeram7_2048x39 and 84 fakeram7_256x32
+macros as built, 281 in all.
+
+The row minimum is the one poor fit. It is read at column x + 1 by the up-right
+path and at column x by the other two, so the three paths cannot share a word,
+and a 1920-deep array has no narrower macro of that depth. Tiling it from
+64-deep macros would take 30 of them for a smaller footprint gain than the halos
+cost. For the right-view winners of cnk_sel we assume 20 bits per column (an
+11-bit sum, an 8-bit level and a valid bit). A window of the last 192 columns
+per lane stays below 4,096 bits and in flops, which also suits its 64 updates
+per cycle. A full-row array would instead be 1920 x 26 bits with a (26,20) word
+on one fakeram7_2048x39 per lane.
 
 The path buffer holds one row per upper path. Each cycle reads one group bank
 and writes back a result read L cycles earlier, with L mod 3 = 1, so the read
 and the write always use different banks.
+
+Synthesis and layout
+--------------------
+
+``make synth`` synthesizes every unit on its own with Yosys onto the ASAP7 RVT
+cells of the slow corner, with the RAMs tiled onto macros, and then
+synthesizes ``cnk_top`` around the units. ABC sees a net into the macros as
+one output with a light load, so it leaves small gates driving up to 54 macro
+pins. The platform resizer (``repair_design`` in OpenROAD) therefore resizes
+and buffers each unit netlist before timing, as the layout flow would before
+placement, and changes no logic. OpenSTA then times the linked hierarchy at
+2353 ps against ``syn/cnk_top.sdc``, which gives every port its own input or
+output delay, maximum and minimum. The fakeram macros come with one typical
+corner only, so the macro pins are timed at that corner. The reset is not
+timed before placement, and hold is only meaningful after clock tree
+synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - copies
+     - standard cells
+     - area, um2
+     - macros
+   * - cnk_dsi
+     - 1
+     - 419,253
+     - 52,957
+     - 0
+   * - cnk_sgm
+     - 1
+     - 233,208
+     - 581,363
+     - 165
+   * - cnk_wdma
+     - 1
+     - 99,286
+     - 12,461
+     - 0
+   * - cnk_cost
+     - 1
+     - 86,943
+     - 30,541
+     - 60
+   * - cnk_mesh
+     - 2
+     - 85,163
+     - 8,905
+     - 0
+   * - cnk_post
+     - 1
+     - 51,226
+     - 14,696
+     - 24
+   * - cnk_rect
+     - 2
+     - 35,702
+     - 57,755
+     - 16
+   * - cnk_csr
+     - 1
+     - 31,414
+     - 3,645
+     - 0
+   * - cnk_rdma
+     - 1
+     - 12,705
+     - 1,623
+     - 0
+   * - cnk_safe
+     - 1
+     - 7,195
+     - 908
+     - 0
+   * - cnk_sel
+     - 1
+     - 4,430
+     - 454
+     - 0
+
+The figures are per copy and the area includes the macros. The cell counts and
+areas are those of Yosys, before the resizer, which resized 948 cells in
+``cnk_sgm``, ``cnk_cost``, ``cnk_post`` and ``cnk_rect`` and added no buffers.
+In all the engine has 1,187,390 standard cells and 281 macros (689,295 um2 of
+the 831,967 um2 total). The worst setup slack is +204 ps, on the chip enable
+of path buffer macros in ``cnk_sgm``. Its register holds the write enable of
+one bank, and because the three upper paths write the same bank in the same
+cycle, synthesis merges their three copies into one flop with 64 loads.
+
+With ``SYNTH_JOBS=3`` a ``make synth`` run took 14 min 23 s of wall time on
+an 8-core machine shared with other work. Its largest process peaked at
+3.3 GB, and the largest Yosys run (``cnk_dsi``) at 2.4 GB.
+
+``make pnr`` takes the engine unit by unit, every block from one config and
+the one SDC. A whole-engine layout is out of reach, since 60,000 cells already
+take 18 GB. A smaller ``MAX_WIDTH`` would shrink the RAM depths and little
+else, because the big units owe their size to the 64-disparity datapath.
+``cnk_csr``, ``cnk_safe``, ``cnk_rdma``, ``cnk_rect`` and ``cnk_sel`` are below
+40,000 cells at full size and go whole. ``cnk_dsi``, ``cnk_sgm``, ``cnk_wdma``,
+``cnk_cost``, ``cnk_mesh`` and ``cnk_post`` are above it at any width and have
+to be split below the unit level. Their submodule sizes have not been
+measured, and ``cnk_dsi`` may not split below 40,000 cells without changes to
+its RTL.
 
 Budget of a 1920x32 job at 192 levels
 -------------------------------------
