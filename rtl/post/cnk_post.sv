@@ -1,26 +1,25 @@
 // Post-processing and output of the disparity map. Each lane parks its pixels
-// in an input buffer whose places are the lane's credits, packs them into
-// words of four and writes them to the row bank of row mod 4. One emitter per
-// lane reads its rows back in order and in column order, so at most two rows
-// are being emitted at once, and a round-robin picks between the two lanes.
+// in an input buffer whose places are the lane's credits, until the left-right
+// check has decided them against the lane's right-view winners. They are then
+// packed into words of four and written to the row bank of row mod 4. One
+// emitter per lane reads its rows back in order with their neighbour rows for
+// the 3x3 median, so at most two rows are being emitted at once, and a
+// round-robin picks between the two lanes.
 module cnk_post
   import cnk_pkg::*;
   import cnk_post_pkg::*;
 (
     input logic      i_clk,
     input logic      i_rst_n,
-    // Only the size is used while the filters are not built
+    // The unit reads the size and the post-processing enables
     /* verilator lint_off UNUSEDSIGNAL */
     input cnk_desc_t i_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      i_start,
     input logic      i_clear,
 
-    // The disparity field is packed at the input, so dint is not needed yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input  cnk_disp_t             i_disp,
     input  cnk_rwin_t [LANES-1:0] i_rwin,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic      [LANES-1:0] o_credit,
 
     output logic      o_opix_valid,
@@ -32,11 +31,13 @@ module cnk_post
 
   // Input side
   cnk_post_pix_t                                       in_pix;
+  logic           [      CODE_W-1:0]                   in_code;
   logic           [       LANES-1:0]                   push;
   logic           [       LANES-1:0]                   claim;
   cnk_row_t       [       LANES-1:0]                   fill_row;
   logic           [       LANES-1:0]                   claim_ok;
   logic           [       LANES-1:0]                   fill_write;
+  logic           [       LANES-1:0]                   fill_grant;
   logic           [       LANES-1:0][  BANK_SEL_W-1:0] fill_write_bank;
   cnk_post_addr_t [       LANES-1:0]                   fill_write_addr;
   cnk_post_word_t [       LANES-1:0]                   fill_write_data;
@@ -45,24 +46,20 @@ module cnk_post
   logic           [BANK_COUNT_W-1:0]                   words;
   logic           [       BANKS-1:0]                   bank_claim;
   logic           [       BANKS-1:0]                   bank_write;
-  logic           [       BANKS-1:0]                   bank_read;
   logic           [       BANKS-1:0]                   bank_release;
-  logic           [       BANKS-1:0]                   bank_grant;
   logic           [       BANKS-1:0]                   bank_busy;
   cnk_row_t       [       BANKS-1:0]                   bank_row;
   logic           [       BANKS-1:0][BANK_COUNT_W-1:0] bank_written;
-  logic           [       BANKS-1:0]                   bank_rvalid;
-  cnk_post_word_t [       BANKS-1:0]                   bank_rdata;
-  logic           [       BANKS-1:0]                   bank_corr;
-  logic           [       BANKS-1:0]                   bank_uncorr;
+  cnk_post_word_t                                      rows_rdata;
+  logic           [   ECC_EVT_W-1:0]                   rows_corr;
+  logic           [   ECC_EVT_W-1:0]                   rows_uncorr;
 
   // Emitters
   logic           [       LANES-1:0]                   emit_read;
+  logic           [       LANES-1:0]                   emit_grant;
   logic           [       LANES-1:0][  BANK_SEL_W-1:0] emit_read_bank;
   cnk_post_addr_t [       LANES-1:0]                   emit_read_addr;
-  logic           [       LANES-1:0]                   emit_release;
-  logic           [       LANES-1:0]                   emit_rvalid;
-  cnk_post_word_t [       LANES-1:0]                   emit_rdata;
+  cnk_row_t       [       LANES-1:0]                   fetch_row;
   logic           [       LANES-1:0]                   emit_valid;
   logic           [       LANES-1:0]                   emit_ready;
   cnk_opix_t      [       LANES-1:0]                   emit_opix;
@@ -72,14 +69,14 @@ module cnk_post
   logic                                                skid_ready;
   logic                                                prefer_b_r;
   cnk_ecc_evt_t                                        ecc_r;
-  logic           [   ECC_EVT_W-1:0]                   corr_sum;
-  logic           [   ECC_EVT_W-1:0]                   uncorr_sum;
 
-  // Packing, invalid codes carry a zero disparity field
-  assign in_pix = {i_disp.code, (i_disp.code < CODE_NO_MATCH) ? i_disp.disp16 : DISP16_W'(0)};
-  assign words  = BANK_COUNT_W'(i_desc.width[COL_W-1:SLOT_W]);
+  // Codes, invalid codes carry a zero disparity field and a valid pixel's
+  // confidence is 0 with CONF_EN clear
+  assign in_code = ((i_disp.code < CODE_NO_MATCH) && !i_desc.conf_en) ? '0 : i_disp.code;
+  assign in_pix  = {in_code, (i_disp.code < CODE_NO_MATCH) ? i_disp.disp16 : DISP16_W'(0)};
+  assign words   = BANK_COUNT_W'(i_desc.width[COL_W-1:SLOT_W]);
 
-  // Lane input buffers and word assembly
+  // Lane input buffers, left-right check and word assembly
   for (genvar lane = 0; lane < LANES; lane++) begin : g_fill
     assign push[lane] = i_disp.valid && (i_disp.lane == lane[0]);
     assign claim_ok[lane] = !bank_busy[fill_row[lane][BANK_SEL_W-1:0]];
@@ -87,68 +84,107 @@ module cnk_post
     cnk_post_fill #(
         .LANE(lane[0])
     ) u_fill (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_start     (i_start),
-        .i_clear     (i_clear),
-        .i_width     (i_desc.width),
-        .i_height    (i_desc.height),
-        .i_push      (push[lane]),
-        .i_pix       (in_pix),
-        .i_row       (i_disp.row),
-        .i_col       (i_disp.col),
-        .o_credit    (o_credit[lane]),
-        .o_claim     (claim[lane]),
-        .o_row       (fill_row[lane]),
-        .i_claim_ok  (claim_ok[lane]),
-        .o_write     (fill_write[lane]),
-        .o_write_bank(fill_write_bank[lane]),
-        .o_write_addr(fill_write_addr[lane]),
-        .o_write_data(fill_write_data[lane])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_start      (i_start),
+        .i_clear      (i_clear),
+        .i_width      (i_desc.width),
+        .i_height     (i_desc.height),
+        .i_lr_en      (i_desc.lr_en),
+        .i_lr_thresh  (i_desc.lr_thresh),
+        .i_push       (push[lane]),
+        .i_pix        (in_pix),
+        .i_dint       (i_disp.dint),
+        .i_row        (i_disp.row),
+        .i_col        (i_disp.col),
+        .i_rwin       (i_rwin[lane]),
+        .o_credit     (o_credit[lane]),
+        .o_claim      (claim[lane]),
+        .o_row        (fill_row[lane]),
+        .i_claim_ok   (claim_ok[lane]),
+        .o_write      (fill_write[lane]),
+        .i_write_grant(fill_grant[lane]),
+        .o_write_bank (fill_write_bank[lane]),
+        .o_write_addr (fill_write_addr[lane]),
+        .o_write_data (fill_write_data[lane])
     );
   end
 
   // Row banks, bank b holds rows of lane b mod 2
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     localparam int unsigned OWNER = bank % LANES;
+    localparam int unsigned OTHER = 1 - OWNER;
+
+    cnk_row_t row;
+    logic     done;
+    logic     above_done;
+    logic     below_done;
 
     assign bank_claim[bank] = claim[OWNER]
         && (fill_row[OWNER][BANK_SEL_W-1:0] == BANK_SEL_W'(unsigned'(bank)));
-    assign bank_write[bank] = fill_write[OWNER] && (fill_write_bank[OWNER] == BANK_SEL_W'(unsigned'(bank)));
-    assign bank_read[bank] = emit_read[OWNER] && (emit_read_bank[OWNER] == BANK_SEL_W'(unsigned'(bank)));
-    assign bank_release[bank] = emit_release[OWNER]
-        && (emit_read_bank[OWNER] == BANK_SEL_W'(unsigned'(bank)));
+    assign bank_write[bank] = fill_grant[OWNER]
+        && (fill_write_bank[OWNER] == BANK_SEL_W'(unsigned'(bank)));
+
+    // Release once every row that reads the bank has fetched its last word:
+    // the row itself and, with the median on, the rows above and below. The
+    // emitters fetch their rows in order, so a lane's fetch row past a row
+    // means that row is done.
+    //
+    // This wait cannot deadlock. Row q + 4 claims the bank of row q, which
+    // frees once rows q - 1 to q + 1 are fetched, and those fetches need only
+    // rows up to q + 2 written and the output draining. Each of those rows is
+    // written without any later row, because cnk_sel drains a finished row's
+    // winners by itself and the row's pixels sit ahead of row q + 4 in their
+    // lane buffer. The credits held by row q + 4 therefore never block the rows
+    // it waits for. With the check on, a pixel keeps its credit for up to R - 1
+    // columns of winner wait plus the issue-to-post pipeline and packing, about
+    // 200 columns at 192 levels, so 256 credits keep the slot scheduler running.
+    assign row = bank_row[bank];
+    assign done = fetch_row[OWNER] > row;
+    assign above_done = (row == '0) || (fetch_row[OTHER] > row - cnk_row_t'(1));
+    assign below_done = (row + cnk_row_t'(1) >= i_desc.height)
+        || (fetch_row[OTHER] > row + cnk_row_t'(1));
+    assign bank_release[bank] = bank_busy[bank] && done
+        && (!i_desc.median_en || (above_done && below_done));
 
     cnk_post_bank u_bank (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_start     (i_start),
-        .i_clear     (i_clear),
-        .i_words     (words),
-        .i_claim     (bank_claim[bank]),
-        .i_claim_row (fill_row[OWNER]),
-        .i_write     (bank_write[bank]),
-        .i_write_addr(fill_write_addr[OWNER]),
-        .i_write_data(fill_write_data[OWNER]),
-        .i_read      (bank_read[bank]),
-        .i_read_addr (emit_read_addr[OWNER]),
-        .o_read_grant(bank_grant[bank]),
-        .i_release   (bank_release[bank]),
-        .o_busy      (bank_busy[bank]),
-        .o_row       (bank_row[bank]),
-        .o_written   (bank_written[bank]),
-        .o_rvalid    (bank_rvalid[bank]),
-        .o_rdata     (bank_rdata[bank]),
-        .o_corr      (bank_corr[bank]),
-        .o_uncorr    (bank_uncorr[bank])
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_start    (i_start),
+        .i_clear    (i_clear),
+        .i_words    (words),
+        .i_claim    (bank_claim[bank]),
+        .i_claim_row(fill_row[OWNER]),
+        .i_write    (bank_write[bank]),
+        .i_release  (bank_release[bank]),
+        .o_busy     (bank_busy[bank]),
+        .o_row      (bank_row[bank]),
+        .o_written  (bank_written[bank])
     );
   end
 
+  // Shared row array
+  cnk_post_rows u_rows (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (i_clear),
+      .i_write      (fill_write),
+      .i_write_bank (fill_write_bank),
+      .i_write_addr (fill_write_addr),
+      .i_write_data (fill_write_data),
+      .o_write_grant(fill_grant),
+      .i_read       (emit_read),
+      .i_read_bank  (emit_read_bank),
+      .i_read_addr  (emit_read_addr),
+      .o_read_grant (emit_grant),
+      .o_rdata      (rows_rdata),
+      .o_corr       (rows_corr),
+      .o_uncorr     (rows_uncorr)
+  );
+
   // Row emitters
   for (genvar lane = 0; lane < LANES; lane++) begin : g_emit
-    assign emit_rvalid[lane] = bank_rvalid[lane] || bank_rvalid[lane+LANES];
-    assign emit_rdata[lane]  = bank_rvalid[lane] ? bank_rdata[lane] : bank_rdata[lane+LANES];
-    assign emit_ready[lane]  = skid_ready && (pick == lane[0]);
+    assign emit_ready[lane] = skid_ready && (pick == lane[0]);
 
     cnk_post_emit #(
         .LANE(lane[0])
@@ -159,16 +195,16 @@ module cnk_post
         .i_clear       (i_clear),
         .i_width       (i_desc.width),
         .i_height      (i_desc.height),
+        .i_median_en   (i_desc.median_en),
         .i_bank_busy   (bank_busy),
         .i_bank_row    (bank_row),
         .i_bank_written(bank_written),
-        .i_read_grant  (bank_grant),
         .o_read        (emit_read[lane]),
         .o_read_bank   (emit_read_bank[lane]),
         .o_read_addr   (emit_read_addr[lane]),
-        .o_release     (emit_release[lane]),
-        .i_rvalid      (emit_rvalid[lane]),
-        .i_rdata       (emit_rdata[lane]),
+        .i_read_grant  (emit_grant[lane]),
+        .i_rdata       (rows_rdata),
+        .o_fetch_row   (fetch_row[lane]),
         .o_valid       (emit_valid[lane]),
         .i_ready       (emit_ready[lane]),
         .o_opix        (emit_opix[lane])
@@ -201,21 +237,12 @@ module cnk_post
   );
 
   // ECC events
-  always_comb begin
-    corr_sum   = '0;
-    uncorr_sum = '0;
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      corr_sum   = corr_sum + ECC_EVT_W'(bank_corr[bank]);
-      uncorr_sum = uncorr_sum + ECC_EVT_W'(bank_uncorr[bank]);
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ecc_r <= '0;
     end else begin
-      ecc_r.corr   <= corr_sum;
-      ecc_r.uncorr <= uncorr_sum;
+      ecc_r.corr   <= rows_corr;
+      ecc_r.uncorr <= rows_uncorr;
     end
   end
 
@@ -233,13 +260,18 @@ module cnk_post
       o_opix
   ));
 
-  a_one_return_per_lane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !(bank_rvalid[LANE_A] && bank_rvalid[LANE_A+LANES])
-                   && !(bank_rvalid[LANE_B] && bank_rvalid[LANE_B+LANES]));
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_sva
+    a_bank_holds_its_row :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                     bank_busy[bank] |-> 32'(bank_row[bank]) % BANKS == bank
+                     && bank_row[bank] < i_desc.height);
 
-  a_no_right_winners :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rwin[LANE_A].valid && !i_rwin[LANE_B].valid);
+    a_release_after_neighbours :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                     bank_release[bank] |-> fetch_row[bank%LANES] > bank_row[bank]
+                     && (!i_desc.median_en || bank_row[bank] + cnk_row_t'(1) >= i_desc.height
+                     || fetch_row[1-bank%LANES] > bank_row[bank] + cnk_row_t'(1)));
+  end
 `endif
 
 endmodule

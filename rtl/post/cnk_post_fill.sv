@@ -1,34 +1,40 @@
 // Input side of one lane. Pixels from cnk_sel wait in a buffer with one place
-// per credit, and leave it in column order once their row owns its bank. Four
-// pixels make a word, which is written to the bank one cycle later. The credit
-// of a pixel goes back to cnk_dsi as the pixel leaves the buffer.
+// per credit until the left-right check has decided them, and leave it in column
+// order once their row owns its bank. Four pixels make a word, which waits in a
+// register for the shared row array. The credit of a pixel goes back to cnk_dsi
+// as the pixel leaves the buffer.
 module cnk_post_fill
   import cnk_pkg::*;
   import cnk_post_pkg::*;
 #(
     parameter logic LANE = 1'b0
 ) (
-    input logic     i_clk,
-    input logic     i_rst_n,
-    input logic     i_start,
-    input logic     i_clear,
-    input cnk_col_t i_width,
-    input cnk_row_t i_height,
+    input logic           i_clk,
+    input logic           i_rst_n,
+    input logic           i_start,
+    input logic           i_clear,
+    input cnk_col_t       i_width,
+    input cnk_row_t       i_height,
+    input logic           i_lr_en,
+    input logic     [1:0] i_lr_thresh,
 
-    input  logic          i_push,
-    input  cnk_post_pix_t i_pix,
+    input  logic                       i_push,
+    input  cnk_post_pix_t              i_pix,
+    input  logic          [DINT_W-1:0] i_dint,
     // Position of the pushed pixel, checked against the lane order
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cnk_row_t      i_row,
-    input  cnk_col_t      i_col,
+    input  cnk_row_t                   i_row,
+    input  cnk_col_t                   i_col,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic          o_credit,
+    input  cnk_rwin_t                  i_rwin,
+    output logic                       o_credit,
 
     output logic     o_claim,
     output cnk_row_t o_row,
     input  logic     i_claim_ok,
 
     output logic                            o_write,
+    input  logic                            i_write_grant,
     output logic           [BANK_SEL_W-1:0] o_write_bank,
     output cnk_post_addr_t                  o_write_addr,
     output cnk_post_word_t                  o_write_data
@@ -41,6 +47,10 @@ module cnk_post_fill
   logic                                           pop;
   logic                                           active;
   logic                                           row_end;
+  logic                                           word_end;
+  logic                                           verdict_valid;
+  logic                                           fail;
+  cnk_post_pix_t                                  checked;
 
   logic                                           running_r;
   cnk_row_t                                       row_r;
@@ -69,12 +79,39 @@ module cnk_post_fill
       .o_count(count)
   );
 
-  // Bank ownership and pixel release
-  assign active   = running_r && (row_r < i_height);
-  assign o_claim  = active && !claimed_r && i_claim_ok;
-  assign o_row    = row_r;
-  assign pop      = active && claimed_r && !empty;
-  assign row_end  = col_r == i_width - cnk_col_t'(1);
+  // Left-right check
+  cnk_post_lr #(
+      .LANE(LANE)
+  ) u_lr (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (i_start),
+      .i_clear        (i_clear),
+      .i_width        (i_width),
+      .i_lr_en        (i_lr_en),
+      .i_lr_thresh    (i_lr_thresh),
+      .i_push         (i_push),
+      .i_pix_valid    (i_pix[OPIX_W-1:DISP16_W] < CODE_NO_MATCH),
+      .i_dint         (i_dint),
+      .i_row          (i_row),
+      .i_col          (i_col),
+      .i_rwin         (i_rwin),
+      .o_verdict_valid(verdict_valid),
+      .o_fail         (fail),
+      .i_verdict_pop  (pop)
+  );
+
+  assign checked = fail ? {CODE_LR, DISP16_W'(0)} : head;
+
+  // Bank ownership and pixel release. The last pixel of a word waits while the
+  // previous word has not been taken by the row array.
+  assign active = running_r && (row_r < i_height);
+  assign o_claim = active && !claimed_r && i_claim_ok;
+  assign o_row = row_r;
+  assign word_end = col_r[SLOT_W-1:0] == SLOT_W'(WORD_PIXELS - 1);
+  assign pop      = active && claimed_r && !empty && verdict_valid
+      && (!word_end || !write_r || i_write_grant);
+  assign row_end = col_r == i_width - cnk_col_t'(1);
   assign o_credit = pop;
 
   // Row and column
@@ -107,24 +144,26 @@ module cnk_post_fill
 
   // Word assembly
   always_ff @(posedge i_clk) begin
-    if (pop && (col_r[SLOT_W-1:0] != SLOT_W'(WORD_PIXELS - 1))) begin
-      held_r[col_r[SLOT_W-1:0]] <= head;
+    if (pop && !word_end) begin
+      held_r[col_r[SLOT_W-1:0]] <= checked;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || i_clear || i_start) begin
       write_r <= 1'b0;
-    end else begin
-      write_r <= pop && (col_r[SLOT_W-1:0] == SLOT_W'(WORD_PIXELS - 1));
+    end else if (pop && word_end) begin
+      write_r <= 1'b1;
+    end else if (i_write_grant) begin
+      write_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (pop && (col_r[SLOT_W-1:0] == SLOT_W'(WORD_PIXELS - 1))) begin
+    if (pop && word_end) begin
       write_bank_r <= row_r[BANK_SEL_W-1:0];
       write_addr_r <= col_r[COL_W-1:SLOT_W];
-      write_data_r[WORD_PIXELS-1] <= head;
+      write_data_r[WORD_PIXELS-1] <= checked;
       write_data_r[WORD_PIXELS-2:0] <= held_r;
     end
   end
@@ -175,7 +214,10 @@ module cnk_post_fill
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_credit |-> !empty);
 
   a_pop_needs_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> claimed_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> claimed_r && verdict_valid);
+
+  a_grant_only_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_grant |-> write_r);
 `endif
 
 endmodule

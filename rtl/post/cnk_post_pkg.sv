@@ -14,18 +14,42 @@ package cnk_post_pkg;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS);
   localparam int unsigned BANK_COUNT_W = $clog2(BANK_WORDS + 1);
 
+  // The four banks share one array, address {word, bank}, in SECDED granules
+  // of two pixels, so each granule is a 1920 x 39 array
+  localparam int unsigned ROWS_DEPTH = BANK_WORDS * BANKS;
+  localparam int unsigned ROWS_ADDR_W = $clog2(ROWS_DEPTH);
+  localparam int unsigned GRANULES = 2;
+  localparam int unsigned GRANULE_W = BANK_DATA_W / GRANULES;
+
   // Per-lane input buffer, one place per credit
   localparam int unsigned INBUF_DEPTH = POST_CREDITS;
   localparam int unsigned INBUF_COUNT_W = $clog2(INBUF_DEPTH + 1);
 
-  // Words read ahead by one row emitter
+  // Right-view winners kept per lane, indexed by column modulo RING
+  localparam int unsigned RING = 256;
+  localparam int unsigned RING_W = $clog2(RING);
+
+  // Words read ahead per row of the median window, and the read latency
   localparam int unsigned EMIT_DEPTH = 4;
   localparam int unsigned EMIT_COUNT_W = $clog2(EMIT_DEPTH + 1);
   localparam int unsigned READ_LATENCY = 2;
+
+  // Median window rows and the median network
+  localparam int unsigned PART_UP = 0;
+  localparam int unsigned PART_MID = 1;
+  localparam int unsigned PART_DOWN = 2;
+  localparam int unsigned PARTS = 3;
+  localparam int unsigned PART_W = 2;
+  localparam int unsigned TAPS = 9;
+  localparam int unsigned MEDIAN_STAGES = 4;
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   typedef logic [OPIX_W-1:0] cnk_post_pix_t;
   typedef logic [WORD_PIXELS-1:0][OPIX_W-1:0] cnk_post_word_t;
   typedef logic [BANK_DATA_W-1:0] cnk_post_bits_t;
   typedef logic [BANK_ADDR_W-1:0] cnk_post_addr_t;
+  typedef logic [PARTS-1:0][OPIX_W-1:0] cnk_post_column_t;
+  typedef logic [DISP16_W-1:0] cnk_post_value_t;
 
 endpackage
