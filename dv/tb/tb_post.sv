@@ -13,7 +13,9 @@ module tb_post;
   localparam int unsigned PIXEL_W = 25;
   localparam int unsigned FLAG_BIT = 24;
   localparam int unsigned BANKS = 4;
-  localparam int unsigned BANK_CODE_W = 64 + cnk_secded_pkg::secded_check_width(64);
+  localparam int unsigned GRANULES = 2;
+  localparam int unsigned GRANULE_CODE_W = 32 + cnk_secded_pkg::secded_check_width(32);
+  localparam int unsigned BANK_CODE_W = GRANULES * GRANULE_CODE_W;
   localparam int unsigned FLIP_PERIOD = 40;
 
   logic clk;
@@ -131,10 +133,12 @@ module tb_post;
       .o_ecc       (post_ecc)
   );
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_flip_bank
+  // The four banks share one array at address 4 x word + bank, in two granules
+  for (genvar granule = 0; granule < GRANULES; granule++) begin : g_flip_granule
     always @(flip_now) begin
-      if (target_bank == bank) begin
-        u_post.g_bank[bank].u_bank.u_ram.u_ram.flip_bit(target_addr, target_bit);
+      if (target_bit / GRANULE_CODE_W == granule) begin
+        u_post.u_rows.g_granule[granule].u_ram.u_ram.flip_bit(target_addr * BANKS + target_bank,
+                                                              target_bit % GRANULE_CODE_W);
       end
     end
   end
