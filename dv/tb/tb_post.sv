@@ -230,8 +230,8 @@ module tb_post;
     int unsigned lane;
     int unsigned pixel;
     longint issued_at;
-    if (sel_ecc != '0 || rwin[LANE_A].valid || rwin[LANE_B].valid) begin
-      fail("cnk_sel o_ecc or o_rwin.valid", 0, 1);
+    if (sel_ecc != '0) begin
+      fail("cnk_sel o_ecc", 0, 1);
     end
     if (!disp.valid) begin
       return;

@@ -237,9 +237,6 @@ module cnk_post
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !(bank_rvalid[LANE_A] && bank_rvalid[LANE_A+LANES])
                    && !(bank_rvalid[LANE_B] && bank_rvalid[LANE_B+LANES]));
-
-  a_no_right_winners :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rwin[LANE_A].valid && !i_rwin[LANE_B].valid);
 `endif
 
 endmodule

@@ -1,15 +1,17 @@
 // Winner selection. Every group of 64 sums goes through a three-stage argmin
 // tree, and the merge stage folds the groups of a pixel, which arrive on
 // consecutive cycles, into one winner with the lowest disparity on ties. The
-// last stage turns the winner into the integer disparity and the invalid codes,
-// so o_disp follows the pixel's last group by a fixed five cycles.
+// groups wait in a delay line until the winner is known and then make a second
+// pass for the second cost and the winner's neighbours, after which the codes
+// and the sub-pixel offset are applied. The right-view winners are updated
+// from the first delay stage, one window per lane.
 module cnk_sel
   import cnk_pkg::*;
   import cnk_sel_pkg::*;
 (
     input logic      i_clk,
     input logic      i_rst_n,
-    // Only the range and the minimum disparity are used on the integer path
+    // Addresses, weights and the other units' enables are not used here
     /* verilator lint_off UNUSEDSIGNAL */
     input cnk_desc_t i_desc,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -22,18 +24,27 @@ module cnk_sel
     output cnk_ecc_evt_t o_ecc
 );
 
-  cnk_sel_ctrl_t                 in_ctrl;
-  cnk_sel_ctrl_t [TREE_STAGES:1] ctrl_r;
-  cnk_sel_ctrl_t                 tree_ctrl;
-  cnk_sel_cand_t                 group_best;
-  logic          [  LEVEL_W-1:0] group_level;
-  logic                          group_takes;
-  logic                          last_group;
-  cnk_sel_best_t                 best_r;
-  cnk_sel_win_t                  win_r;
-  cnk_disp_t                     disp_r;
-  logic          [   CODE_W-1:0] code;
-  logic          [   DINT_W-1:0] dint;
+  typedef struct packed {
+    logic [GROUP_DISP-1:0][SUM_W-1:0] sum;
+    logic [GROUP_DISP-1:0] invalid;
+  } sums_t;
+
+  cnk_sel_ctrl_t                    in_ctrl;
+  cnk_sel_ctrl_t  [  TREE_STAGES:1] ctrl_r;
+  cnk_sel_ctrl_t                    tree_ctrl;
+  cnk_sel_cand_t                    group_best;
+  logic           [    LEVEL_W-1:0] group_level;
+  logic                             group_takes;
+  logic                             last_group;
+  cnk_sel_best_t                    best_r;
+  cnk_sel_win_t                     win_r;
+  cnk_sel_win_t   [WINNER_TAPS-1:1] tap_r;
+  cnk_sel_win_t                     tap_winner;
+  logic           [    GROUP_W-1:0] tap;
+  cnk_sel_ctrl_t  [ DELAY_STAGES:1] delay_ctrl_r;
+  sums_t          [ DELAY_STAGES:1] delay_sums_r;
+  cnk_sel_group_t [ DELAY_STAGES:1] delay;
+  cnk_sel_pixel_t                   pixel;
 
   // Input control
   always_comb begin
@@ -94,46 +105,108 @@ module cnk_sel
       win_r.left_flag <= tree_ctrl.left_flag;
       if (group_takes) begin
         win_r.found <= group_best.found;
+        win_r.cost  <= group_best.cost;
         win_r.level <= group_level;
       end else begin
         win_r.found <= best_r.found;
+        win_r.cost  <= best_r.cost;
         win_r.level <= best_r.level;
       end
     end
   end
 
-  // Codes and integer disparity
-  always_comb begin
-    if (win_r.left_flag) begin
-      code = CODE_OUTSIDE;
-    end else if (!win_r.found) begin
-      code = CODE_NO_MATCH;
+  // Winner taps, group g of a pixel with G groups meets its winner on tap g + 3 - G
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      tap_r <= '0;
     end else begin
-      code = '0;
+      tap_r[1] <= win_r;
+      for (int unsigned stage = 2; stage < WINNER_TAPS; stage++) begin
+        tap_r[stage] <= tap_r[stage-1];
+      end
     end
-    dint = win_r.found ? i_desc.dmin + win_r.level : '0;
+  end
+
+  assign tap = delay[DELAY_STAGES].ctrl.group + GROUP_W'(MAX_GROUPS) - i_desc.groups;
+
+  always_comb begin
+    case (tap)
+      GROUP_W'(0): tap_winner = win_r;
+      GROUP_W'(1): tap_winner = tap_r[1];
+      default:     tap_winner = tap_r[2];
+    endcase
+  end
+
+  // Group delay line
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      delay_ctrl_r <= '0;
+    end else begin
+      delay_ctrl_r[1] <= in_ctrl;
+      for (int unsigned stage = 2; stage <= DELAY_STAGES; stage++) begin
+        delay_ctrl_r[stage] <= delay_ctrl_r[stage-1];
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      disp_r <= '0;
-    end else begin
-      disp_r.valid  <= win_r.valid;
-      disp_r.lane   <= win_r.lane;
-      disp_r.row    <= win_r.row;
-      disp_r.col    <= win_r.col;
-      disp_r.dint   <= dint;
-      disp_r.code   <= code;
-      disp_r.disp16 <= (code < CODE_NO_MATCH) ? {dint, 4'b0000} : '0;
+    delay_sums_r[1] <= '{sum: i_sgm.sum, invalid: i_sgm.invalid};
+    for (int unsigned stage = 2; stage <= DELAY_STAGES; stage++) begin
+      delay_sums_r[stage] <= delay_sums_r[stage-1];
     end
   end
 
-  assign o_disp = disp_r;
+  always_comb begin
+    for (int unsigned stage = 1; stage <= DELAY_STAGES; stage++) begin
+      delay[stage].ctrl    = delay_ctrl_r[stage];
+      delay[stage].sum     = delay_sums_r[stage].sum;
+      delay[stage].invalid = delay_sums_r[stage].invalid;
+    end
+  end
 
-  // Sub-pixel, uniqueness and the right-view winners are not built, so the
-  // descriptor check refuses jobs that enable them.
-  assign o_rwin = '0;
-  assign o_ecc  = '0;
+  // Second cost and the winner's neighbours
+  cnk_sel_second u_second (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (i_clear),
+      .i_groups(i_desc.groups),
+      .i_group (delay[DELAY_STAGES]),
+      .i_winner(tap_winner),
+      .o_pixel (pixel)
+  );
+
+  // Codes and sub-pixel offset
+  cnk_sel_refine u_refine (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .i_dmin      (i_desc.dmin),
+      .i_subpix_en (i_desc.subpix_en),
+      .i_uniq_en   (i_desc.uniq_en),
+      .i_uniq_ratio(i_desc.uniq_ratio),
+      .i_conf_en   (i_desc.conf_en),
+      .i_conf_shift(i_desc.conf_shift),
+      .i_pixel     (pixel),
+      .o_disp      (o_disp)
+  );
+
+  // Right-view winners, one window pair per lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    cnk_sel_rwin u_rwin (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_start (i_start),
+        .i_clear (i_clear),
+        .i_width (i_desc.width),
+        .i_dmin  (i_desc.dmin),
+        .i_groups(i_desc.groups),
+        .i_valid (delay[1].ctrl.valid && (delay[1].ctrl.lane == lane[0])),
+        .i_group (delay[1]),
+        .o_rwin  (o_rwin[lane])
+    );
+  end
+
+  assign o_ecc = '0;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -178,8 +251,9 @@ module cnk_sel
                    win_r.valid && win_r.found |->
                    32'(i_desc.dmin) + 32'(win_r.level) < DISP_LIMIT);
 
-  a_no_right_winners :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rwin[LANE_A].valid && !o_rwin[LANE_B].valid);
+  a_tap_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   delay[DELAY_STAGES].ctrl.valid |-> 32'(tap) < WINNER_TAPS);
 `endif
 
 endmodule

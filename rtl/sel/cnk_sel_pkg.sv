@@ -9,6 +9,27 @@ package cnk_sel_pkg;
   localparam int unsigned TREE_RADIX = 4;
   localparam int unsigned TREE_STAGES = 3;
 
+  // Group delay line in front of the second pass. Group 0 of a three-group
+  // pixel meets its winner on the last stage.
+  localparam int unsigned DELAY_STAGES = TREE_STAGES + MAX_GROUPS;
+  localparam int unsigned WINNER_TAPS = MAX_GROUPS;
+
+  // Uniqueness, confidence and sub-pixel fit
+  localparam int unsigned RATIO_W = 4;
+  localparam int unsigned PRODUCT_W = SUM_W + RATIO_W + 1;
+  localparam int unsigned CONF_MAX = 7;
+  localparam int unsigned CONF_W = 3;
+  localparam logic [SUM_W-1:0] NO_SECOND_MARGIN = '1;
+  localparam int unsigned DEN_W = SUM_W + 1;
+  localparam int unsigned DIVISOR_W = DEN_W + 1;
+  localparam int unsigned NUMER_W = DEN_W + 6;
+  localparam int unsigned QUOTIENT_W = 5;
+  localparam int unsigned OFFSET_BIAS = 8;
+
+  // Right-view winner window, one entry per level of the widest range
+  localparam int unsigned WINDOW = MAX_DISP;
+  localparam int unsigned POINTER_W = COL_W + 2;
+
   // One candidate of the argmin, index within its group or over the range
   typedef struct packed {
     logic found;
@@ -26,6 +47,13 @@ package cnk_sel_pkg;
     logic left_flag;
   } cnk_sel_ctrl_t;
 
+  // One group with its sums in the delay line
+  typedef struct packed {
+    cnk_sel_ctrl_t ctrl;
+    logic [GROUP_DISP-1:0][SUM_W-1:0] sum;
+    logic [GROUP_DISP-1:0] invalid;
+  } cnk_sel_group_t;
+
   // Running winner of the pixel whose groups are being merged
   typedef struct packed {
     logic found;
@@ -41,7 +69,40 @@ package cnk_sel_pkg;
     cnk_col_t col;
     logic left_flag;
     logic found;
+    logic [SUM_W-1:0] cost;
     logic [LEVEL_W-1:0] level;
   } cnk_sel_win_t;
+
+  // One sum that may be missing
+  typedef struct packed {
+    logic found;
+    logic [SUM_W-1:0] cost;
+  } cnk_sel_cost_t;
+
+  // Pixel after the second pass
+  typedef struct packed {
+    logic valid;
+    logic lane;
+    cnk_row_t row;
+    cnk_col_t col;
+    logic left_flag;
+    logic found;
+    logic [SUM_W-1:0] best;
+    logic [LEVEL_W-1:0] level;
+    cnk_sel_cost_t second;
+    cnk_sel_cost_t below;
+    cnk_sel_cost_t above;
+  } cnk_sel_pixel_t;
+
+  // Pixel beside the divider
+  typedef struct packed {
+    logic valid;
+    logic lane;
+    cnk_row_t row;
+    cnk_col_t col;
+    logic [CODE_W-1:0] code;
+    logic [DINT_W-1:0] dint;
+    logic fit;
+  } cnk_sel_fit_t;
 
 endpackage
