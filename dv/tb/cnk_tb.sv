@@ -8,6 +8,7 @@ module cnk_tb;
   tb_rect u_rect ();
   tb_dsi u_dsi ();
   tb_sgm u_sgm ();
+  tb_sel u_sel ();
   tb_post u_post ();
   tb_top u_top ();
 

@@ -7,6 +7,7 @@ dv/tb/tb_wdma.sv
 dv/tb/tb_rect.sv
 dv/tb/tb_dsi.sv
 dv/tb/tb_sgm.sv
+dv/tb/tb_sel.sv
 dv/tb/tb_post.sv
 dv/tb/tb_top.sv
 dv/tb/cnk_tb.sv

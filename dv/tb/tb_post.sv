@@ -12,6 +12,8 @@ module tb_post;
   localparam int unsigned LANE_CYCLES = 2 * SLOT_CYCLES;
   localparam int unsigned PIXEL_W = 25;
   localparam int unsigned FLAG_BIT = 24;
+  localparam int unsigned RWIN_W = 9;
+  localparam int unsigned FOUND_BIT = 8;
   localparam int unsigned BANKS = 4;
   localparam int unsigned BANK_CODE_W = 64 + cnk_secded_pkg::secded_check_width(64);
   localparam int unsigned FLIP_PERIOD = 40;
@@ -33,6 +35,7 @@ module tb_post;
   int unsigned clear_after;
   int unsigned min_credit_waits;
   int unsigned flips;
+  int unsigned double_flips;
   int unsigned min_burst;
 
   // Job
@@ -50,6 +53,8 @@ module tb_post;
   logic [SUM_W-1:0] sum_mem[MAX_ELEMENTS];
   logic [GROUP_DISP-1:0] invalid_mem[MAX_PIXELS*MAX_GROUPS];
   logic [PIXEL_W-1:0] pixel_mem[MAX_PIXELS];
+  logic [15:0] map_mem[MAX_PIXELS];
+  logic [RWIN_W-1:0] rwin_mem[MAX_PIXELS];
 
   // DUT connections
   cnk_sgm_out_t sgm;
@@ -83,6 +88,10 @@ module tb_post;
   int unsigned sel_col[LANES];
   int unsigned sel_done;
   longint sel_latency;
+  int unsigned right_row[LANES];
+  int unsigned right_col[LANES];
+  int unsigned right_done;
+  bit rwin_due;
   int unsigned row_next[MAX_PIXELS];
   int unsigned rows_open;
   int unsigned most_rows_open;
@@ -92,9 +101,12 @@ module tb_post;
   int unsigned stall_left;
   int unsigned corr_seen;
   int unsigned uncorr_seen;
+  bit map_trusted;
 
   // Injected bit errors, one word at a time between its write and its read
+  int unsigned job_index;
   int unsigned flips_done;
+  int unsigned doubles_done;
   bit flip_waiting;
   int unsigned flip_lane;
   int unsigned flip_row;
@@ -102,6 +114,7 @@ module tb_post;
   int unsigned target_bank;
   int unsigned target_addr;
   int unsigned target_bit;
+  int unsigned second_bit;
   event flip_now;
 
   cnk_sel u_sel (
@@ -225,13 +238,51 @@ module tb_post;
     end
   endtask
 
+  // Right winners of one lane, every column of every row in order
+  task automatic check_right(input int unsigned lane);
+    int unsigned row;
+    int unsigned col;
+    if (!rwin[lane].valid) begin
+      return;
+    end
+    row = right_row[lane];
+    col = right_col[lane];
+    if (row >= height) begin
+      fail($sformatf("o_rwin[%0d].valid after its last row", lane), 0, 1);
+      return;
+    end
+    if (32'(rwin[lane].row) != row || 32'(rwin[lane].col) != col) begin
+      fail($sformatf("o_rwin[%0d] position (row x width + col)", lane), row * width + col,
+           32'(rwin[lane].row) * width + 32'(rwin[lane].col));
+      return;
+    end
+    if (rwin[lane].found !== rwin_mem[pixel_index(row, col)][FOUND_BIT]) begin
+      fail($sformatf("o_rwin[%0d].found row %0d col %0d", lane, row, col), rwin_mem[pixel_index(
+           row, col)][FOUND_BIT], rwin[lane].found);
+    end else if (rwin[lane].dint !== rwin_mem[pixel_index(row, col)][DINT_W-1:0]) begin
+      fail($sformatf("o_rwin[%0d].dint row %0d col %0d", lane, row, col), rwin_mem[pixel_index(
+           row, col)][DINT_W-1:0], rwin[lane].dint);
+    end
+    right_done++;
+    rwin_due = 1'b1;
+    if (col + 1 == width) begin
+      right_col[lane] = 0;
+      right_row[lane] += LANES;
+    end else begin
+      right_col[lane]++;
+    end
+  endtask
+
   // Winners out of cnk_sel, in lane order at a fixed latency
   task automatic check_sel();
     int unsigned lane;
     int unsigned pixel;
     longint issued_at;
-    if (sel_ecc != '0 || rwin[LANE_A].valid || rwin[LANE_B].valid) begin
-      fail("cnk_sel o_ecc or o_rwin.valid", 0, 1);
+    if (sel_ecc != '0) begin
+      fail("cnk_sel o_ecc without an injected error", 0, 1);
+    end
+    for (int unsigned right_lane = 0; right_lane < LANES; right_lane++) begin
+      check_right(right_lane);
     end
     if (!disp.valid) begin
       return;
@@ -306,9 +357,10 @@ module tb_post;
     if (opix.last !== (col + 1 == width)) begin
       fail($sformatf("o_opix.last row %0d col %0d", row, col), col + 1 == width, opix.last);
     end
-    if (opix.data !== pixel_mem[pixel_index(row, col)][15:0]) begin
-      fail($sformatf("o_opix.data row %0d col %0d", row, col), pixel_mem[pixel_index(row, col
-           )][15:0], opix.data);
+    // A double-bit error leaves the rest of its job's map without meaning
+    if (map_trusted && opix.data !== map_mem[pixel_index(row, col)]) begin
+      fail($sformatf("o_opix.data row %0d col %0d", row, col), map_mem[pixel_index(row, col)],
+           opix.data);
     end
     if (col == 0) begin
       rows_open++;
@@ -351,7 +403,9 @@ module tb_post;
       end
       return;
     end
-    if (flips_done >= flips || random_range(1, FLIP_PERIOD) != 1) begin
+    if ((flips_done >= flips && (job_index > 0 || doubles_done >= double_flips)) || random_range(
+            1, FLIP_PERIOD
+        ) != 1) begin
       return;
     end
     flip_lane = random_range(0, LANES - 1);
@@ -369,7 +423,17 @@ module tb_post;
     target_bit = random_range(0, BANK_CODE_W - 1);
     ->flip_now;
     #0;
-    flips_done++;
+    if (flips_done < flips) begin
+      flips_done++;
+    end else begin
+      // Second bit of the same word
+      second_bit = random_range(0, BANK_CODE_W - 2);
+      target_bit = (second_bit >= target_bit) ? second_bit + 1 : second_bit;
+      ->flip_now;
+      #0;
+      doubles_done++;
+      map_trusted = 1'b0;
+    end
     flip_waiting = 1'b1;
   endtask
 
@@ -387,10 +451,18 @@ module tb_post;
         file, "%s %d\n", name, value
     ) == 2) begin
       case (name)
-        "width":  desc.width = COL_W'(value);
+        "width": desc.width = COL_W'(value);
         "height": desc.height = ROW_W'(value);
-        "dmin":   desc.dmin = DINT_W'(value);
+        "dmin": desc.dmin = DINT_W'(value);
         "groups": desc.groups = GROUP_W'(value);
+        "subpix_en": desc.subpix_en = 1'(value);
+        "uniq_en": desc.uniq_en = 1'(value);
+        "lr_en": desc.lr_en = 1'(value);
+        "median_en": desc.median_en = 1'(value);
+        "conf_en": desc.conf_en = 1'(value);
+        "uniq_ratio": desc.uniq_ratio = 4'(value);
+        "lr_thresh": desc.lr_thresh = 2'(value);
+        "conf_shift": desc.conf_shift = 4'(value);
         default: begin
           $display("TEST FAILED config=%s unknown config line '%s'", test_name, name);
           $finish;
@@ -427,13 +499,21 @@ module tb_post;
     corr_seen = 0;
     uncorr_seen = 0;
     flips_done = 0;
+    doubles_done = 0;
     flip_waiting = 1'b0;
+    map_trusted = 1'b1;
+    right_done = 0;
+    // A build without the left-right check need not give right winners, but
+    // once one shows up every one must follow.
+    rwin_due = FEATURES_BUILT[FEAT_LR];
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      next_row[lane] = lane;
-      next_col[lane] = 0;
-      sel_row[lane]  = lane;
-      sel_col[lane]  = 0;
-      credits[lane]  = POST_CREDITS;
+      next_row[lane]  = lane;
+      next_col[lane]  = 0;
+      sel_row[lane]   = lane;
+      sel_col[lane]   = 0;
+      right_row[lane] = lane;
+      right_col[lane] = 0;
+      credits[lane]   = POST_CREDITS;
       issue_cycle[lane].delete();
     end
     for (int unsigned row = 0; row < height; row++) begin
@@ -491,6 +571,7 @@ module tb_post;
       if (!$value$plusargs("clear_after=%d", clear_after)) clear_after = 0;
       if (!$value$plusargs("min_credit_waits=%d", min_credit_waits)) min_credit_waits = 0;
       if (!$value$plusargs("flips=%d", flips)) flips = 0;
+      if (!$value$plusargs("double_flips=%d", double_flips)) double_flips = 0;
       if (!$value$plusargs("min_burst=%d", min_burst)) min_burst = 0;
       if (stall_len == 0) stall_len = 1;
       void'($urandom(seed));
@@ -498,6 +579,8 @@ module tb_post;
       $readmemh({vectors, "/sum.hex"}, sum_mem, 0, pixels * levels - 1);
       $readmemh({vectors, "/invalid.hex"}, invalid_mem, 0, pixels * groups - 1);
       $readmemh({vectors, "/pixel.hex"}, pixel_mem, 0, pixels - 1);
+      $readmemh({vectors, "/map.hex"}, map_mem, 0, pixels - 1);
+      $readmemh({vectors, "/rwin.hex"}, rwin_mem, 0, pixels - 1);
       run_jobs();
     end
   end
@@ -508,11 +591,15 @@ module tb_post;
     longint limit;
     bit cut;
     int unsigned checked_jobs;
-    checked_jobs = 0;
+    int unsigned reads;
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
-    for (int unsigned job = 0; job < jobs; job++) begin
-      cut = (job == 0) && (clear_after > 0) && (jobs > 1);
+    checked_jobs = 0;
+    if (double_flips > 0 && jobs < 2) begin
+      fail("jobs with +double_flips, one to corrupt and one to check", 2, jobs);
+    end
+    for (job_index = 0; job_index < jobs && !failed; job_index++) begin
+      cut = (job_index == 0) && (clear_after > 0) && (jobs > 1);
       @(negedge clk);
       reset_job();
       start <= 1'b1;
@@ -523,7 +610,8 @@ module tb_post;
       limit = cycle + 4000 + longint'(lane_b_delay)
           + longint'(pixels) * LANE_CYCLES * (4 + longint'(stall_len));
       while (!failed && cycle < limit
-             && (cut ? out_done < clear_after : (out_done < pixels || sel_done < pixels))) begin
+             && (cut ? out_done < clear_after
+                 : (out_done < pixels || sel_done < pixels || (rwin_due && right_done < pixels)))) begin
         @(negedge clk);
       end
       if (!failed && cycle >= limit) begin
@@ -534,6 +622,9 @@ module tb_post;
         repeat (DRAIN_CYCLES) @(negedge clk);
         if (!failed && (issued != pixels || sel_done != pixels || out_done != pixels)) begin
           fail("pixels issued, selected and written", pixels, out_done);
+        end
+        if (!failed && rwin_due && right_done != pixels) begin
+          fail("right winners out of cnk_sel", pixels, right_done);
         end
         if (!failed && opix_valid) begin
           fail("o_opix_valid after the last pixel", 0, 1);
@@ -551,25 +642,36 @@ module tb_post;
         if (!failed && longest_burst < min_burst) begin
           fail("longest run of pixels on consecutive cycles", min_burst, longest_burst);
         end
-        if (!failed && (flips_done != flips || uncorr_seen != 0)) begin
-          fail($sformatf("bit flips placed (uncorrectable events %0d)", uncorr_seen), flips,
-               flips_done);
+        // The median can read a disparity row for each of three output rows,
+        // and the specification leaves open whether each read counts.
+        reads = desc.median_en ? 3 : 1;
+        if (!failed && flips_done != flips) begin
+          fail("single-bit flips placed", flips, flips_done);
         end
-        if (!failed && corr_seen != flips_done) begin
+        if (!failed && job_index == 0 && doubles_done != double_flips) begin
+          fail("double-bit flips placed", double_flips, doubles_done);
+        end
+        if (!failed && (uncorr_seen < doubles_done || uncorr_seen > reads * doubles_done)) begin
+          fail("cnk_post o_ecc uncorrectable events", doubles_done, uncorr_seen);
+        end
+        if (!failed && (corr_seen < flips_done || corr_seen > reads * flips_done)) begin
           fail("cnk_post o_ecc corrected events", flips_done, corr_seen);
         end
         if (!failed) begin
           checked_jobs++;
           $display("tb_post job %0d: %0dx%0d, dmin %0d, %0d levels, %0d cycles, sel latency %0d",
-                   job, width, height, desc.dmin, levels, cycle - job_start, sel_latency);
+                   job_index, width, height, desc.dmin, levels, cycle - job_start, sel_latency);
           $display("tb_post job %0d: %0d rows at most in emission, %0d slots without a credit",
-                   job, most_rows_open, credit_waits);
-          $display("tb_post job %0d: %0d single-bit errors placed, %0d corrected", job, flips_done,
-                   corr_seen);
-          $display("tb_post job %0d: %0d pixels at most on consecutive cycles", job, longest_burst);
+                   job_index, most_rows_open, credit_waits);
+          $display("tb_post job %0d: %0d single-bit errors placed, %0d corrected", job_index,
+                   flips_done, corr_seen);
+          $display("tb_post job %0d: %0d double-bit errors placed, %0d detected", job_index,
+                   doubles_done, uncorr_seen);
+          $display("tb_post job %0d: %0d pixels at most on consecutive cycles", job_index,
+                   longest_burst);
         end
       end else if (!failed) begin
-        $display("tb_post job %0d: cleared after %0d of %0d pixels", job, out_done, pixels);
+        $display("tb_post job %0d: cleared after %0d of %0d pixels", job_index, out_done, pixels);
       end
       clear <= 1'b1;
       @(negedge clk);

@@ -1,0 +1,649 @@
+#!/usr/bin/env python3
+"""Path-sum vectors for the cnk_sel bench, with expected winners from the reference model."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+import cnk_model  # noqa: E402
+
+# Sizes of the bench arrays in dv/tb/tb_sel.sv
+MAX_BENCH_PIXELS = 32768
+MAX_BENCH_ELEMENTS = 3_000_000
+
+SUM_MAX = (1 << 11) - 1
+GROUP = cnk_model.GROUP_DISP
+NEVER = 1 << 20
+
+ENABLES = ("subpix_en", "uniq_en", "lr_en", "median_en", "conf_en")
+FEATURE_FIELDS = ENABLES + ("uniq_ratio", "lr_thresh", "conf_shift")
+CONFIG_FIELDS = ("width", "height", "dmin", "groups") + FEATURE_FIELDS
+
+
+def hex_lines(values, digits):
+    table = np.array([f"{value:0{digits}x}\n" for value in range(16 ** digits)])
+    return "".join(table[np.asarray(values, np.int64).ravel()])
+
+
+class Volume:
+    """Sums, invalid mask and left flags of one job, built up by the planters."""
+
+    def __init__(self, desc, rng):
+        self.desc = desc
+        self.rng = rng
+        self.levels = desc.levels
+        shape = (desc.height, desc.width, self.levels)
+        self.sums = np.zeros(shape, np.int64)
+        self.invalid = np.zeros(shape, bool)
+        self.lflag = np.zeros(shape[:2], bool)
+        self.planted = np.zeros(shape[:2], bool)
+
+    def edge_valid(self, x, k):
+        return x - (self.desc.dmin + k) >= 0
+
+    def fill(self, y, x, low, high):
+        """Every level of a pixel random in [low, high]."""
+        low = int(min(max(low, 0), SUM_MAX))
+        high = int(min(max(high, low), SUM_MAX))
+        self.sums[y, x] = self.rng.integers(low, high + 1, self.levels)
+
+    def put(self, y, x, k, value):
+        self.sums[y, x, k] = min(SUM_MAX, max(0, int(value)))
+
+    def keep_valid(self, y, x, levels):
+        for k in levels:
+            self.invalid[y, x, k] = False
+
+
+# Background sums
+def background(vol, style):
+    rng = vol.rng
+    height, width, levels = vol.sums.shape
+    k = np.arange(levels)
+    styles = ["random", "valley", "low"] if style == "mixed" else [style]
+    for y in range(height):
+        for x in range(width):
+            kind = styles[int(rng.integers(0, len(styles)))]
+            if kind == "random":
+                vol.sums[y, x] = rng.integers(0, SUM_MAX + 1, levels)
+            elif kind == "valley":
+                centre = int(rng.integers(0, levels))
+                slope = int(rng.integers(1, 24))
+                base = int(rng.integers(0, 900))
+                noise = rng.integers(0, int(rng.integers(1, 40)) + 1, levels)
+                vol.sums[y, x] = np.minimum(SUM_MAX, base + slope * np.abs(k - centre) + noise)
+            elif kind == "low":
+                top = int(rng.integers(0, 3))
+                vol.sums[y, x] = int(rng.integers(0, 2000)) + rng.integers(0, top + 1, levels)
+            elif kind == "constant":
+                vol.sums[y, x] = int(rng.choice([0, 1, int(rng.integers(0, SUM_MAX + 1)), SUM_MAX]))
+            else:
+                raise SystemExit(f"unknown background {kind}")
+
+
+# Invalid masks
+def mask(vol, style, flag_rate):
+    """Edge rule of the cost volume with flagged pixels, or a mask drawn at random."""
+    rng = vol.rng
+    desc = vol.desc
+    height, width, levels = vol.sums.shape
+    if style == "random":
+        rate = rng.choice([0.0, 0.05, 0.3, 0.7, 0.97, 1.0], (height, width))
+        vol.invalid = rng.random((height, width, levels)) < rate[..., None]
+    else:
+        left_flag = rng.random((height, width)) < flag_rate
+        right_flag = rng.random((height, width)) < flag_rate
+        vol.invalid = cnk_model.invalid_mask(desc, left_flag, right_flag)
+        vol.lflag = left_flag
+    # A flagged left pixel has no valid level, as cnk_dsi marks it
+    vol.invalid[vol.lflag] = True
+
+
+# Planters: each shapes one pixel into a corner and returns False when the
+# pixel cannot hold it (too near the left edge or a range too small).
+def plant_uniq_boundary(vol, y, x):
+    rng = vol.rng
+    choices = [k for k in (63, 64, 127, 128) if k < vol.levels]
+    kstar = int(rng.choice(choices))
+    neighbours = [k for k in (kstar - 1, kstar + 1) if 0 <= k < vol.levels]
+    seconds = [k for k in (kstar - 2, kstar + 2) if 0 <= k < vol.levels]
+    needed = [kstar] + neighbours + seconds
+    if not vol.edge_valid(x, max(needed)):
+        return False
+    ratio = vol.desc.uniq_ratio
+    best = int(rng.integers(0, 1000))
+    threshold = -(-(16 + ratio) * best // 16)
+    second = min(SUM_MAX, max(best, threshold + int(rng.integers(-2, 3))))
+    vol.fill(y, x, second, SUM_MAX)
+    vol.keep_valid(y, x, needed)
+    vol.put(y, x, kstar, best)
+    for k in neighbours:
+        vol.put(y, x, k, best + int(rng.integers(1 if k < kstar else 0, 5)))
+    for k in seconds:
+        vol.put(y, x, k, second + int(rng.integers(0, 2)))
+    vol.put(y, x, int(rng.choice(seconds)), second)
+    return True
+
+
+def plant_later_group(vol, y, x):
+    rng = vol.rng
+    groups = vol.levels // GROUP
+    if groups < 2:
+        return False
+    group = int(rng.integers(1, groups))
+    offset = int(rng.choice([0, 0, 1, int(rng.integers(2, GROUP))]))
+    kstar = GROUP * group + offset
+    early_choices = [kstar - 1, kstar - 2, int(rng.integers(0, GROUP * group))]
+    early = int(rng.choice([k for k in early_choices if k < GROUP * group]))
+    far = [k for k in range(GROUP * group) if abs(k - kstar) > 1 and k != early]
+    third = int(rng.choice(far))
+    if not vol.edge_valid(x, max(kstar + 1, early, third)):
+        return False
+    best = int(rng.integers(0, 1500))
+    step = int(rng.integers(1, 30))
+    vol.fill(y, x, best + 4 * step + 1, SUM_MAX)
+    vol.keep_valid(y, x, [kstar, early, third])
+    vol.put(y, x, kstar, best)
+    vol.put(y, x, early, best + step)
+    vol.put(y, x, third, best + step + int(rng.integers(0, 2 * step + 1)))
+    # Sometimes a far level in the winner's own group, above the early ones
+    if rng.random() < 0.5:
+        own = [k for k in range(GROUP * group, min(vol.levels, GROUP * (group + 1)))
+               if abs(k - kstar) > 1]
+        if own:
+            vol.put(y, x, int(rng.choice(own)), best + 3 * step)
+    return True
+
+
+def plant_neighbours_only(vol, y, x):
+    rng = vol.rng
+    kstar = int(rng.choice([int(rng.integers(0, vol.levels)), 0, 63, 64, vol.levels - 1]))
+    if kstar >= vol.levels:
+        return False
+    shape = int(rng.integers(0, 3))
+    levels = {0: [kstar - 1, kstar, kstar + 1], 1: [kstar, kstar + 1], 2: [kstar - 1, kstar]}[shape]
+    levels = [k for k in levels if 0 <= k < vol.levels]
+    if not vol.edge_valid(x, max(levels)):
+        return False
+    best = int(rng.integers(0, SUM_MAX - 20))
+    vol.invalid[y, x] = True
+    vol.fill(y, x, 0, SUM_MAX)
+    vol.keep_valid(y, x, levels)
+    for k in levels:
+        vol.put(y, x, k, best + (0 if k == kstar else int(rng.integers(1 if k < kstar else 0, 20))))
+    return True
+
+
+def plant_single_level(vol, y, x):
+    rng = vol.rng
+    kstar = int(rng.choice([int(rng.integers(0, vol.levels)), 0, 63, 64, 127, 128,
+                            vol.levels - 1]))
+    if kstar >= vol.levels or not vol.edge_valid(x, kstar):
+        return False
+    vol.invalid[y, x] = True
+    vol.fill(y, x, 0, SUM_MAX)
+    vol.keep_valid(y, x, [kstar])
+    return True
+
+
+def plant_ratio(vol, y, x):
+    rng = vol.rng
+    ratio = vol.desc.uniq_ratio
+    kstar = int(rng.integers(0, vol.levels))
+    far = [k for k in range(vol.levels) if abs(k - kstar) > 1]
+    where = int(rng.choice(far))
+    if not vol.edge_valid(x, max(kstar + 1, where)):
+        return False
+    top = SUM_MAX * 16 // (16 + ratio)
+    kind = int(rng.integers(0, 4))
+    if kind < 2:
+        multiple = int(rng.integers(0, top // 16 + 1))
+        best = 16 * multiple
+        second = (16 + ratio) * multiple - kind
+    elif kind == 2:
+        best = int(rng.integers(0, top + 1))
+        second = -(-(16 + ratio) * best // 16) - int(rng.integers(0, 2))
+    else:
+        best = int(rng.choice([0, top]))
+        second = best + int(rng.integers(0, 3))
+    second = min(SUM_MAX, max(best, second))
+    vol.fill(y, x, second, SUM_MAX)
+    vol.keep_valid(y, x, [kstar, where])
+    vol.put(y, x, kstar, best)
+    for k in (kstar - 1, kstar + 1):
+        if 0 <= k < vol.levels:
+            vol.put(y, x, k, best + int(rng.integers(1 if k < kstar else 0, 6)))
+    vol.put(y, x, where, second)
+    return True
+
+
+def _fit(vol, y, x, kstar, below, above, best):
+    """k* with c0 = best + below and c2 = best + above, every other level above best."""
+    if not 1 <= kstar <= vol.levels - 2 or not vol.edge_valid(x, kstar + 1):
+        return False
+    vol.fill(y, x, best + 1, SUM_MAX)
+    vol.keep_valid(y, x, [kstar - 1, kstar, kstar + 1])
+    vol.put(y, x, kstar, best)
+    vol.put(y, x, kstar - 1, min(SUM_MAX, best + below))
+    vol.put(y, x, kstar + 1, min(SUM_MAX, best + above))
+    return True
+
+
+def plant_fit_boundary(vol, y, x):
+    rng = vol.rng
+    kstar = int(rng.choice([63, 64, 127, 128, 1, vol.levels - 2]))
+    best = int(rng.integers(0, 1800))
+    room = SUM_MAX - best
+    scale = int(rng.choice([10, 100, room]))
+    return _fit(vol, y, x, kstar, int(rng.integers(1, scale + 1)),
+                int(rng.integers(0, scale + 1)), best)
+
+
+def plant_fit_floor(vol, y, x):
+    rng = vol.rng
+    kstar = int(rng.integers(1, vol.levels - 1))
+    best = int(rng.integers(0, 1500))
+    for _ in range(20):
+        below = int(rng.integers(1, 200))
+        above = int(rng.integers(below + 1, 500))
+        den = below + above
+        if (16 * (below - above) + den) % (2 * den):
+            break
+    return _fit(vol, y, x, kstar, below, above, best)
+
+
+def plant_fit_extremes(vol, y, x):
+    rng = vol.rng
+    kstar = int(rng.integers(1, vol.levels - 1))
+    kind = int(rng.integers(0, 6))
+    if kind == 0:
+        # c2 equal to c1 gives +8
+        best = int(rng.integers(0, 2000))
+        return _fit(vol, y, x, kstar, int(rng.integers(1, SUM_MAX - best + 1)), 0, best)
+    if kind == 1:
+        # c2 - c1 above 31 (c0 - c1) gives -8
+        below = int(rng.integers(1, 40))
+        best = int(rng.integers(0, SUM_MAX - 32 * below))
+        return _fit(vol, y, x, kstar, below,
+                    int(rng.integers(31 * below + 1, SUM_MAX - best + 1)), best)
+    if kind == 2:
+        return _fit(vol, y, x, kstar, SUM_MAX, SUM_MAX, 0)
+    if kind == 3:
+        return _fit(vol, y, x, kstar, SUM_MAX, 1, 0)
+    if kind == 4:
+        return _fit(vol, y, x, kstar, 1, SUM_MAX, 0)
+    # One neighbour invalid, so there is no fit
+    if not _fit(vol, y, x, kstar, int(rng.integers(1, 50)), int(rng.integers(0, 50)),
+                int(rng.integers(0, 1900))):
+        return False
+    vol.invalid[y, x, kstar + int(rng.choice([-1, 1]))] = True
+    return True
+
+
+def plant_fit_ends(vol, y, x):
+    rng = vol.rng
+    kstar = int(rng.choice([0, vol.levels - 1]))
+    if not vol.edge_valid(x, kstar):
+        return False
+    best = int(rng.integers(0, 1900))
+    vol.fill(y, x, best + 1, SUM_MAX)
+    near = kstar + (1 if kstar == 0 else -1)
+    vol.keep_valid(y, x, [kstar, near])
+    vol.put(y, x, kstar, best)
+    vol.put(y, x, near, best + int(rng.integers(1, 5)))
+    return True
+
+
+def plant_margin(vol, y, x):
+    rng = vol.rng
+    shift = vol.desc.conf_shift
+    kstar = int(rng.integers(0, vol.levels))
+    far = [k for k in range(vol.levels) if abs(k - kstar) > 1]
+    where = int(rng.choice(far))
+    if not vol.edge_valid(x, max(kstar + 1, where)):
+        return False
+    step = int(rng.integers(1, 9))
+    margin = min(SUM_MAX, max(0, (step << shift) - int(rng.integers(0, 2))))
+    best = int(rng.integers(0, SUM_MAX - margin + 1))
+    vol.fill(y, x, best + margin, SUM_MAX)
+    vol.keep_valid(y, x, [kstar, where])
+    vol.put(y, x, kstar, best)
+    for k in (kstar - 1, kstar + 1):
+        if 0 <= k < vol.levels:
+            low = 1 if k < kstar else 0
+            vol.put(y, x, k, best + int(rng.integers(low, max(low, margin) + 1)))
+    vol.put(y, x, where, best + margin)
+    return True
+
+
+def plant_left_tie(vol, y, x):
+    rng = vol.rng
+    count = int(rng.integers(2, 5))
+    tied = sorted(int(k) for k in rng.choice(vol.levels, count, replace=False))
+    if not vol.edge_valid(x, tied[-1]):
+        return False
+    best = int(rng.integers(0, 2000))
+    vol.fill(y, x, best, best + int(rng.integers(0, 10)))
+    vol.keep_valid(y, x, tied)
+    for k in tied:
+        vol.put(y, x, k, best)
+    return True
+
+
+def plant_right_tie(vol, y, x):
+    """Equal sums on several candidates of one right pixel, each at its own left pixel."""
+    rng = vol.rng
+    right = x
+    ks = [k for k in range(vol.levels) if right + vol.desc.dmin + k < vol.desc.width]
+    if len(ks) < 2:
+        return False
+    tied = rng.choice(ks, min(len(ks), int(rng.integers(2, 4))), replace=False)
+    value = int(rng.choice([0, int(rng.integers(0, 40))]))
+    for k in tied:
+        left = right + vol.desc.dmin + int(k)
+        vol.invalid[y, left, int(k)] = False
+        vol.sums[y, left, int(k)] = value
+        vol.planted[y, left] = True
+    return True
+
+
+def plant_lr_offset(vol, y, x):
+    """A left winner whose right pixel is won by a disparity 0 to 4 levels away."""
+    rng = vol.rng
+    desc = vol.desc
+    kstar = int(rng.integers(0, vol.levels - 4))
+    step = int(rng.integers(0, 5))
+    right = x - desc.dmin - kstar
+    other = right + desc.dmin + kstar + step
+    if right < 0 or other >= desc.width or vol.planted[y, other] or step == 0:
+        return False
+    best = int(rng.integers(20, 1500))
+    vol.fill(y, x, best + 40, SUM_MAX)
+    vol.keep_valid(y, x, [kstar])
+    vol.put(y, x, kstar, best)
+    vol.invalid[y, other, kstar + step] = False
+    vol.sums[y, other, kstar + step] = best - int(rng.integers(1, 20))
+    vol.planted[y, other] = True
+    return True
+
+
+PLANTERS = {
+    "uniq_boundary": plant_uniq_boundary,
+    "later_group": plant_later_group,
+    "neighbours_only": plant_neighbours_only,
+    "single_level": plant_single_level,
+    "ratio": plant_ratio,
+    "fit_boundary": plant_fit_boundary,
+    "fit_floor": plant_fit_floor,
+    "fit_extremes": plant_fit_extremes,
+    "fit_ends": plant_fit_ends,
+    "margin": plant_margin,
+    "left_tie": plant_left_tie,
+    "right_tie": plant_right_tie,
+    "lr_offset": plant_lr_offset,
+}
+
+# Per case: background, mask, planters and the corners that must be present
+CASES = {
+    "random": ("mixed", "edge", [], {}),
+    "random_mask": ("mixed", "random", ["single_level", "neighbours_only"],
+                    {"no_match": 1, "single_level": 1, "valid": 1}),
+    "uniq_boundary": ("mixed", "edge", ["uniq_boundary"],
+                      {"kstar_63": 2, "kstar_64": 2, "unique_code": 4, "unique_near_miss": 4,
+                       "second_beyond_neighbour": 8}),
+    "later_group": ("mixed", "edge", ["later_group"],
+                    {"second_in_earlier_group": 10, "earlier_best_adjacent": 4}),
+    "neighbours_only": ("mixed", "edge", ["neighbours_only"], {"no_second_multi": 10}),
+    "single_level": ("mixed", "edge", ["single_level"], {"single_level": 10}),
+    "ratio": ("mixed", "edge", ["ratio"], {"ratio_equal": 8}),
+    "fit_boundary": ("mixed", "edge", ["fit_boundary"],
+                     {"fit_at_63": 2, "fit_at_64": 2, "fit": 20}),
+    "fit_floor": ("mixed", "edge", ["fit_floor"], {"floor_differs": 10}),
+    "fit_extremes": ("mixed", "edge", ["fit_extremes"],
+                     {"offset_plus_8": 4, "offset_minus_8": 4, "fit_den_large": 2,
+                      "no_fit_missing_neighbour": 2}),
+    "fit_ends": ("mixed", "edge", ["fit_ends"], {"kstar_0": 2, "kstar_last": 2}),
+    "margin": ("mixed", "edge", ["margin", "neighbours_only"],
+               {"no_second_multi": 4, "conf_below_max": 4}),
+    "ties": ("low", "edge", ["left_tie", "right_tie"],
+             {"left_tie": 20, "right_tie": 10}),
+    "constant": ("constant", "edge", [], {"left_tie": 20, "right_tie": 10}),
+    "right_ties": ("mixed", "edge", ["right_tie"], {"right_tie": 10, "right_found": 1}),
+    "lr": ("mixed", "edge", ["lr_offset"], {}),
+}
+
+
+def build(desc, case, rng, plant_rate=0.6, flag_rate=0.03):
+    """Sums, invalid mask and left flags of one job for a case."""
+    style, mask_style, planters, _ = CASES[case]
+    vol = Volume(desc, rng)
+    background(vol, style)
+    mask(vol, mask_style, flag_rate)
+    if planters:
+        height, width = desc.height, desc.width
+        order = rng.permutation(height * width)
+        for index in order[:int(plant_rate * height * width)]:
+            y, x = divmod(int(index), width)
+            if vol.lflag[y, x] or vol.planted[y, x]:
+                continue
+            name = planters[int(rng.integers(0, len(planters)))]
+            if PLANTERS[name](vol, y, x):
+                vol.planted[y, x] = True
+    vol.invalid[vol.lflag] = True
+    return vol.sums, vol.invalid, vol.lflag
+
+
+def corners(desc, sums, invalid, lflag):
+    """Counts of every corner that a case can ask for."""
+    chosen = cnk_model.select_detail(desc, sums, invalid, lflag)
+    found, d_right = cnk_model.right_winners(desc, sums, invalid)
+    masked = np.where(invalid, NEVER, np.asarray(sums, np.int64))
+    levels = desc.levels
+    kstar = chosen.kstar
+    best = chosen.best.astype(np.int64)
+    second = chosen.second.astype(np.int64)
+    has_second = chosen.has_second
+    any_valid = best < NEVER
+    valid_count = (~invalid).sum(axis=2)
+    ratio = desc.uniq_ratio
+    code = chosen.code
+    stats = {}
+
+    stats["valid"] = int((code < 8).sum())
+    stats["no_match"] = int((code == cnk_model.CODE_NO_MATCH).sum())
+    stats["unique_code"] = int((code == cnk_model.CODE_UNIQUE).sum())
+    for k in (0, 63, 64, 127, 128):
+        stats[f"kstar_{k}"] = int((any_valid & (kstar == k)).sum())
+    stats["kstar_last"] = int((any_valid & (kstar == levels - 1)).sum())
+    stats["single_level"] = int((valid_count == 1).sum())
+
+    # Uniqueness near its threshold, and neighbours below the second cost
+    lhs = 16 * second
+    rhs = (16 + ratio) * best
+    stats["unique_near_miss"] = int((has_second & (lhs >= rhs) & (lhs - rhs < 48)).sum())
+    stats["ratio_equal"] = int((has_second & (lhs == rhs)).sum())
+    stats["ratio_just_below"] = int((has_second & (rhs - lhs > 0) & (rhs - lhs <= 16)).sum())
+    near = np.full(best.shape, NEVER, np.int64)
+    for step in (-1, 1):
+        index = np.clip(kstar + step, 0, levels - 1)
+        value = np.take_along_axis(masked, index[..., None], axis=2)[..., 0]
+        inside = (kstar + step >= 0) & (kstar + step < levels)
+        near = np.minimum(near, np.where(inside, value, NEVER))
+    stats["second_beyond_neighbour"] = int((any_valid & has_second & (near < second)).sum())
+    stats["no_second_multi"] = int((any_valid & ~has_second & (valid_count >= 2)).sum())
+
+    # Second cost formed in a group below the winner's
+    far = np.abs(np.arange(levels)[None, None, :] - kstar[..., None]) > 1
+    second_at = np.where(far, masked, NEVER).argmin(axis=2)
+    stats["second_in_earlier_group"] = int(
+        (any_valid & has_second & (second_at // GROUP < kstar // GROUP)).sum())
+    adjacent = np.zeros(best.shape, bool)
+    for group in range(1, levels // GROUP):
+        at = any_valid & (kstar == GROUP * group)
+        earlier = masked[..., :GROUP * group]
+        adjacent |= at & (earlier.argmin(axis=2) == GROUP * group - 1) \
+            & (earlier.min(axis=2) < NEVER)
+    stats["earlier_best_adjacent"] = int(adjacent.sum())
+
+    # Sub-pixel fit
+    valid = code < 8
+    index_low = np.clip(kstar - 1, 0, levels - 1)
+    index_high = np.clip(kstar + 1, 0, levels - 1)
+    c0 = np.take_along_axis(masked, index_low[..., None], axis=2)[..., 0]
+    c2 = np.take_along_axis(masked, index_high[..., None], axis=2)[..., 0]
+    fit = valid & (kstar >= 1) & (kstar <= levels - 2) & (c0 < NEVER) & (c2 < NEVER)
+    den = c0 + c2 - 2 * best
+    numerator = 16 * (c0 - c2) + den
+    safe = np.where(den == 0, 1, den)
+    offset = np.where(fit & (den != 0), numerator // (2 * safe), 0)
+    truncated = np.where(fit & (den != 0), np.trunc(numerator / (2 * safe)), 0)
+    stats["fit"] = int(fit.sum())
+    stats["fit_at_63"] = int((fit & (kstar == 63)).sum())
+    stats["fit_at_64"] = int((fit & (kstar == 64)).sum())
+    stats["fit_at_127"] = int((fit & (kstar == 127)).sum())
+    stats["fit_at_128"] = int((fit & (kstar == 128)).sum())
+    stats["floor_differs"] = int((fit & (offset != truncated)).sum())
+    stats["offset_plus_8"] = int((fit & (offset == 8)).sum())
+    stats["offset_minus_8"] = int((fit & (offset == -8)).sum())
+    stats["fit_den_large"] = int((fit & (den >= 2048)).sum())
+    stats["fit_den_zero"] = int((fit & (den == 0)).sum())
+    stats["no_fit_missing_neighbour"] = int(
+        (valid & (kstar >= 1) & (kstar <= levels - 2) & ((c0 >= NEVER) | (c2 >= NEVER))).sum())
+
+    # Confidence
+    margin = np.where(has_second, second - best, cnk_model.NO_SECOND_MARGIN)
+    stats["conf_saturated"] = int((any_valid & ((margin >> desc.conf_shift) >= 7)).sum())
+    stats["conf_below_max"] = int(
+        (any_valid & ((margin >> desc.conf_shift) < 7) & (margin > 0)).sum())
+
+    # Ties on the left and on the right
+    stats["left_tie"] = int((any_valid & ((masked == best[..., None]).sum(axis=2) > 1)).sum())
+    width = desc.width
+    x = np.arange(width)[:, None] + desc.dmin + np.arange(levels)[None, :]
+    candidates = masked[:, np.minimum(x, width - 1), np.arange(levels)[None, :]]
+    candidates = np.where((x <= width - 1)[None], candidates, NEVER)
+    low = candidates.min(axis=2)
+    stats["right_tie"] = int(((low < NEVER) & ((candidates == low[..., None]).sum(axis=2) > 1)).sum())
+    stats["right_found"] = int(found.sum())
+    stats["right_missing"] = int((~found).sum())
+    reach = np.arange(width) + desc.dmin <= width - 1
+    stats["right_no_candidate"] = int((~found & ~reach[None, :]).sum())
+    stats["right_missing_mid"] = int((~found & reach[None, :]).sum())
+    return chosen, found, d_right, stats
+
+
+def write_job(folder, desc, sums, invalid, lflag, chosen, found, d_right):
+    os.makedirs(folder, exist_ok=True)
+    height, width, groups = desc.height, desc.width, desc.groups
+    with open(os.path.join(folder, "config.txt"), "w", encoding="utf-8") as handle:
+        for name in CONFIG_FIELDS:
+            handle.write(f"{name} {int(getattr(desc, name))}\n")
+    with open(os.path.join(folder, "sum.hex"), "w", encoding="utf-8") as handle:
+        handle.write(hex_lines(sums, 3))
+    # One 64-bit invalid word per pixel and group, disparity 64g + b in bit b
+    weights = np.left_shift(np.uint64(1), np.arange(64, dtype=np.uint64))
+    words = (np.asarray(invalid).reshape(height, width, groups, 64).astype(np.uint64)
+             * weights).sum(axis=3, dtype=np.uint64)
+    with open(os.path.join(folder, "invalid.hex"), "w", encoding="utf-8") as handle:
+        handle.write("".join(f"{int(word):016x}\n" for word in words.ravel()))
+    # Per pixel: bit 24 left flag, 23:16 dint, 15:12 code, 11:0 disparity field
+    packed = (np.asarray(lflag, np.int64) << 24) | (chosen.dint.astype(np.int64) << 16) \
+        | (chosen.code.astype(np.int64) << 12) | chosen.disp16.astype(np.int64)
+    with open(os.path.join(folder, "pixel.hex"), "w", encoding="utf-8") as handle:
+        handle.write("".join(f"{int(value):07x}\n" for value in packed.ravel()))
+    # Per right pixel: bit 8 found, 7:0 dR
+    with open(os.path.join(folder, "rwin.hex"), "w", encoding="utf-8") as handle:
+        handle.write(hex_lines((np.asarray(found, np.int64) << 8) | d_right, 3))
+
+
+def parse_job(text, defaults):
+    """A job given as key=value pairs over the command-line defaults."""
+    job = dict(defaults)
+    for item in filter(None, text.split(",")):
+        key, _, value = item.partition("=")
+        key = key.strip().replace("-", "_")
+        if key not in job:
+            raise SystemExit(f"unknown job field {key}")
+        job[key] = value.strip() if key == "case" else int(value, 0)
+    return job
+
+
+def make_desc(job):
+    desc = cnk_model.Desc(width=job["width"], height=job["height"], dmin=job["dmin"],
+                          groups=job["groups"], uniq_ratio=job["uniq_ratio"],
+                          lr_thresh=job["lr_thresh"], conf_shift=job["conf_shift"])
+    for bit, name in enumerate(ENABLES):
+        setattr(desc, name, (job["features"] >> bit) & 1)
+    return desc
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", choices=sorted(CASES), default="random")
+    parser.add_argument("--width", type=int, default=64)
+    parser.add_argument("--height", type=int, default=4)
+    parser.add_argument("--groups", type=int, default=1)
+    parser.add_argument("--dmin", type=int, default=0)
+    parser.add_argument("--features", type=lambda text: int(text, 0), default=0x1F,
+                        help="enable bits: 1 sub-pixel, 2 uniqueness, 4 LR, 8 median, 16 confidence")
+    parser.add_argument("--uniq-ratio", type=int, default=4)
+    parser.add_argument("--lr-thresh", type=int, default=1)
+    parser.add_argument("--conf-shift", type=int, default=3)
+    parser.add_argument("--plant-rate", type=float, default=0.6)
+    parser.add_argument("--flag-rate", type=float, default=0.03)
+    parser.add_argument("--need", action="append", default=[],
+                        help="extra corner=count that the vectors must hold")
+    parser.add_argument("--job", action="append", default=[],
+                        help="one job as key=value pairs over the options above")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    defaults = {"case": args.case, "width": args.width, "height": args.height,
+                "groups": args.groups, "dmin": args.dmin, "features": args.features,
+                "uniq_ratio": args.uniq_ratio, "lr_thresh": args.lr_thresh,
+                "conf_shift": args.conf_shift}
+    jobs = [parse_job(text, defaults) for text in args.job] or [dict(defaults)]
+    extra = {}
+    for text in args.need:
+        name, _, count = text.partition("=")
+        extra[name] = int(count)
+
+    rng = np.random.default_rng(args.seed)
+    os.makedirs(args.out, exist_ok=True)
+    for number, job in enumerate(jobs):
+        desc = make_desc(job)
+        pixels = desc.width * desc.height
+        if pixels > MAX_BENCH_PIXELS or pixels * desc.levels > MAX_BENCH_ELEMENTS:
+            raise SystemExit("case is larger than the bench arrays")
+        if not cnk_model.check_descriptor(cnk_model.layout(desc)):
+            raise SystemExit("descriptor outside the specification's limits")
+        case = job["case"]
+        sums, invalid, lflag = build(desc, case, rng, args.plant_rate, args.flag_rate)
+        if sums.max() > SUM_MAX or sums.min() < 0:
+            raise SystemExit("a planted sum does not fit in 11 bits")
+        chosen, found, d_right, stats = corners(desc, sums, invalid, lflag)
+
+        # Every corner the case stands for must be present in the vectors
+        needs = dict(CASES[case][3])
+        needs.update(extra)
+        missing = [f"{name} {stats.get(name, 0)} < {count}" for name, count in needs.items()
+                   if stats.get(name, 0) < count]
+        if missing:
+            raise SystemExit(f"job {number} ({case}) lacks corners: {', '.join(missing)}")
+        write_job(os.path.join(args.out, f"job{number}"), desc, sums, invalid, lflag, chosen,
+                  found, d_right)
+        shown = ", ".join(f"{name} {stats[name]}" for name in sorted(needs)) or "no corners asked"
+        print(f"gen_sel job {number}: {case} {desc.width}x{desc.height} dmin {desc.dmin} "
+              f"levels {desc.levels} features {job['features']:#x}: valid {stats['valid']}, "
+              f"unique {stats['unique_code']}, fits {stats['fit']}, right found "
+              f"{stats['right_found']} of {desc.width * desc.height}; {shown}")
+    with open(os.path.join(args.out, "jobs.txt"), "w", encoding="utf-8") as handle:
+        handle.write(f"jobs {len(jobs)}\n")
+
+
+if __name__ == "__main__":
+    main()
