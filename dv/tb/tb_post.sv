@@ -17,6 +17,7 @@ module tb_post;
   localparam int unsigned BANKS = 4;
   localparam int unsigned BANK_CODE_W = 64 + cnk_secded_pkg::secded_check_width(64);
   localparam int unsigned FLIP_PERIOD = 40;
+  localparam int unsigned SECDED_WORD_W = BANK_CODE_W;
 
   logic clk;
   logic rst_n;
@@ -426,9 +427,12 @@ module tb_post;
     if (flips_done < flips) begin
       flips_done++;
     end else begin
-      // Second bit of the same word
-      second_bit = random_range(0, BANK_CODE_W - 2);
-      target_bit = (second_bit >= target_bit) ? second_bit + 1 : second_bit;
+      // Second bit in the same SECDED word
+      second_bit = random_range(0, SECDED_WORD_W - 2);
+      if (second_bit >= target_bit % SECDED_WORD_W) begin
+        second_bit++;
+      end
+      target_bit = target_bit - target_bit % SECDED_WORD_W + second_bit;
       ->flip_now;
       #0;
       doubles_done++;
