@@ -139,6 +139,15 @@ module cnk_axi_mem #(
   logic [31:0] random_state = 32'h1234_5678;
   error_range_t error_ranges[$];
 
+  // Long write stalls: AWREADY and WREADY are low before stall_until, and a
+  // new random stall starts once open_until has passed
+  int unsigned write_open_min_q = 0;
+  int unsigned write_open_max_q = 0;
+  int unsigned write_stall_min_q = 0;
+  int unsigned write_stall_max_q = 0;
+  longint unsigned write_stall_until = 0;
+  longint unsigned write_open_until = 0;
+
   // Transactions in flight
   read_burst_t read_queue[IDS][$];
   write_addr_t write_addr_queue[$];
@@ -183,6 +192,34 @@ module cnk_axi_mem #(
       random_state = 32'h1234_5678;
     end
   endtask
+
+  // Random stretches of open_min..open_max cycles with normal write
+  // backpressure, each followed by stall_min..stall_max cycles with AWREADY
+  // and WREADY low. A stall_max of 0 turns the stretches off.
+  task automatic configure_write_stalls(input int unsigned open_min, input int unsigned open_max,
+                                        input int unsigned stall_min, input int unsigned stall_max);
+    if (open_min > open_max || stall_min > stall_max) begin
+      violation($sformatf(
+                "configure_write_stalls(%0d, %0d, %0d, %0d) out of range",
+                open_min,
+                open_max,
+                stall_min,
+                stall_max
+                ));
+    end
+    write_open_min_q  = open_min;
+    write_open_max_q  = open_max;
+    write_stall_min_q = stall_min;
+    write_stall_max_q = stall_max;
+    write_open_until  = cycle + 64'(pick_latency(open_min, open_max));
+  endtask
+
+  // One stall of AWREADY and WREADY from now, added to any stall under way
+  function automatic void hold_writes(input int unsigned cycles);
+    if (cycle + 64'(cycles) > write_stall_until) begin
+      write_stall_until = cycle + 64'(cycles);
+    end
+  endfunction
 
   task automatic strict_engine_rules(input bit on);
     strict_q = on;
@@ -258,6 +295,14 @@ module cnk_axi_mem #(
 
   function automatic int unsigned pick_latency(input int unsigned low, input int unsigned high);
     return low + (next_random() % (high - low + 1));
+  endfunction
+
+  function automatic bit write_stalled();
+    if (write_stall_max_q != 0 && cycle >= write_open_until && cycle >= write_stall_until) begin
+      write_stall_until = cycle + 64'(pick_latency(write_stall_min_q, write_stall_max_q));
+      write_open_until  = write_stall_until + 64'(pick_latency(write_open_min_q, write_open_max_q));
+    end
+    return cycle < write_stall_until;
   endfunction
 
   function automatic logic [1:0] response_for(input longint unsigned addr,
@@ -503,10 +548,19 @@ module cnk_axi_mem #(
         end
       end
 
-      // Address and data backpressure
-      arready_q <= chance();
-      awready_q <= chance();
-      wready_q  <= chance();
+      // Address and data backpressure. The draws are made in a stall too, so
+      // the random sequence does not depend on the stalls.
+      begin
+        bit stalled;
+        bit awready_draw;
+        bit wready_draw;
+        arready_q <= chance();
+        awready_draw = chance();
+        wready_draw = chance();
+        stalled = write_stalled();
+        awready_q <= awready_draw && !stalled;
+        wready_q  <= wready_draw && !stalled;
+      end
     end
   end
   /* verilator lint_on BLKSEQ */

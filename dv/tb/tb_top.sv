@@ -49,7 +49,7 @@ module tb_top;
   // Bits flipped in a stored word, below the narrowest data width (9)
   localparam int FLIP_BIT_SINGLE = 3;
   localparam int FLIP_BIT_SECOND = 6;
-  localparam int FLIP_TARGETS = 5;
+  localparam int FLIP_TARGETS = 8;
 
   localparam logic [2:0] AXI_SIZE_16 = 3'd4;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
@@ -289,6 +289,7 @@ module tb_top;
   longint ar_presented;
   longint aw_presented;
   bit quiet_at_access;
+  int row_end_stall;
 
   // Port monitor counters
   int reads_open[READ_IDS];
@@ -819,8 +820,10 @@ module tb_top;
            ));
     running.row_next_addr[int'(row)] = high;
     running.map_bytes += high - low;
-    if (high - running.map_base - row * running.map_stride == 2 * running.width)
+    if (high - running.map_base - row * running.map_stride == 2 * running.width) begin
       running.rows_open--;
+      if (row_end_stall > 0 && row % 2 == 1) u_mem.hold_writes(row_end_stall);
+    end
   endfunction
 
   function automatic void report_job(job_record job);
@@ -988,6 +991,9 @@ module tb_top;
       2: return "path buffer (buffer 2, bank 0, granule 0)";
       3: return "row minimum (buffer 2)";
       4: return "disparity rows (bank 1)";
+      5: return "disparity rows (bank 0)";
+      6: return "disparity rows (bank 2)";
+      7: return "disparity rows (bank 3)";
       default: return "unknown";
     endcase
   endfunction
@@ -1024,6 +1030,21 @@ module tb_top;
         we   = u_dut.u_sgm.g_buf[2].u_pbuf.u_min_ram.i_we;
         addr = int'(u_dut.u_sgm.g_buf[2].u_pbuf.u_min_ram.i_addr);
       end
+      5: begin
+        req  = u_dut.u_post.g_bank[0].u_bank.u_ram.i_req;
+        we   = u_dut.u_post.g_bank[0].u_bank.u_ram.i_we;
+        addr = int'(u_dut.u_post.g_bank[0].u_bank.u_ram.i_addr);
+      end
+      6: begin
+        req  = u_dut.u_post.g_bank[2].u_bank.u_ram.i_req;
+        we   = u_dut.u_post.g_bank[2].u_bank.u_ram.i_we;
+        addr = int'(u_dut.u_post.g_bank[2].u_bank.u_ram.i_addr);
+      end
+      7: begin
+        req  = u_dut.u_post.g_bank[3].u_bank.u_ram.i_req;
+        we   = u_dut.u_post.g_bank[3].u_bank.u_ram.i_we;
+        addr = int'(u_dut.u_post.g_bank[3].u_bank.u_ram.i_addr);
+      end
       default: begin
         req  = u_dut.u_post.g_bank[1].u_bank.u_ram.i_req;
         we   = u_dut.u_post.g_bank[1].u_bank.u_ram.i_we;
@@ -1038,6 +1059,9 @@ module tb_top;
       1: u_dut.u_cost.u_left_buffer.g_slot[3].u_ram.u_ram.flip_bit(addr, bit_index);
       2: u_dut.u_sgm.g_buf[2].u_pbuf.g_bank[0].g_granule[0].u_ram.u_ram.flip_bit(addr, bit_index);
       3: u_dut.u_sgm.g_buf[2].u_pbuf.u_min_ram.u_ram.flip_bit(addr, bit_index);
+      5: u_dut.u_post.g_bank[0].u_bank.u_ram.u_ram.flip_bit(addr, bit_index);
+      6: u_dut.u_post.g_bank[2].u_bank.u_ram.u_ram.flip_bit(addr, bit_index);
+      7: u_dut.u_post.g_bank[3].u_bank.u_ram.u_ram.flip_bit(addr, bit_index);
       default: u_dut.u_post.g_bank[1].u_bank.u_ram.u_ram.flip_bit(addr, bit_index);
     endcase
   endtask
@@ -1945,6 +1969,10 @@ module tb_top;
     int ready_pct;
     int mem_seed;
     int sequence_errors;
+    int write_stall_min;
+    int write_stall_max;
+    int write_open_min;
+    int write_open_max;
 
     // Options
     if (!$value$plusargs("vectors=%s", vectors)) begin
@@ -1961,6 +1989,11 @@ module tb_top;
     if (!$value$plusargs("max_cpp=%f", max_cycles_per_pixel)) max_cycles_per_pixel = 0.0;
     if (!$value$plusargs("need_features=%h", need_features)) need_features = '0;
     if (!$value$plusargs("pre_apb=%s", pre_script)) pre_script = "";
+    if (!$value$plusargs("wr_stall_min=%d", write_stall_min)) write_stall_min = 0;
+    if (!$value$plusargs("wr_stall_max=%d", write_stall_max)) write_stall_max = write_stall_min;
+    if (!$value$plusargs("wr_open_min=%d", write_open_min)) write_open_min = 0;
+    if (!$value$plusargs("wr_open_max=%d", write_open_max)) write_open_max = write_open_min;
+    if (!$value$plusargs("wr_stall_row_end=%d", row_end_stall)) row_end_stall = 0;
     apb_log = $test$plusargs("apb_log");
     err_checks = $test$plusargs("err_checks");
     $display(
@@ -1976,14 +2009,12 @@ module tb_top;
     host_rst_n = 1'b1;
     reset_engine("power-up", 1'b1);
 
-    // Vector set, by what this build implements
+    // Descriptor enables the jobs use, which the build must implement
     apb_access(1'b0, REG_FEATURES, '0, features, slverr);
     if (slverr) fail("FEATURES read got PSLVERR");
+    if ((features & need_features) != need_features)
+      fail($sformatf("FEATURES %h lacks bits %h that the jobs enable", features, need_features));
     directory = vectors;
-    if (need_features != 0) begin
-      directory = ((features & need_features) == need_features) ? {vectors, "/built"} : {vectors, "/absent"};
-      $display("FEATURES %h, test needs %h: using %s", features, need_features, directory);
-    end
     if (!file_exists(
             {directory, "/mem.hex"}
         ) || !file_exists(
@@ -2000,6 +2031,12 @@ module tb_top;
     $readmemh({directory, "/expect.hex"}, expected);
     read_checks({directory, "/checks.txt"});
     u_mem.configure(rd_lat_min, rd_lat_max, wr_lat_min, wr_lat_max, ready_pct, mem_seed);
+    if (write_stall_max > 0) begin
+      u_mem.configure_write_stalls(write_open_min, write_open_max, write_stall_min,
+                                   write_stall_max);
+      $display("AWREADY and WREADY low for %0d..%0d cycles after every %0d..%0d open cycles",
+               write_stall_min, write_stall_max, write_open_min, write_open_max);
+    end
     foreach (error_ranges[index]) begin
       u_mem.add_error(64'(error_ranges[index].base), 64'(error_ranges[index].size),
                       error_ranges[index].resp);
@@ -2056,6 +2093,7 @@ module tb_top;
       ar_presented = -1;
       aw_presented = -1;
       quiet_at_access = 1'b0;
+      row_end_stall = 0;
       rst_n = 1'b0;
       rst_q = 1'b1;
       mem_rst_n = 1'b0;
