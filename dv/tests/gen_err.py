@@ -21,8 +21,13 @@ STREAMS = ("left", "right", "lmesh", "rmesh")
 WRITES = ("map", "hist")
 BOUNDARY = 256
 
-# RAM instances the testbench can flip bits in, numbered as in tb_top
-FLIP_TARGETS = {"rect": 0, "cost": 1, "pbuf": 2, "rowmin": 3, "post": 4}
+# RAM instances the testbench can flip bits in, numbered as in tb_top. The
+# post row banks are post0 to post3, and post is bank 1.
+FLIP_TARGETS = {"rect": 0, "cost": 1, "pbuf": 2, "rowmin": 3, "post": 4,
+                "post0": 5, "post1": 4, "post2": 6, "post3": 7}
+# Targets of the campaigns without features, kept so their draws do not move
+PLAIN_TARGETS = ("rect", "cost", "pbuf", "rowmin", "post")
+FEATURE_TARGETS = ("rect", "cost", "pbuf", "rowmin", "post0", "post1", "post2", "post3")
 
 # Interrupt and status bits
 IRQ_DONE_ERROR = 0x3
@@ -47,8 +52,10 @@ def aligned_inside(low, high):
 class Plan:
     """Jobs, the APB script that drives them and the testbench check list."""
 
-    def __init__(self, seed):
+    def __init__(self, seed, features="none"):
         self.seed = seed
+        self.features = features
+        self.feature_rng = np.random.default_rng(seed + 5000)
         self.rng = np.random.default_rng(seed)
         self.allocator = top.Allocator(self.rng)
         self.memory = model.Memory()
@@ -64,6 +71,10 @@ class Plan:
 
     # Jobs
     def job(self, tag, width, height, groups=1, dmin=0, **fields):
+        if self.features == "all":
+            fields = {**top.with_features(self.feature_rng, top.ALL_FEATURES), **fields}
+        elif self.features == "random":
+            fields = {**top.random_features(self.feature_rng), **fields}
         lmesh = fields.pop("lmesh", "identity")
         rmesh = fields.pop("rmesh", "identity")
         job = Job(tag, width, height, groups=groups, dmin=dmin, lmesh=lmesh, rmesh=rmesh, **fields)
@@ -157,7 +168,8 @@ class Plan:
 
     def follower(self, tag):
         """The job that must run bit-exact after the events, through the C driver."""
-        desc = self.job(tag, 64, 8, groups=1)
+        extra = dict(top.ALL_FEATURES) if self.features != "none" else {}
+        desc = self.job(tag, 64, 8, groups=1, **extra)
         self.started(desc, model.CAUSE_OK, "ok")
         self.final.append(desc)
         return desc
@@ -420,7 +432,8 @@ def case_ecc(plan, target):
     job corrupt, and a clean job counts nothing."""
     # Writes to the RAM instance before the one that takes the flip, about
     # four rows into the job
-    skips = {"rect": 12, "cost": 2, "pbuf": 3 * 128, "rowmin": 3 * 128, "post": 128 // 4}
+    skips = {"rect": 12, "cost": 2, "pbuf": 3 * 128, "rowmin": 3 * 128}
+    skips.update({name: 128 // 4 for name in FLIP_TARGETS if name.startswith("post")})
     single = plan.job(0x80, 128, 16, groups=2)
     double = plan.job(0x81, 128, 16, groups=1)
     clean = plan.job(0x82, 96, 12, groups=1)
@@ -441,18 +454,35 @@ def case_ecc(plan, target):
     plan.script.append("ecc_check")
 
 
+def break_descriptor(desc, rng):
+    """One rule of the descriptor check broken, the regions left in place."""
+    rule = int(rng.integers(0, 4))
+    if rule == 0:
+        desc.dmin = model.DISP_LIMIT - desc.levels + 1 + int(rng.integers(0, desc.levels - 1))
+    elif rule == 1:
+        desc.map_stride = 2 * desc.width - model.BEAT_BYTES
+    elif rule == 2:
+        desc.left_base += 8
+    else:
+        desc.watchdog = 0
+    if model.check_descriptor(desc):
+        raise SystemExit(f"job {desc.tag}: the broken descriptor passes the model's check")
+
+
 def case_campaign(plan, jobs):
     """Random jobs with one random event each, two in flight at a time."""
     rng = np.random.default_rng(plan.seed + 1000)
     kinds = ["none", "read", "write", "watchdog", "abort_reads", "abort_writes", "abort_wrong",
              "ecc1", "ecc2"]
+    if plan.features != "none":
+        kinds.append("bad_desc")
     planned = []
     for index in range(jobs):
         tag = 0x90 + index
         kind = kinds[int(rng.integers(0, len(kinds)))]
         width = 128 if kind == "write" else int(rng.choice([64, 96, 128]))
         height = int(rng.integers(8, 17))
-        groups = int(rng.integers(1, 3))
+        groups = int(rng.integers(1, 3 if plan.features == "none" else 4))
         desc = plan.job(tag, width, height, groups=groups, dmin=int(rng.integers(0, 8)))
         event = {"kind": kind, "cause": model.CAUSE_OK, "addr": 0, "aborted": 0, "corrupt": 0}
         if kind == "read":
@@ -473,16 +503,22 @@ def case_campaign(plan, jobs):
             event["cause"] = model.CAUSE_ABORT
             event["aborted"] = 1
         elif kind in ("ecc1", "ecc2"):
-            target = list(FLIP_TARGETS)[int(rng.integers(0, len(FLIP_TARGETS)))]
-            skip = {"rect": width // 16, "cost": 1, "pbuf": 2 * width, "rowmin": 2 * width,
-                    "post": width // 4}[target]
+            targets = PLAIN_TARGETS if plan.features == "none" else FEATURE_TARGETS
+            target = targets[int(rng.integers(0, len(targets)))]
+            skip = {"rect": width // 16, "cost": 1, "pbuf": 2 * width, "rowmin": 2 * width}.get(
+                target, width // 4)
             plan.flip(desc, target, 1 if kind == "ecc1" else 2, skip)
             event["corrupt"] = 1 if kind == "ecc2" else 0
             event["target"] = target
+        elif kind == "bad_desc":
+            break_descriptor(desc, rng)
+            event["cause"] = model.CAUSE_BAD_DESC
         planned.append((desc, event))
         print(f"job {tag:#x}: {width}x{height}, {groups} groups, event {kind}"
               + (f" at {event['addr']:#x}" if event["addr"] else "")
-              + (f" in {event['target']}" if "target" in event else ""))
+              + (f" in {event['target']}" if "target" in event else "")
+              + (f", features {', '.join(top.enabled_features(desc)) or 'none'}"
+                 if plan.features != "none" else ""))
 
     plan.push(planned[0][0])
     if len(planned) > 1:
@@ -499,7 +535,10 @@ def case_campaign(plan, jobs):
             plan.script.append(f"wait_job {desc.tag:02x} writes")
             plan.script.append(f"w 01c {desc.tag ^ 0x40:08x}")
         clean = event["cause"] == model.CAUSE_OK and not event["corrupt"]
-        plan.started(desc, event["cause"], None if clean else "event")
+        if kind == "bad_desc":
+            plan.checks.append(("status", desc.tag, event["cause"]))
+        else:
+            plan.started(desc, event["cause"], None if clean else "event")
         plan.status(desc, event["cause"], event["addr"], corrupt=event["corrupt"],
                     aborted=event["aborted"], check_crc=clean)
         if index + 2 < len(planned):
@@ -513,9 +552,11 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=6, help="jobs of a campaign")
     parser.add_argument("--out", required=True)
+    parser.add_argument("--features", choices=("none", "all", "random"), default="none",
+                        help="feature enables of every job: none, all five, or a random set per job")
     args = parser.parse_args()
 
-    plan = Plan(args.seed)
+    plan = Plan(args.seed, args.features)
     case, _, argument = args.case.partition(":")
     if case == "bus":
         case_bus_error(plan, argument)

@@ -189,7 +189,40 @@ def start_line(desc):
     return "start " + " ".join(str(int(value)) for value in numbers)
 
 
-def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_kind="mid"):
+def enabled_features(desc):
+    return [name for name in FEATURE_BITS if getattr(desc, name)]
+
+
+def describe_result(desc, result, memory, need_effect=False, need_ties=False):
+    """Prints what the job exercises, and stops when a feature test would
+    not see its feature or a tie test has no tie."""
+    if result.map is None:
+        return
+    codes = np.bincount((result.map >> 12).astype(np.int64).ravel(), minlength=16)
+    valid = result.map[(result.map >> 12) < model.CODE_FIRST_INVALID]
+    fraction = int(np.count_nonzero(valid & 15))
+    text = " ".join(f"{code}:{int(count)}" for code, count in enumerate(codes) if count)
+    print(f"job {desc.tag}: codes {text}, {fraction} valid pixels with a fraction")
+    enabled = enabled_features(desc)
+    if need_effect and enabled:
+        plain = model.run_images(desc.copy(**{name: 0 for name in enabled}),
+                                 *model.read_inputs(desc, memory))
+        changed = int(np.count_nonzero(plain.map != result.map))
+        print(f"job {desc.tag}: {', '.join(enabled)} change {changed} of {result.map.size} pixels")
+        if changed == 0:
+            raise SystemExit(f"job {desc.tag}: the enabled features change no pixel")
+    if need_ties:
+        full = model.run_images(desc, *model.read_inputs(desc, memory), keep=True)
+        masked = np.where(full.invalid, 1 << 20, full.sums)
+        best = masked.min(axis=2)
+        tied = int(np.count_nonzero(((masked == best[..., None]).sum(axis=2) > 1) & (best < 1 << 20)))
+        print(f"job {desc.tag}: {tied} pixels with a tied minimum")
+        if tied == 0:
+            raise SystemExit(f"job {desc.tag}: no tied minimum")
+
+
+def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_kind="mid",
+                  need_effect=False, need_ties=()):
     """Run the jobs through the model and write the testbench files into out."""
     os.makedirs(out, exist_ok=True)
     rng = np.random.default_rng(seed)
@@ -218,6 +251,7 @@ def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_ki
         result = model.run_job(desc, final, features=features)
         if result.status.cause != model.CAUSE_OK:
             print(f"job {desc.tag}: model status cause {result.status.cause}")
+        describe_result(desc, result, final, need_effect, desc.tag in need_ties)
         job_text += job_lines(desc, result)
         checks.append(f"status {desc.tag} {result.status.cause}")
         if result.status.cause == model.CAUSE_OK:
@@ -263,20 +297,69 @@ def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_ki
 
 
 # Cases
+def enabled_features_of(job):
+    return [name for name in FEATURE_BITS if job.fields.get(name)]
+
+
 def feature_job(tag, **enables):
     fields = {"uniq_ratio": 4, "lr_thresh": 1, "conf_shift": 2}
     fields.update(enables)
     return Job(tag, 96, 10, groups=2, dmin=0, lmesh="shift:0.25", rmesh="identity", **fields)
 
 
-FEATURE_CASES = {
-    "feat_subpix": {"subpix_en": 1},
-    "feat_unique": {"uniq_en": 1},
-    "feat_lr": {"lr_en": 1},
-    "feat_median": {"median_en": 1},
-    "feat_conf": {"conf_en": 1},
-    "feat_all": {"subpix_en": 1, "uniq_en": 1, "lr_en": 1, "median_en": 1, "conf_en": 1},
+ALL_FEATURES = {name: 1 for name in FEATURE_BITS}
+
+# Jobs of the tie case whose sums must tie at the minimum somewhere
+TIED_JOBS = (55, 56, 57)
+
+FEATURE_SETS = {
+    "subpix": {"subpix_en": 1},
+    "unique": {"uniq_en": 1},
+    "lr": {"lr_en": 1},
+    "median": {"median_en": 1},
+    "conf": {"conf_en": 1},
+    "all": ALL_FEATURES,
 }
+
+FEATURE_CASES = {f"feat_{name}": enables for name, enables in FEATURE_SETS.items()}
+
+# Size, minimum disparity and meshes of the one-feature cases at each range
+RANGE_JOBS = {
+    1: dict(width=160, height=12, dmin=5, lmesh="shift:0.25", rmesh="identity"),
+    2: dict(width=128, height=18, dmin=0, lmesh="rotate:0.5", rmesh="shift:-0.25"),
+    3: dict(width=160, height=24, dmin=1, lmesh="identity", rmesh="shift:0.5"),
+}
+
+
+def random_parameters(rng):
+    """UNIQ_RATIO, LR_THRESH and CONF_SHIFT over their whole fields."""
+    return {"uniq_ratio": int(rng.integers(0, 16)), "lr_thresh": int(rng.integers(0, 4)),
+            "conf_shift": int(rng.integers(0, 16))}
+
+
+def random_features(rng):
+    """A random feature set with random parameters."""
+    fields = {name: int(rng.integers(0, 2)) for name in FEATURE_BITS}
+    fields.update(random_parameters(rng))
+    return fields
+
+
+def with_features(rng, enables):
+    """The given enables with parameters that leave each feature something to do."""
+    fields = {"uniq_ratio": int(rng.integers(1, 3)), "lr_thresh": int(rng.integers(0, 3)),
+              "conf_shift": int(rng.integers(1, 5))}
+    fields.update(enables)
+    return fields
+
+
+def range_feature_job(tag, groups, enables, rng):
+    shape = dict(RANGE_JOBS[groups])
+    return Job(tag, shape.pop("width"), shape.pop("height"), groups=groups, **shape,
+               **with_features(rng, enables))
+
+
+def needed_features(jobs):
+    return sum(bit for name, bit in FEATURE_BITS.items() if any(job.fields.get(name) for job in jobs))
 
 
 def bad_jobs():
@@ -316,6 +399,59 @@ def apply_bad(desc, change):
             setattr(desc, name, row_bytes - 16)
         else:
             setattr(desc, name, value)
+
+
+def feature_case_jobs(case, seed, height_arg, groups_arg):
+    """Jobs of the cases with sub-pixel, uniqueness, left-right, median or
+    confidence enabled, or None for another case."""
+    rng = np.random.default_rng(seed + 7000)
+    name, _, levels = case.rpartition("_r")
+    if name.startswith("feat_") and name[5:] in FEATURE_SETS and levels in ("64", "128", "192"):
+        groups = int(levels) // 64
+        return [range_feature_job(50 + groups, groups, FEATURE_SETS[name[5:]], rng)]
+    if case == "feat_all_1920":
+        return [Job(54, 1920, 4, groups=3, dmin=0, lmesh="shift:0.25", rmesh="shift:-0.25",
+                    **with_features(rng, ALL_FEATURES))]
+    if case == "feat_ties":
+        return [Job(55, 128, 12, groups=1, dmin=4, scene="patch",
+                    **with_features(rng, {"uniq_en": 1, "lr_en": 1})),
+                Job(56, 128, 10, groups=2, dmin=4, scene="patch",
+                    **with_features(rng, {"uniq_en": 1, "lr_en": 1, "conf_en": 1})),
+                Job(57, 128, 12, groups=3, dmin=0, scene="patch", **with_features(rng, ALL_FEATURES)),
+                Job(58, 96, 12, scene="flat", **with_features(rng, {"uniq_en": 1, "lr_en": 1}))]
+    if case == "feat_dmin_limit":
+        return [Job(75, 320, 6, groups=1, dmin=192, **with_features(rng, ALL_FEATURES)),
+                Job(76, 320, 5, groups=2, dmin=128, lmesh="shift", **with_features(rng, ALL_FEATURES)),
+                Job(77, 288, 4, groups=3, dmin=64, rmesh="shift:0.75", **with_features(rng, ALL_FEATURES))]
+    if case == "feat_mesh_outside":
+        return [Job(61, 128, 16, groups=1, lmesh="outside", rmesh="outside:1.2",
+                    **with_features(rng, ALL_FEATURES)),
+                Job(62, 96, 12, groups=2, lmesh="far", rmesh="far:2", **with_features(rng, ALL_FEATURES)),
+                Job(63, 64, 8, groups=3, lmesh="shift:-40", rmesh="shift:20",
+                    **with_features(rng, ALL_FEATURES))]
+    if case == "feat_queue":
+        # Six jobs, so the queue refills behind running jobs of other shapes
+        return [Job(64, 64, 8, groups=1, **with_features(rng, {"subpix_en": 1, "median_en": 1})),
+                Job(65, 160, 12, groups=3, dmin=5, lmesh="shift", **with_features(rng, ALL_FEATURES)),
+                Job(66, 48, 20, groups=2, dmin=40, **with_features(rng, {"uniq_en": 1, "lr_en": 1})),
+                Job(67, 128, 6, groups=1, dmin=100, **with_features(rng, {"conf_en": 1, "lr_en": 1})),
+                Job(68, 96, 10, groups=2, rmesh="rotate:0.5"),
+                Job(69, 16, 4, groups=3, dmin=2, **with_features(rng, ALL_FEATURES))]
+    if case == "feat_traffic":
+        return [Job(70, 128, 12, groups=2, dmin=2, lmesh="shift", rmesh="rotate:0.5", **random_features(rng)),
+                Job(71, 64, 6, groups=1, **random_features(rng)),
+                Job(72, 96, 8, groups=3, dmin=1, **random_features(rng))]
+    if case == "feat_lr_stall":
+        # Left-right check at the widest row and the full range from 0, once
+        # alone and once with every other feature
+        return [Job(73, 1920, height_arg, groups=3, dmin=0, lmesh="shift:0.25", rmesh="identity",
+                    lr_en=1, lr_thresh=int(rng.integers(0, 2))),
+                Job(74, 1920, height_arg, groups=3, dmin=0, lmesh="identity", rmesh="shift:-0.25",
+                    **with_features(rng, ALL_FEATURES))]
+    if case == "perf_feat":
+        return [Job(38, 1920, height_arg, groups=groups_arg, dmin=0, lmesh="shift:0.25", rmesh="shift:-0.25",
+                    **with_features(rng, ALL_FEATURES))]
+    return None
 
 
 def case_jobs(case, height_arg):
@@ -380,18 +516,25 @@ def main():
     parser.add_argument("--case", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--height", type=int, default=32, help="map height of the perf case")
+    parser.add_argument("--height", type=int, default=32, help="map height of the perf cases")
+    parser.add_argument("--groups", type=int, default=3, help="groups of 64 levels of the perf_feat case")
     args = parser.parse_args()
 
     if args.case in FEATURE_CASES:
-        # The testbench picks one set by the FEATURES register
-        enables = FEATURE_CASES[args.case]
-        jobs = [feature_job(50, **enables)]
-        needed = sum(FEATURE_BITS[name] for name in enables)
-        write_vectors(os.path.join(args.out, "built"), jobs, args.seed, model.FEATURES_ALL)
-        write_vectors(os.path.join(args.out, "absent"), jobs, args.seed, model.FEATURES_ALL & ~needed,
-                      traffic=(0, 0))
-        print(f"{args.case}: needs FEATURES {needed:#x}")
+        jobs = [feature_job(50, **FEATURE_CASES[args.case])]
+    else:
+        jobs = feature_case_jobs(args.case, args.seed, args.height, args.groups)
+    if jobs is not None:
+        # The testbench checks that FEATURES holds every enable the jobs use
+        small = all(job.width * job.height <= 4096 for job in jobs)
+        single = len(enabled_features_of(jobs[0])) == 1 and len(jobs) == 1
+        descs = write_vectors(args.out, jobs, args.seed, model.FEATURES_ALL,
+                              need_effect=small and single, need_ties=TIED_JOBS if args.case == "feat_ties" else ())
+        for desc in descs:
+            print(f"job {desc.tag}: {desc.width}x{desc.height}, dmin {desc.dmin}, {desc.groups} groups, "
+                  f"features {', '.join(enabled_features(desc)) or 'none'}, uniq_ratio {desc.uniq_ratio}, "
+                  f"lr_thresh {desc.lr_thresh}, conf_shift {desc.conf_shift}")
+        print(f"{args.case}: needs FEATURES {needed_features(jobs):#04x}")
         return
 
     if args.case == "bad_desc":

@@ -11,6 +11,9 @@ FRAME_HEIGHT = 1280
 TARGET_CYCLES_PER_PIXEL = 3.2
 TARGET_FRAMES_PER_SECOND = 30.0
 TESTS = ("top_perf_1920x32", "top_perf_1920x64")
+# 1920x32 strips with all five features, by groups of 64 levels
+FEATURE_TESTS = (("top_perf_feat_1920x32_r64", 1), ("top_perf_feat_1920x32_r128", 2),
+                 ("top_perf_feat_1920x32", 3))
 
 # Events of the PERF line, in cycles from the first descriptor write
 EVENTS = (
@@ -96,6 +99,25 @@ def main():
                         f"required at most {TARGET_CYCLES_PER_PIXEL}")
     if rate < TARGET_FRAMES_PER_SECOND:
         failures.append(f"{rate:.1f} frame pairs per second, required {TARGET_FRAMES_PER_SECOND:.0f}")
+    # Every feature on, 1920x32 at each range; the limit applies at 192 levels
+    print()
+    print(f"{'1920x32, all five features':48} {'levels':>10} {'cyc/pixel':>10}")
+    for test, groups in FEATURE_TESTS:
+        perf, verdict = read_perf(os.path.join(args.out, test, "run.log"))
+        shape = (int(perf["width"]), int(perf["height"]), int(perf["groups"]))
+        if shape != (FRAME_WIDTH, 32, groups):
+            raise SystemExit(f"{test} ran a {shape[0]}x{shape[1]} job at {64 * shape[2]} levels, "
+                             f"not 1920x32 at {64 * groups}")
+        per_pixel = float(perf["cycles_per_pixel"])
+        print(f"{test:48} {64 * groups:>10} {per_pixel:>10.3f}")
+        if "TEST PASSED" not in verdict:
+            failures.append(f"{test} failed its checks, so its figures are not a result")
+        if int(perf["cause"]) != 0:
+            failures.append(f"{test} ended with cause {perf['cause']}")
+        if groups == 3 and per_pixel > TARGET_CYCLES_PER_PIXEL:
+            failures.append(f"1920x32 strip with all features at {per_pixel:.3f} cycles per pixel, "
+                            f"required at most {TARGET_CYCLES_PER_PIXEL}")
+
     for failure in failures:
         print(f"FAIL {failure}")
     print("performance: " + ("met" if not failures else "not met"))
