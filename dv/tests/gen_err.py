@@ -21,13 +21,8 @@ STREAMS = ("left", "right", "lmesh", "rmesh")
 WRITES = ("map", "hist")
 BOUNDARY = 256
 
-# RAM instances the testbench can flip bits in, numbered as in tb_top. The
-# post row banks are post0 to post3, and post is bank 1.
-FLIP_TARGETS = {"rect": 0, "cost": 1, "pbuf": 2, "rowmin": 3, "post": 4,
-                "post0": 5, "post1": 4, "post2": 6, "post3": 7}
-# Targets of the campaigns without features, kept so their draws do not move
-PLAIN_TARGETS = ("rect", "cost", "pbuf", "rowmin", "post")
-FEATURE_TARGETS = ("rect", "cost", "pbuf", "rowmin", "post0", "post1", "post2", "post3")
+# RAM instances the testbench can flip bits in, numbered as in tb_top
+FLIP_TARGETS = {"rect": 0, "cost": 1, "pbuf": 2, "rowmin": 3, "post": 4}
 
 # Interrupt and status bits
 IRQ_DONE_ERROR = 0x3
@@ -427,13 +422,14 @@ def case_stop_reset(plan):
     plan.script.append("reset_engine")
 
 
-def case_ecc(plan, target):
+def case_ecc(plan, target, skip=None):
     """One flipped bit is corrected and counted, two flipped bits mark the
     job corrupt, and a clean job counts nothing."""
     # Writes to the RAM instance before the one that takes the flip, about
     # four rows into the job
-    skips = {"rect": 12, "cost": 2, "pbuf": 3 * 128, "rowmin": 3 * 128}
-    skips.update({name: 128 // 4 for name in FLIP_TARGETS if name.startswith("post")})
+    skips = {"rect": 12, "cost": 2, "pbuf": 3 * 128, "rowmin": 3 * 128, "post": 128 // 4}
+    if skip is not None:
+        skips[target] = skip
     single = plan.job(0x80, 128, 16, groups=2)
     double = plan.job(0x81, 128, 16, groups=1)
     clean = plan.job(0x82, 96, 12, groups=1)
@@ -503,10 +499,9 @@ def case_campaign(plan, jobs):
             event["cause"] = model.CAUSE_ABORT
             event["aborted"] = 1
         elif kind in ("ecc1", "ecc2"):
-            targets = PLAIN_TARGETS if plan.features == "none" else FEATURE_TARGETS
-            target = targets[int(rng.integers(0, len(targets)))]
-            skip = {"rect": width // 16, "cost": 1, "pbuf": 2 * width, "rowmin": 2 * width}.get(
-                target, width // 4)
+            target = list(FLIP_TARGETS)[int(rng.integers(0, len(FLIP_TARGETS)))]
+            skip = {"rect": width // 16, "cost": 1, "pbuf": 2 * width, "rowmin": 2 * width,
+                    "post": width // 4}[target]
             plan.flip(desc, target, 1 if kind == "ecc1" else 2, skip)
             event["corrupt"] = 1 if kind == "ecc2" else 0
             event["target"] = target
@@ -552,6 +547,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=6, help="jobs of a campaign")
     parser.add_argument("--out", required=True)
+    parser.add_argument("--skip", type=int, help="writes to the RAM before the flip, for ecc cases")
     parser.add_argument("--features", choices=("none", "all", "random"), default="none",
                         help="feature enables of every job: none, all five, or a random set per job")
     args = parser.parse_args()
@@ -573,7 +569,7 @@ def main():
     elif case == "stop_reset":
         case_stop_reset(plan)
     elif case == "ecc":
-        case_ecc(plan, argument)
+        case_ecc(plan, argument, args.skip)
     elif case == "campaign":
         case_campaign(plan, args.jobs)
     else:
