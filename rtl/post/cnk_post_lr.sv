@@ -119,7 +119,9 @@ module cnk_post_lr
   // The ring keeps winner x - dint until the pixel is decided. At that point the
   // newest winner is at most x - DMIN, because every earlier pixel was decided
   // as soon as its winner came, and x - dint >= x - DMIN - R + 1, so the two are
-  // at most 191 columns apart and the ring slot has not been reused.
+  // at most 191 columns apart and the ring slot has not been reused. The next
+  // row's winners start only after its first R - 1 pixels, long after this
+  // row's last pixel was decided.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || i_start) begin
       dec_row_r <= cnk_row_t'(LANE);
