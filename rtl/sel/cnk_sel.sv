@@ -3,8 +3,9 @@
 // consecutive cycles, into one winner with the lowest disparity on ties. The
 // groups wait in a delay line until the winner is known and then make a second
 // pass for the second cost and the winner's neighbours, after which the codes
-// and the sub-pixel offset are applied. The right-view winners are updated
-// from the first delay stage, one window per lane.
+// and the sub-pixel offset are applied, so o_disp follows the pixel's last
+// group by 17 cycles. The right-view winners are updated from the first delay
+// stage, one window per lane.
 module cnk_sel
   import cnk_pkg::*;
   import cnk_sel_pkg::*;

@@ -5,6 +5,10 @@
 // and is given out. At a row end the whole window moves into the drain window,
 // which gives out the remaining columns at one per cycle while the lane's next
 // row starts in the cleared window.
+//
+// A column is given 2 cycles after the last group of its last left pixel
+// entered cnk_sel. At a row end the first drained column follows the row's
+// last group by 3 cycles and the others come on the cycles after it.
 module cnk_sel_rwin
   import cnk_pkg::*;
   import cnk_sel_pkg::*;
