@@ -1,14 +1,15 @@
 // Right-view winners of one lane. Entry j of the window holds right column
 // x - DMIN - j while left pixel x is in flight, so group g always updates
-// entries 64g to 64g + 63 with its own sums and the window moves by one entry
-// after each pixel's last group. Entry R - 1 has then seen its last candidate
-// and is given out. At a row end the whole window moves into the drain window,
-// which gives out the remaining columns at one per cycle while the lane's next
-// row starts in the cleared window.
+// entries 64g to 64g + 63, and after the pixel's last group entry R - 1 is
+// final and given out as the window moves by one. At a row end the window is
+// copied into the drain window, which gives the remaining columns at one per
+// cycle while the lane's next row starts in the cleared window.
 //
 // A column is given 2 cycles after the last group of its last left pixel
 // entered cnk_sel. At a row end the first drained column follows the row's
-// last group by 3 cycles and the others come on the cycles after it.
+// last group by 3 cycles and the others come on the cycles after it. Both
+// assume, as the slot schedule gives, that a lane's pixels are at least two
+// cycles apart, and the assertions below check it.
 module cnk_sel_rwin
   import cnk_pkg::*;
   import cnk_sel_pkg::*;
