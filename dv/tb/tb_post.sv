@@ -16,7 +16,7 @@ module tb_post;
   localparam int unsigned FOUND_BIT = 8;
   localparam int unsigned BANKS = 4;
   localparam int unsigned BANK_CODE_W = 64 + cnk_secded_pkg::secded_check_width(64);
-  localparam int unsigned FLIP_PERIOD = 40;
+  localparam int unsigned FLIP_PERIOD = 10;
   localparam int unsigned SECDED_WORD_W = BANK_CODE_W;
 
   logic clk;
