@@ -31,6 +31,8 @@ module tb_sel;
   int unsigned lane_b_delay;
   int unsigned clear_after;
   int unsigned clear_gap;
+  bit reset_mid;
+  bit release_reset;
   int unsigned jobs;
 
   // Job
@@ -328,7 +330,7 @@ module tb_sel;
     end
     if (quiet) begin
       if (disp.valid || rwin[LANE_A].valid || rwin[LANE_B].valid) begin
-        fail("o_disp or o_rwin valid after i_clear", 0, 1);
+        fail("o_disp or o_rwin valid after i_clear or reset", 0, 1);
       end
       return;
     end
@@ -344,7 +346,7 @@ module tb_sel;
   always @(negedge clk) begin
     if (selected) begin
       cycle <= cycle + 1;
-      if (rst_n && !failed) begin
+      if ((rst_n || quiet) && !failed) begin
         check_outputs();
       end
       if (rst_n && !failed && feeding) begin
@@ -483,6 +485,7 @@ module tb_sel;
       if (!$value$plusargs("lane_b_delay=%d", lane_b_delay)) lane_b_delay = 0;
       if (!$value$plusargs("clear_after=%d", clear_after)) clear_after = 0;
       if (!$value$plusargs("clear_gap=%d", clear_gap)) clear_gap = 0;
+      reset_mid = $test$plusargs("reset_mid");
       if (gap_pct > 90) gap_pct = 90;
       void'($urandom(seed));
       read_jobs();
@@ -491,18 +494,25 @@ module tb_sel;
   end
 
   // With +clear_after the first job ends in a clear once that many pixels
-  // were issued, and the following jobs must still be bit-exact.
+  // were issued, or with +reset_mid in a reset, and the following jobs must
+  // still be bit-exact. After a reset the next job starts in the first cycle
+  // out of reset.
   task automatic run_jobs();
     longint limit;
     bit cut;
     int unsigned checked_jobs;
-    checked_jobs = 0;
-    disp_latency = -1;
+    checked_jobs  = 0;
+    disp_latency  = -1;
+    release_reset = 1'b0;
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
     for (job = 0; job < jobs; job++) begin
       cut = (job == 0) && (clear_after > 0) && (jobs > 1);
       @(negedge clk);
+      if (release_reset) begin
+        rst_n <= 1'b1;
+        release_reset = 1'b0;
+      end
       load_job();
       reset_job();
       checking = 1'b1;
@@ -532,16 +542,29 @@ module tb_sel;
               job, width, height, dmin, levels, cycle - job_start, disp_latency, right_slowest);
         end
       end else if (!failed) begin
-        $display("tb_sel job %0d: cleared after %0d of %0d pixels", job, issued, pixels);
+        if (reset_mid) begin
+          $display("tb_sel job %0d: reset after %0d of %0d pixels", job, issued, pixels);
+        end else begin
+          $display("tb_sel job %0d: cleared after %0d of %0d pixels", job, issued, pixels);
+        end
       end
-      clear <= 1'b1;
+
+      // Clear or reset, after which the unit must be idle from the next cycle
       checking = 1'b0;
-      @(negedge clk);
-      clear <= 1'b0;
-      // The cycle after the clear the unit must be idle
-      @(negedge clk);
-      quiet = 1'b1;
-      repeat (clear_gap) @(negedge clk);
+      if (cut && reset_mid) begin
+        rst_n <= 1'b0;
+        repeat (2) @(negedge clk);
+        quiet = 1'b1;
+        repeat (RESET_CYCLES + clear_gap) @(negedge clk);
+        release_reset = 1'b1;
+      end else begin
+        clear <= 1'b1;
+        @(negedge clk);
+        clear <= 1'b0;
+        @(negedge clk);
+        quiet = 1'b1;
+        repeat (clear_gap) @(negedge clk);
+      end
       if (failed) begin
         break;
       end
