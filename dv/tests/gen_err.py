@@ -515,9 +515,24 @@ def case_campaign(plan, jobs):
               + (f", features {', '.join(top.enabled_features(desc)) or 'none'}"
                  if plan.features != "none" else ""))
 
-    plan.push(planned[0][0])
-    if len(planned) > 1:
-        plan.push(planned[1][0])
+    # Two jobs in flight. A bad descriptor gets its status as soon as it is
+    # taken, so it is pushed only once every job before it has been handled,
+    # and nothing goes behind it until it is handled too. Otherwise its
+    # interrupt and error log entry would mix with its neighbours'.
+    queue = {"next": 0, "open": 0}
+
+    def fill():
+        while queue["next"] < len(planned) and queue["open"] < 2:
+            bad = planned[queue["next"]][1]["kind"] == "bad_desc"
+            if bad and queue["open"] > 0:
+                break
+            plan.push(planned[queue["next"]][0])
+            queue["next"] += 1
+            queue["open"] += 1
+            if bad:
+                break
+
+    fill()
     for index, (desc, event) in enumerate(planned):
         kind = event["kind"]
         if kind == "abort_reads":
@@ -536,8 +551,8 @@ def case_campaign(plan, jobs):
             plan.started(desc, event["cause"], None if clean else "event")
         plan.status(desc, event["cause"], event["addr"], corrupt=event["corrupt"],
                     aborted=event["aborted"], check_crc=clean)
-        if index + 2 < len(planned):
-            plan.push(planned[index + 2][0])
+        queue["open"] -= 1
+        fill()
     plan.script.append("ecc_check")
 
 
