@@ -18,7 +18,7 @@ module tb_post;
   localparam int unsigned GRANULES = 2;
   localparam int unsigned GRANULE_CODE_W = 32 + cnk_secded_pkg::secded_check_width(32);
   localparam int unsigned BANK_CODE_W = GRANULES * GRANULE_CODE_W;
-  localparam int unsigned FLIP_PERIOD = 40;
+  localparam int unsigned FLIP_PERIOD = 10;
   localparam int unsigned SECDED_WORD_W = GRANULE_CODE_W;
 
   logic clk;
