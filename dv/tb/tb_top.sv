@@ -1028,9 +1028,9 @@ module tb_top;
         addr = int'(u_dut.u_sgm.g_buf[2].u_pbuf.u_min_ram.i_addr);
       end
       default: begin
-        req  = u_dut.u_post.g_bank[1].u_bank.u_ram.i_req;
-        we   = u_dut.u_post.g_bank[1].u_bank.u_ram.i_we;
-        addr = int'(u_dut.u_post.g_bank[1].u_bank.u_ram.i_addr);
+        req  = u_dut.u_post.u_rows.g_granule[0].u_ram.i_req;
+        we   = u_dut.u_post.u_rows.g_granule[0].u_ram.i_we;
+        addr = int'(u_dut.u_post.u_rows.g_granule[0].u_ram.i_addr);
       end
     endcase
   endfunction
@@ -1041,7 +1041,7 @@ module tb_top;
       1: u_dut.u_cost.u_left_buffer.g_slot[3].u_ram.u_ram.flip_bit(addr, bit_index);
       2: u_dut.u_sgm.g_buf[2].u_pbuf.g_bank[0].g_granule[0].u_ram.u_ram.flip_bit(addr, bit_index);
       3: u_dut.u_sgm.g_buf[2].u_pbuf.u_min_ram.u_ram.flip_bit(addr, bit_index);
-      default: u_dut.u_post.g_bank[1].u_bank.u_ram.u_ram.flip_bit(addr, bit_index);
+      default: u_dut.u_post.u_rows.g_granule[0].u_ram.u_ram.flip_bit(addr, bit_index);
     endcase
   endtask
 
