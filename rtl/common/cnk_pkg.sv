@@ -125,7 +125,7 @@ package cnk_pkg;
   localparam int unsigned FEAT_MEDIAN = 3;
   localparam int unsigned FEAT_CONF = 4;
   localparam int unsigned FEAT_W = 5;
-  localparam logic [FEAT_W-1:0] FEATURES_BUILT = 5'b00000;
+  localparam logic [FEAT_W-1:0] FEATURES_BUILT = 5'b11111;
 
   // ECC event sources, one counter pair each
   localparam int unsigned ECC_RECT_L = 0;
