@@ -38,10 +38,12 @@ Findings on the plan
      - critical
      - Four post rows, per-column credits, two winner windows per lane and
        per-row output.
-     - The left-right check is not built yet, so the deadlock case itself
-       cannot run. The four banks, credits and per-row output are exercised
-       by ``post_stall_long``, ``post_lane_b_late`` and every top-level
-       test; these pass. Open until the check is built.
+     - Left-right check on at 1920 wide and 192 levels from minimum
+       disparity 0, with AWREADY and WREADY held low for long random
+       stretches (``top_feat_lr_stall``) and for 14,000 cycles as both
+       lanes reach a row end (``top_feat_lr_stall_row_end``), and all five
+       features at 1920 wide (``top_feat_all_1920``), each bit-exact.
+       ``top_perf_feat_1920x32`` checks that the wait costs no slots.
    * - 3
      - The windows keep the previous row's columns, so the first two pixels
        of every row use stale data.
