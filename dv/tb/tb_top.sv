@@ -49,7 +49,7 @@ module tb_top;
   // Bits flipped in a stored word, below the narrowest data width (9)
   localparam int FLIP_BIT_SINGLE = 3;
   localparam int FLIP_BIT_SECOND = 6;
-  localparam int FLIP_TARGETS = 5;
+  localparam int FLIP_TARGETS = 6;
 
   localparam logic [2:0] AXI_SIZE_16 = 3'd4;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
@@ -990,7 +990,8 @@ module tb_top;
       1: return "cost line buffer (left, slot 3)";
       2: return "path buffer (buffer 2, bank 0, granule 0)";
       3: return "row minimum (buffer 2)";
-      4: return "disparity rows (bank 1)";
+      4: return "post row array (granule 0)";
+      5: return "post row array (granule 1)";
       default: return "unknown";
     endcase
   endfunction
@@ -1027,6 +1028,11 @@ module tb_top;
         we   = u_dut.u_sgm.g_buf[2].u_pbuf.u_min_ram.i_we;
         addr = int'(u_dut.u_sgm.g_buf[2].u_pbuf.u_min_ram.i_addr);
       end
+      5: begin
+        req  = u_dut.u_post.u_rows.g_granule[1].u_ram.i_req;
+        we   = u_dut.u_post.u_rows.g_granule[1].u_ram.i_we;
+        addr = int'(u_dut.u_post.u_rows.g_granule[1].u_ram.i_addr);
+      end
       default: begin
         req  = u_dut.u_post.u_rows.g_granule[0].u_ram.i_req;
         we   = u_dut.u_post.u_rows.g_granule[0].u_ram.i_we;
@@ -1041,6 +1047,7 @@ module tb_top;
       1: u_dut.u_cost.u_left_buffer.g_slot[3].u_ram.u_ram.flip_bit(addr, bit_index);
       2: u_dut.u_sgm.g_buf[2].u_pbuf.g_bank[0].g_granule[0].u_ram.u_ram.flip_bit(addr, bit_index);
       3: u_dut.u_sgm.g_buf[2].u_pbuf.u_min_ram.u_ram.flip_bit(addr, bit_index);
+      5: u_dut.u_post.u_rows.g_granule[1].u_ram.u_ram.flip_bit(addr, bit_index);
       default: u_dut.u_post.u_rows.g_granule[0].u_ram.u_ram.flip_bit(addr, bit_index);
     endcase
   endtask

@@ -23,6 +23,9 @@ BOUNDARY = 256
 
 # RAM instances the testbench can flip bits in, numbered as in tb_top
 FLIP_TARGETS = {"rect": 0, "cost": 1, "pbuf": 2, "rowmin": 3, "post": 4}
+# Granule 1 of the post row array, kept out of the campaign draws so that
+# they stay as they were
+ECC_ONLY_TARGETS = {"post_hi": 5}
 
 # Interrupt and status bits
 IRQ_DONE_ERROR = 0x3
@@ -124,7 +127,8 @@ class Plan:
         return address
 
     def flip(self, desc, target, bits, skip):
-        self.flips.append((desc.tag, FLIP_TARGETS[target], bits, skip))
+        number = FLIP_TARGETS.get(target, ECC_ONLY_TARGETS.get(target))
+        self.flips.append((desc.tag, number, bits, skip))
 
     # Script pieces
     def push(self, desc):
@@ -427,7 +431,8 @@ def case_ecc(plan, target, skip=None):
     job corrupt, and a clean job counts nothing."""
     # Writes to the RAM instance before the one that takes the flip, about
     # four rows into the job
-    skips = {"rect": 12, "cost": 2, "pbuf": 3 * 128, "rowmin": 3 * 128, "post": 128 // 4}
+    skips = {"rect": 12, "cost": 2, "pbuf": 3 * 128, "rowmin": 3 * 128, "post": 128 // 4,
+             "post_hi": 128 // 4}
     if skip is not None:
         skips[target] = skip
     single = plan.job(0x80, 128, 16, groups=2)
