@@ -4,13 +4,26 @@
 import argparse
 import os
 import random
+import re
 
-# Widths from the specification: six sources, 16-bit saturating counters, and
-# event counts of up to 31 per source and cycle on the counter inputs
+REPO = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+
+def package_width(name):
+    """A width of cnk_pkg, so that the vectors pack like the bench's inputs."""
+    with open(os.path.join(REPO, "rtl", "common", "cnk_pkg.sv"), encoding="utf-8") as handle:
+        match = re.search(rf"localparam int unsigned {name} = (\d+);", handle.read())
+    if not match:
+        raise SystemExit(f"gen_safe: {name} not found in cnk_pkg")
+    return int(match.group(1))
+
+
+# Six sources with 16-bit saturating counters, and event counts per source and
+# cycle up to what the event field of the counter inputs holds
 SOURCES = 6
 COUNT_MAX = (1 << 16) - 1
-EVENT_MAX = 31
-EVENT_W = 5
+EVENT_W = package_width("ECC_EVT_W")
+EVENT_MAX = (1 << EVENT_W) - 1
 
 
 class Counters:
@@ -32,7 +45,8 @@ class Counters:
 
 def many():
     """Event count that is above 7 most of the time."""
-    return random.choice([0, 1, 7, 8, 9, 15, 16, 23, 30, 31, random.randint(8, EVENT_MAX)])
+    return random.choice([0, 1, 7, 8, 9, 15, 16, 23, 30, 31, EVENT_MAX - 1, EVENT_MAX,
+                          random.randint(8, EVENT_MAX)])
 
 
 def burst_case(cycles):
