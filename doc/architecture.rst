@@ -247,34 +247,24 @@ the share of the macro bits that hold a code bit, depth and width together.
      - fakeram7_2048x39
      - 1 per path, 3
      - 34%
-   * - post disparity rows, 4 banks (as built)
-     - 480 x 72, one (72,64)
-     - fakeram7_256x32, 2 rows of 3
-     - 6 per bank, 24
-     - 70%
-   * - post disparity rows, 4 banks (recommended)
-     - 240 x 156, four (39,32), words of 8 pixels
-     - fakeram7_256x32
-     - 5 per bank, 20
-     - 91%
-   * - sel right-view winners, per lane (recommended)
-     - a window of 192 columns in flops, 192 x 20 bits
-     - none
-     - 0
-     -
+   * - post disparity rows, 4 banks in one array
+     - 1920 x 78, two (39,32), words of 4 pixels
+     - fakeram7_2048x39
+     - 2
+     - 94%
 
-All together the engine holds 197 fakeram7_2048x39 and 84 fakeram7_256x32
-macros as built, 281 in all.
+All together the engine holds 199 fakeram7_2048x39 and 60 fakeram7_256x32
+macros, 259 in all.
 
 The row minimum is the one poor fit. It is read at column x + 1 by the up-right
 path and at column x by the other two, so the three paths cannot share a word,
 and a 1920-deep array has no narrower macro of that depth. Tiling it from
 64-deep macros would take 30 of them for a smaller footprint gain than the halos
-cost. For the right-view winners of cnk_sel we assume 20 bits per column (an
-11-bit sum, an 8-bit level and a valid bit). A window of the last 192 columns
-per lane stays below 4,096 bits and in flops, which also suits its 64 updates
-per cycle. A full-row array would instead be 1920 x 26 bits with a (26,20) word
-on one fakeram7_2048x39 per lane.
+cost. The right-view winners of cnk_sel stay in flops. Each lane keeps a
+shift window of 192 columns with a found bit, an 11-bit sum and an 8-bit level
+(3,840 bits), and a drain window of 192 found bits and levels (1,728 bits).
+Every group updates 64 entries of the window in one cycle, which no
+single-port RAM can do.
 
 The path buffer holds one row per upper path. Each cycle reads one group bank
 and writes back a result read L cycles earlier, with L mod 3 = 1, so the read
@@ -314,6 +304,11 @@ synthesis.
      - 233,208
      - 581,363
      - 165
+   * - cnk_post
+     - 1
+     - 111,131
+     - 20,624
+     - 2
    * - cnk_wdma
      - 1
      - 99,286
@@ -329,11 +324,11 @@ synthesis.
      - 85,163
      - 8,905
      - 0
-   * - cnk_post
+   * - cnk_sel
      - 1
-     - 51,226
-     - 14,696
-     - 24
+     - 82,044
+     - 10,880
+     - 0
    * - cnk_rect
      - 2
      - 35,702
@@ -341,7 +336,7 @@ synthesis.
      - 16
    * - cnk_csr
      - 1
-     - 31,414
+     - 31,406
      - 3,645
      - 0
    * - cnk_rdma
@@ -354,35 +349,31 @@ synthesis.
      - 7,195
      - 908
      - 0
-   * - cnk_sel
-     - 1
-     - 4,430
-     - 454
-     - 0
 
 The figures are per copy and the area includes the macros. The cell counts and
-areas are those of Yosys, before the resizer, which resized 948 cells in
-``cnk_sgm``, ``cnk_cost``, ``cnk_post`` and ``cnk_rect`` and added no buffers.
-In all the engine has 1,187,390 standard cells and 281 macros (689,295 um2 of
-the 831,967 um2 total). The worst setup slack is +204 ps, on the chip enable
-of path buffer macros in ``cnk_sgm``. Its register holds the write enable of
-one bank, and because the three upper paths write the same bank in the same
-cycle, synthesis merges their three copies into one flop with 64 loads.
+areas are those of Yosys, before the resizer. In all the engine has 1,324,901
+standard cells and 259 macros (687,749 um2 of the 848,321 um2 total). The
+worst setup slack is +204 ps, on the chip enable of path buffer macros in
+``cnk_sgm``. Its register holds the write enable of one bank, and because the
+three upper paths write the same bank in the same cycle, synthesis merges
+their three copies into one flop with 64 loads. The worst hold slack before
+the clock tree is -9 ps, from an input port straight into a ``cnk_rdma`` flop,
+and has no meaning until the clock tree is built.
 
-With ``SYNTH_JOBS=3`` a ``make synth`` run took 14 min 23 s of wall time on
-an 8-core machine shared with other work. Its largest process peaked at
-3.3 GB, and the largest Yosys run (``cnk_dsi``) at 2.4 GB.
+With ``SYNTH_JOBS=3`` a ``make synth`` run took 12 min 47 s of wall time on
+an 8-core machine, and its largest process peaked at 3.7 GB.
 
-``make pnr`` takes the engine unit by unit, every block from one config and
-the one SDC. A whole-engine layout is out of reach, since 60,000 cells already
-take 18 GB. A smaller ``MAX_WIDTH`` would shrink the RAM depths and little
-else, because the big units owe their size to the 64-disparity datapath.
-``cnk_csr``, ``cnk_safe``, ``cnk_rdma``, ``cnk_rect`` and ``cnk_sel`` are below
-40,000 cells at full size and go whole. ``cnk_dsi``, ``cnk_sgm``, ``cnk_wdma``,
-``cnk_cost``, ``cnk_mesh`` and ``cnk_post`` are above it at any width and have
-to be split below the unit level. Their submodule sizes have not been
-measured, and ``cnk_dsi`` may not split below 40,000 cells without changes to
-its RTL.
+``make pnr`` will take the engine unit by unit, every block from one config
+and the one SDC. A whole-engine layout is out of reach at 1.3 million cells,
+since 60,000 cells already take 18 GB. A smaller ``MAX_WIDTH`` would shrink
+the RAM depths and little else, because the big units owe their size to the
+64-disparity datapath, the 192-column winner windows and the per-lane post
+buffers, none of which depend on the width. ``cnk_csr``, ``cnk_safe``,
+``cnk_rdma`` and ``cnk_rect`` are below 40,000 cells at full size and go
+whole. ``cnk_dsi``, ``cnk_sgm``, ``cnk_post``, ``cnk_wdma``, ``cnk_cost``,
+``cnk_mesh`` and ``cnk_sel`` are above it and have to be split below the unit
+level. Their submodule sizes have not been measured, and ``cnk_dsi`` may not
+split below 40,000 cells without changes to its RTL.
 
 Budget of a 1920x32 job at 192 levels
 -------------------------------------

@@ -25,9 +25,11 @@ separate scalar implementation written with plain loops (rectification, cost
 volume, every path, selection with every feature on, right-view winners and the
 whole job), against the CRC-32 check value, against known shifts and constant
 disparities, and against every descriptor limit on both sides. The
-floating-point SGM in ``dv/model/float_sgm.py`` and the bad-pixel metric check
-the accuracy on synthetic slanted planes. Test inputs are made at test time
-from fixed seeds by ``dv/model/cnk_inputs.py``.
+floating-point SGM in ``dv/model/float_sgm.py``, written from the
+specification without the model's code, and the bad-pixel metric measure the
+accuracy on the scene set of ``make accuracy``, whose scenes come from
+``dv/model/scenes.py`` with parameters in ``dv/tests/cases``. Other test
+inputs are made at test time from fixed seeds by ``dv/model/cnk_inputs.py``.
 
 Testbench components
 --------------------
@@ -86,27 +88,47 @@ Test lists
      - tb_sgm
      - path sums bit-exact with random empty slots and full slots, all
        ranges, widths 16 to 1920, ECC correction in the path buffer
+   * - sel.tests
+     - tb_sel
+     - winners, codes, uniqueness, confidence and sub-pixel offsets of every
+       pixel, and every right-view winner with its order and deadline,
+       bit-exact from crafted path sums that hit each corner on purpose
+       (group boundaries, offsets of -8 and +8, ties, narrow rows)
    * - post.tests
      - tb_post
-     - selection and output pixels bit-exact, ties, row order and credits
+     - cnk_sel and cnk_post together: output pixels bit-exact with every
+       feature combination, left-right thresholds 0 to 3, median at heights
+       1 and 2 and width 16, code priority, ties, row order, credits, long
+       output stalls and ECC errors in the row array
    * - safe.tests
      - tb_safe
      - ECC counters of every source against the register rules, with up to
-       31 events of one source in a cycle, saturation and clears that meet
+       63 events of one source in a cycle, saturation and clears that meet
        new events
    * - top.tests
      - tb_top
      - whole jobs bit-exact on map, histogram, CRCs and status across
        ranges, minimum disparities, sizes, meshes, latency and backpressure,
-       queued jobs, the zoom-then-latency case and reset in mid-frame
+       queued jobs, the zoom-then-latency case and reset in mid-frame; every
+       feature alone and all five at 64, 128 and 192 levels, ties with
+       uniqueness and the left-right check, minimum disparity plus range of
+       256, outside meshes and queues of mixed feature sets; the left-right
+       wait against long AWREADY and WREADY stalls
    * - err.tests
      - tb_top
      - error responses, watchdog, abort, drain time-out, ECC injection and
-       random event campaigns, each followed by a bit-exact job
+       random event campaigns with and without random feature sets, each
+       followed by a bit-exact job
    * - perf.tests
      - tb_top
      - 1920x32 and 1920x64 strips at 192 levels with 200 cycles of latency
-       and random backpressure; ``dv/tests/perf.py`` derives the frame rate
+       and random backpressure, and 1920x32 with all five features at 64,
+       128 and 192 levels; ``dv/tests/perf.py`` derives the frame rate
+   * - accuracy.tests
+     - tb_top
+     - one 160x32 scene at 64 levels with every feature on, bit-exact, then
+       the bad-pixel rate and the agreement with the float SGM of the
+       engine's own map against the limits of ``make accuracy``
 
 Every failing test that is not yet fixed is named in
 ``dv/tests/known_failures.txt`` and in the known-issues list of the README.
@@ -186,6 +208,3 @@ Not yet in place
 ----------------
 
 Coverage collection and formal proofs are not set up.
-Accuracy against the floating-point SGM is checked on the model only, because
-the sub-pixel, uniqueness, left-right, median and confidence stages are not
-built in the RTL.
