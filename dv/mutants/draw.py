@@ -13,7 +13,7 @@ import tempfile
 REPO = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(REPO, "dv", "mutants", "mutants.tsv")
 UNITS = ["csr", "rdma", "mesh", "rect", "cost", "dsi", "sgm", "sel", "post", "wdma", "safe"]
-COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "outcome", "reason"]
 
 # Fixed operator list, in the order they are tried on a line
 OPERATORS = [
@@ -503,7 +503,7 @@ def main():
         new_rows.append({
             "id": str(next_id), "unit": path.split("/")[1], "file": path, "line": str(number),
             "class": kind, "operator": operator, "old": entry["text"].strip(),
-            "new": new.strip(), "test": default_test(path), "waiver": "",
+            "new": new.strip(), "test": default_test(path), "outcome": "", "reason": "",
         })
         next_id += 1
 
@@ -511,8 +511,8 @@ def main():
         if not rows:
             handle.write("# Deliberate test bugs, each applied only to a copy of the tree by "
                          "dv/mutants/run.py.\n")
-            handle.write("# Rows are drawn by dv/mutants/draw.py; the test column is then set "
-                         "per row, and a waiver needs a reason.\n")
+            handle.write("# Rows are drawn by dv/mutants/draw.py. The test column is then set "
+                         "per row, and an outcome of waived or equivalent needs a reason.\n")
             handle.write("\t".join(COLUMNS) + "\n")
         handle.write(f"# draw seed {args.seed}: {args.control} control and {args.data} data lines, "
                      f"{len(pool['control'])} and {len(pool['data'])} candidates\n")

@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
-"""Apply each row of the mutant table to a copy of the tree, build its bench and run its test."""
+"""Apply each row of the mutant table to a copy of the tree, build its bench and run its test.
+
+A row marked equivalent runs its reset miter proof (prove.py) instead of the test.
+"""
 
 import argparse
 import concurrent.futures
@@ -15,10 +18,12 @@ import time
 REPO = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import draw  # noqa: E402
+import prove  # noqa: E402
 
 # How far from its recorded number a row's line is looked for
 SEARCH_WINDOW = 60
 MAX_WAIVERS = 2
+OUTCOMES = ("", "waived", "equivalent")
 COPY_FOLDERS = ["rtl", "dv", "sw"]
 C_SOURCES = ["sw/cnk_driver.c", "dv/tb/cnk_dpi_hal.c", "dv/tb/cnk_sequences.c"]
 
@@ -165,10 +170,20 @@ def main():
     _, rows = draw.read_table(args.table)
     if not rows:
         raise SystemExit(f"{args.table} has no rows")
+    for row in rows:
+        if row["outcome"] not in OUTCOMES:
+            raise SystemExit(f"row {row['id']}: unknown outcome '{row['outcome']}'")
+        if row["outcome"] and not row["reason"].strip():
+            raise SystemExit(f"row {row['id']}: outcome {row['outcome']} without a reason")
+    waivers = [row for row in rows if row["outcome"] == "waived"]
+    proofs = prove.read_proofs()
+    for row in rows:
+        if row["outcome"] == "equivalent" and row["id"] not in proofs:
+            raise SystemExit(f"row {row['id']} is marked equivalent but has no line in {prove.PROOFS}")
     if args.only:
         wanted = set(args.only.split(","))
         rows = [row for row in rows if row["id"] in wanted]
-    for tool in ("verilator",):
+    for tool in ("verilator", "yosys", "sby"):
         if not shutil.which(tool):
             raise SystemExit(f"missing tool: {tool}")
     scratch = os.path.abspath(args.build)
@@ -183,7 +198,7 @@ def main():
     outcome = {}
     numbers = {}
     for row in rows:
-        if row["test"] not in tests:
+        if row["test"] not in tests and row["outcome"] != "equivalent":
             outcome[row["id"]] = ("no such test", row["test"])
             continue
         number = locate(row)
@@ -195,7 +210,8 @@ def main():
 
     # Unmutated bench builds: each named test must pass there first, and its
     # time sets the wall-clock limit of the mutant runs
-    benches = sorted({tests[row["test"]]["bench"] for row in rows if row["id"] in numbers})
+    simulated = [row for row in rows if row["id"] in numbers and row["outcome"] != "equivalent"]
+    benches = sorted({tests[row["test"]]["bench"] for row in simulated})
     base = {}
 
     def baseline(bench):
@@ -224,12 +240,16 @@ def main():
         say(f"base   {name} {verdict} in {seconds:.0f} s")
         return name, verdict, detail, seconds
 
-    names = sorted({row["test"] for row in rows if row["id"] in numbers})
+    names = sorted({row["test"] for row in simulated})
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs * args.build_jobs)) as pool:
         for name, verdict, detail, seconds in pool.map(reference_run, names):
             reference[name] = (verdict, detail, seconds)
 
     def mutant(row):
+        if row["outcome"] == "equivalent":
+            folder = os.path.join(scratch, f"m{int(row['id']):03d}")
+            verdict, detail, seconds = prove.prove(row, numbers[row["id"]], proofs[row["id"]], folder)
+            return row["id"], (verdict, detail), 0.0, seconds
         test = tests[row["test"]]
         verdict, detail, seconds = reference[row["test"]]
         if verdict != "passed":
@@ -250,26 +270,31 @@ def main():
         result = {"failed": "killed", "passed": "survived", "time-out": "time-out"}.get(verdict, "error")
         return row["id"], (result, detail), build_seconds, run_seconds
 
+    # Proofs start first
     runnable = [row for row in rows if row["id"] in numbers]
+    runnable.sort(key=lambda row: row["outcome"] != "equivalent")
+    proved = {row["id"] for row in runnable if row["outcome"] == "equivalent"}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for row_id, result, build_seconds, run_seconds in pool.map(mutant, runnable):
             outcome[row_id] = result
-            say(f"mutant {row_id:>3} {result[0]} (build {build_seconds:.0f} s, test {run_seconds:.0f} s)"
-                f"{': ' + result[1] if result[1] else ''}")
+            if row_id in proved:
+                timing = f"proof {run_seconds:.0f} s"
+            else:
+                timing = f"build {build_seconds:.0f} s, test {run_seconds:.0f} s"
+            say(f"mutant {row_id:>3} {result[0]} ({timing}){': ' + result[1] if result[1] else ''}")
 
     # Outcome table
     lines = ["\t".join(["id", "unit", "file", "line", "class", "operator", "test", "outcome", "detail"])]
     failures = 0
     counts = {}
-    # A survivor passes only with one of at most MAX_WAIVERS waivers, each
-    # with its reason in the table
-    waivers = [row for row in rows if row["waiver"].strip()]
+    # A survivor passes only with one of at most MAX_WAIVERS waivers or with a
+    # proof that sby reports as PASS, each with its reason in the table
     for row in rows:
         state, detail = outcome[row["id"]]
-        if state == "survived" and row["waiver"].strip():
+        if state == "survived" and row["outcome"] == "waived":
             state = "survived, waived"
-            detail = row["waiver"].strip()
-        if state not in ("killed", "survived, waived"):
+            detail = row["reason"].strip()
+        if state not in ("killed", "survived, waived", "equivalent"):
             failures += 1
         counts[state] = counts.get(state, 0) + 1
         place = str(numbers.get(row["id"], row["line"]))

@@ -1,0 +1,233 @@
+#!/usr/bin/env python3
+"""Reset miter of a mutated module against the original, checked with SymbiYosys."""
+
+import json
+import os
+import re
+import shutil
+import signal
+import subprocess
+import time
+
+REPO = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+EQUIV = os.path.join(REPO, "dv", "mutants", "equiv")
+PROOFS = os.path.join(EQUIV, "proofs.tsv")
+PROOF_COLUMNS = ["id", "context", "mode", "engine", "depth", "timeout"]
+RTL_LIST = "rtl/cnk_top.f"
+CLOCK = "i_clk"
+RESET = "i_rst_n"
+SUFFIX = "_mutant"
+
+
+def read_proofs(path=PROOFS):
+    """Row id to its proof settings."""
+    proofs = {}
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if fields == PROOF_COLUMNS:
+                continue
+            if len(fields) != len(PROOF_COLUMNS):
+                raise SystemExit(f"{path}: unparsed line: {line.rstrip()}")
+            proof = dict(zip(PROOF_COLUMNS, fields))
+            proof["context"] = proof["context"].split(",")
+            proofs[proof["id"]] = proof
+    return proofs
+
+
+def rtl_files(tree):
+    """Every source of the product in read order, with absolute paths."""
+    files = []
+
+    def walk(listing):
+        with open(os.path.join(tree, listing), encoding="utf-8") as handle:
+            for line in handle:
+                line = line.strip()
+                if not line or line.startswith("//"):
+                    continue
+                if line.startswith("-f "):
+                    walk(line[3:].strip())
+                else:
+                    files.append(os.path.join(tree, line))
+
+    walk(RTL_LIST)
+    return files
+
+
+def module_file(name):
+    """The file that declares a module, in the product or in the proof folder."""
+    pattern = re.compile(rf"^\s*module\s+{re.escape(name)}\b", re.MULTILINE)
+    for root in (os.path.join(REPO, "rtl"), EQUIV):
+        for folder, _, names in os.walk(root):
+            for file_name in sorted(names):
+                if file_name.endswith(".sv"):
+                    path = os.path.join(folder, file_name)
+                    with open(path, encoding="utf-8") as handle:
+                        if pattern.search(handle.read()):
+                            return path
+    raise SystemExit(f"no file declares module {name}")
+
+
+def mutant_copies(row, number, context, folder):
+    """Renamed copies of the mutated module and of each module above it in the context."""
+    copies = []
+    child = None
+    for level, name in enumerate(context):
+        path = os.path.join(REPO, row["file"]) if level == 0 else module_file(name)
+        with open(path, encoding="utf-8") as handle:
+            lines = handle.read().split("\n")
+        if level == 0:
+            old = lines[number - 1]
+            indent = old[:len(old) - len(old.lstrip())]
+            lines[number - 1] = indent + row["new"]
+        text = "\n".join(lines)
+        text, renamed = re.subn(rf"^(\s*module\s+){re.escape(name)}\b", rf"\g<1>{name}{SUFFIX}",
+                                text, flags=re.MULTILINE)
+        if renamed != 1:
+            raise SystemExit(f"{path}: module {name} not found once")
+        if child is not None:
+            text, placed = re.subn(rf"^(\s*){re.escape(child)}(\s+(#|\w))", rf"\g<1>{child}{SUFFIX}\2",
+                                   text, flags=re.MULTILINE)
+            if placed == 0:
+                raise SystemExit(f"{path}: no instance of {child}")
+        copy = os.path.join(folder, f"{name}{SUFFIX}.sv")
+        with open(copy, "w", encoding="utf-8") as handle:
+            handle.write(text)
+        copies.append(copy)
+        child = name
+    return copies
+
+
+def yosys(script, folder, name, timeout):
+    log = os.path.join(folder, f"{name}.log")
+    command = ["yosys", "-q", "-l", log, "-p", script]
+    result = subprocess.run(command, cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            timeout=timeout, check=False)
+    if result.returncode != 0:
+        raise RuntimeError(f"yosys {name} failed, see {name}.log")
+
+
+def context_ports_and_state(top, sources, folder, timeout):
+    """Ports of the context module and the hierarchical names of its storage."""
+    ports_json = os.path.join(folder, "ports.json")
+    state_list = os.path.join(folder, "state.txt")
+    read = f"read_slang -D SYNTHESIS --top {top} " + " ".join(sources)
+    yosys(f"{read}; hierarchy -top {top}; write_json -compat-int {ports_json}; "
+          f"proc; flatten; memory_collect; "
+          f"tee -q -o {state_list} select -list t:*ff* %x:+[Q] t:*ff* %d t:$mem_v2 %u",
+          folder, "context", timeout)
+    with open(ports_json, encoding="utf-8") as handle:
+        module = json.load(handle)["modules"][top]
+    ports = [(name, port["direction"], len(port["bits"])) for name, port in module["ports"].items()]
+    state = set()
+    with open(state_list, encoding="utf-8") as handle:
+        for line in handle:
+            name = line.strip().split("/", 1)[-1]
+            if name and "$" not in name and not name.startswith("\\"):
+                state.add(name)
+    return ports, sorted(state)
+
+
+def write_miter(top, ports, state, mutated, path):
+    """Both copies on the same free inputs, reset in the first cycle, outputs compared after it.
+
+    Both copies start from the same arbitrary state. After the reset cycle every
+    register other than the mutated one is also asserted equal, which is what
+    lets induction close.
+    """
+    inputs = [(name, width) for name, direction, width in ports if direction == "input"]
+    outputs = [(name, width) for name, direction, width in ports if direction == "output"]
+    if not any(name == CLOCK for name, _ in inputs) or not any(name == RESET for name, _ in inputs):
+        raise RuntimeError(f"{top} has no {CLOCK} or {RESET} input")
+    text = [f"// Generated by dv/mutants/prove.py: reset miter of {top}", f"module {top}_miter ("]
+    text.append(",\n".join(f"    input logic [{width - 1}:0] {name}" for name, width in inputs))
+    text.append(");")
+    for name, width in outputs:
+        text.append(f"  logic [{width - 1}:0] original_{name};")
+        text.append(f"  logic [{width - 1}:0] mutant_{name};")
+    for kind, module in (("original", top), ("mutant", top + SUFFIX)):
+        connections = [f"      .{name}({name})" for name, _ in inputs]
+        connections += [f"      .{name}({kind}_{name})" for name, _ in outputs]
+        text.append(f"  {module} u_{kind} (")
+        text.append(",\n".join(connections))
+        text.append("  );")
+    text.append("  logic first_cycle = 1'b1;")
+    text.append(f"  always_ff @(posedge {CLOCK}) first_cycle <= 1'b0;")
+    text.append("  always_comb begin")
+    text.append("    if (first_cycle) begin")
+    text.append(f"      assume (!{RESET});")
+    for name in state:
+        text.append(f"      assume (u_original.{name} == u_mutant.{name});")
+    text.append("    end else begin")
+    for name, _ in outputs:
+        text.append(f"      assert (original_{name} == mutant_{name});")
+    for name in state:
+        if name.split(".")[-1] != mutated:
+            text.append(f"      assert (u_original.{name} == u_mutant.{name});")
+    text.append("    end")
+    text.append("  end")
+    text.append("endmodule")
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(text) + "\n")
+
+
+def prove(row, number, proof, folder):
+    """Run the row's proof; returns (verdict, detail, seconds).
+
+    The verdict is 'equivalent' only when sby reports PASS. A counterexample
+    gives 'not equivalent', and anything else is an error or a time-out.
+    """
+    start = time.time()
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+    for tool in ("yosys", "sby"):
+        if not shutil.which(tool):
+            return "error", f"missing tool: {tool}", 0.0
+    timeout = int(proof["timeout"])
+    context = proof["context"]
+    top = context[-1]
+    try:
+        copies = mutant_copies(row, number, context, folder)
+        extra = [module_file(name) for name in context if module_file(name).startswith(EQUIV)]
+        sources = rtl_files(REPO) + extra
+        ports, state = context_ports_and_state(top, sources, folder, timeout)
+        miter = os.path.join(folder, f"{top}_miter.sv")
+        target = re.match(r"^\s*(\w+)\s*(\[[^\]]*\]\s*)*<=", row["old"])
+        if not target:
+            raise RuntimeError(f"no register assigned in '{row['old']}'")
+        write_miter(top, ports, state, target.group(1), miter)
+    except (RuntimeError, SystemExit, subprocess.TimeoutExpired, OSError, KeyError) as error:
+        return "error", f"miter: {error}", time.time() - start
+    depth = f"depth {proof['depth']}\n" if proof["depth"] else ""
+    config = os.path.join(folder, "miter.sby")
+    with open(config, "w", encoding="utf-8") as handle:
+        handle.write(f"[options]\nmode {proof['mode']}\n{depth}\n[engines]\n{proof['engine']}\n\n"
+                     f"[script]\nread_slang -D SYNTHESIS --top {top}_miter "
+                     + " ".join(sources + copies + [miter]) + f"\nprep -top {top}_miter\n")
+    log = os.path.join(folder, "sby.log")
+    # sby starts its solvers as children, so a time-out ends the whole group
+    with open(log, "w", encoding="utf-8") as handle:
+        process = subprocess.Popen(["sby", "-f", config], cwd=folder, stdout=handle,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            returncode = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "time-out", f"sby time-out after {timeout} s", time.time() - start
+    spent = time.time() - start
+    with open(log, encoding="utf-8") as handle:
+        output = handle.read()
+    done = re.findall(r"DONE \((\w+), rc=(\d+)\)", output)
+    status = done[-1][0] if done else "no result"
+    kind = f"{proof['mode']} {proof['engine']}" + (f" depth {proof['depth']}" if proof["depth"] else "")
+    if status == "PASS" and returncode == 0:
+        return "equivalent", f"sby PASS ({kind}, {spent:.0f} s)", spent
+    if status == "FAIL":
+        failed = re.findall(r"failed assertion .*? at .*?(\d+)\.\d+-\d+\.\d+(?: step (\d+))?", output)
+        where = f", step {failed[0][1]}" if failed and failed[0][1] else ""
+        return "not equivalent", f"sby FAIL, counterexample{where} ({kind})", spent
+    return "error", f"sby {status} ({kind}), see sby.log", spent
