@@ -170,16 +170,70 @@ wall-clock time-out (four times the unmutated run plus two minutes), a crash
 and a line that is gone are reported as such and are not kills. ``make
 mutants`` prints the table with the outcome of each row and fails when a row
 survived without a waiver in its table row, or when a row could not be run. A
-survivor gets a new or stronger test, or an equivalence proof with eqy or
-mcy, and at most two rows may carry a waiver with its reason.
+survivor gets a new or stronger test, or an equivalence proof, and at most two
+rows may carry a waiver with its reason. The ``outcome`` column of the table is
+empty for a row that its test must kill, and ``waived`` or ``equivalent`` for
+the others, each with its reason in the ``reason`` column.
+
+A row marked ``equivalent`` is proved instead of simulated, in the way mcy
+does it. ``dv/mutants/prove.py`` applies the fault to a renamed copy of the
+module (``cnk_safe_mutant``) and, when the proof needs the module's user,
+renames each module above it and points its instance at the copy. It then
+writes a miter of the original and the mutated module on the same free inputs.
+Both copies start from the same arbitrary state, reset is asserted in the
+first cycle, and from the next cycle on every output is asserted equal, and so
+is every register other than the mutated one, which is what lets induction
+close. SymbiYosys runs the miter with the mode, engine and depth given for the
+row in ``dv/mutants/equiv/proofs.tsv``. Only a PASS from sby counts. A
+counterexample, an undecided proof, a crash or the time-out in that file fails
+the row. eqy does not fit these faults, because it starts both designs from
+any matched state rather than from reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - miter top
+     - proof
+     - result
+   * - 10
+     - cnk_safe
+     - full proof, 2-induction with bitwuzla
+     - PASS in 48 s (``make mutants``)
+   * - 27
+     - cnk_rdma, all four streams mutated
+     - bounded proof of depth 12 with bitwuzla
+     - PASS in 131 s (``make mutants``)
+   * - 25
+     - cnk_csr_desc_queue with cnk_safe
+     - none finished
+     - survivor
+
+For rows 25 and 27 the miter of the mutated module alone fails in the first
+cycle after reset. The register drives an output directly (``o_head_ok`` and
+``o_burst.word``), and that output is only meaningful while its valid is
+asserted. The proof is therefore placed at the user of that output. For row
+27 that is cnk_rdma, which reads a stream's burst only on a grant. For row 25
+the only user is cnk_safe, which reads ``i_head_ok`` only together with
+``i_head_valid``, so ``dv/mutants/equiv/cnk_desc_head_context.sv`` wires the
+queue to the sequencer as cnk_top does. That miter is too slow for the
+mutant run, because both copies carry the multipliers of the descriptor check
+and the signature logic of cnk_safe. Induction cannot close on it, because a
+stopped engine can hold an unreachable head for any number of cycles. The
+tries that were run and stopped are listed below.
+
+- abc pdr was stopped after about 4 minutes with most properties still open.
+- A bounded proof of depth 12 with bitwuzla reached cycle 6 in its 5 minute
+  limit.
+- The same with yices did not finish cycle 1 in a minute, and abc bmc3 did
+  not finish cycle 0 in 3 minutes.
 
 The last run of ``make mutants`` killed 25 rows. Rows 1 and 19 carry the two
-waivers. Rows 10, 25 and 27 survive, so ``make mutants`` fails. Each of them
-changes the reset value of a register that is written again before anything
-reads it (``err_addr_r`` in cnk_safe, ``ok_r`` in cnk_csr_desc_queue,
-``word_r`` in cnk_rdma_stream), so no test can see the fault. An eqy proof was
-tried and does not apply, because eqy starts the mutant from any state rather
-than from reset. Row 12 was killed only after the ``edge`` rectifier mesh and
+waivers, and rows 10 and 27 are equivalent by proof. Row 25 survives, so
+``make mutants`` fails. Rows 10, 25 and 27 each change the reset value of a
+register that is written again before it is used (``err_addr_r`` in
+cnk_safe, ``ok_r`` in cnk_csr_desc_queue, ``word_r`` in cnk_rdma_stream).
+Row 12 was killed only after the ``edge`` rectifier mesh and
 the ``rect_right_edge`` test were added for it.
 
 Not yet in place
