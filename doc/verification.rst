@@ -199,11 +199,11 @@ any matched state rather than from reset.
    * - 10
      - cnk_safe
      - full proof, 2-induction with bitwuzla
-     - PASS in 48 s (``make mutants``)
+     - PASS in 55 s (``make mutants``)
    * - 27
      - cnk_rdma, all four streams mutated
      - bounded proof of depth 12 with bitwuzla
-     - PASS in 131 s (``make mutants``)
+     - PASS in 136 s (``make mutants``)
    * - 25
      - cnk_csr_desc_queue with cnk_safe
      - none finished
@@ -228,7 +228,7 @@ tries that were run and stopped are listed below.
 - The same with yices did not finish cycle 1 in a minute, and abc bmc3 did
   not finish cycle 0 in 3 minutes.
 
-The last run of ``make mutants`` killed 25 rows. Rows 1 and 19 carry the two
+The last run of ``make mutants`` took 381 s on 2 jobs and killed 25 rows. Rows 1 and 19 carry the two
 waivers, and rows 10 and 27 are equivalent by proof. Row 25 survives, so
 ``make mutants`` fails. Rows 10, 25 and 27 each change the reset value of a
 register that is written again before it is used (``err_addr_r`` in
