@@ -42,8 +42,8 @@ with the test that covers each finding.
 ## Running
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
-bitwuzla for the mutant proofs, Python 3 with NumPy and pytest, and for timing OpenSTA with the ASAP7 platform of the
-OpenROAD flow scripts.
+bitwuzla for the mutant proofs, Python 3 with NumPy and pytest, and for timing
+OpenSTA with the ASAP7 platform of the OpenROAD flow scripts.
 
 ```
 make lint test elab     # the CI command
@@ -101,7 +101,7 @@ after the clock.
   place and route has been run.
 - No test drives more than 7 ECC events of one unit in one cycle or an event
   on a saturated counter; these cases rest on assertions only.
-- Coverage collection and formal proofs are not set up.
+- Coverage collection and the formal target are not set up.
 - Mutant 25 (reset value of ``ok_r`` in cnk_csr_desc_queue) survives its test
   and its reset miter is too slow to finish, so ``make mutants`` fails. The
   miter of cnk_rdma for mutant 27 is a bounded proof of depth 12.
