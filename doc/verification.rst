@@ -227,6 +227,21 @@ tries that were run and stopped are listed below.
   limit.
 - The same with yices did not finish cycle 1 in a minute, and abc bmc3 did
   not finish cycle 0 in 3 minutes.
+- A bounded proof of depth 9 with boolector stayed on cycle 4 for 3 minutes.
+
+Both passing miters were also run once by hand with a fault that an output
+can see, to show that they are not vacuous. With ``err_addr_r <= '1;`` in place
+of the fault address (cnk_safe line 225) the bounded form of the row 10 miter
+fails at cycle 3, and its induction step fails too. With ``word_r <= '1;`` in
+the start branch (cnk_rdma_stream line 88) the row 27 miter fails at cycle 3.
+The same clear in the launch branch of cnk_safe (line 218) passes, because
+``err_addr_r`` is not read until a fault writes it.
+
+The same miter was tried on cnk_mesh for row 19. It fails in the cycle after
+reset on the helper assertions for ``node_top_r`` and ``node_bottom_r`` of
+``u_scan``, not on an output. The cause was not looked into, so row 19 keeps
+its waiver. Row 1 changes a load enable rather than a reset value, and its
+waiver rests on the input contract of cnk_sgm, so it was not tried.
 
 The last run of ``make mutants`` took 381 s with 2 jobs and killed 25 rows.
 Rows 1 and 19 carry the two waivers, and rows 10 and 27 are equivalent by
