@@ -218,24 +218,26 @@ the only user is cnk_safe, which reads ``i_head_ok`` only together with
 ``i_head_valid``, so ``dv/mutants/equiv/cnk_desc_head_context.sv`` wires the
 queue to the sequencer as cnk_top does. That miter is too slow for the
 mutant run, because both copies carry the multipliers of the descriptor check
-and the signature logic of cnk_safe. Induction cannot close on it, because a
-stopped engine can hold an unreachable head for any number of cycles. The
-tries that were run and stopped are listed below.
+and the signature logic of cnk_safe. Induction was not run on it, because
+it cannot close there (a stopped engine can hold an unreachable head for any
+number of cycles). The tries that were run and stopped are listed below.
 
 - abc pdr was stopped after about 4 minutes with most properties still open.
 - A bounded proof of depth 12 with bitwuzla reached cycle 6 in its 5 minute
   limit.
 - The same with yices did not finish cycle 1 in a minute, and abc bmc3 did
   not finish cycle 0 in 3 minutes.
-- A bounded proof of depth 9 with boolector stayed on cycle 4 for 3 minutes.
+- A bounded proof of depth 9 with boolector was still on cycle 4 when it was
+  stopped after about 2 minutes.
 
 Both passing miters were also run once by hand with a fault that an output
 can see, to show that they are not vacuous. With ``err_addr_r <= '1;`` in place
 of the fault address (cnk_safe line 225) the bounded form of the row 10 miter
 fails at cycle 3, and its induction step fails too. With ``word_r <= '1;`` in
 the start branch (cnk_rdma_stream line 88) the row 27 miter fails at cycle 3.
-The same clear in the launch branch of cnk_safe (line 218) passes, because
-``err_addr_r`` is not read until a fault writes it.
+With the same change to the clear in the launch branch (cnk_safe line 218)
+the row 10 miter passes, because ``err_addr_r`` is not read until a fault
+writes it.
 
 The same miter was tried on cnk_mesh for row 19. It fails in the cycle after
 reset on the helper assertions for ``node_top_r`` and ``node_bottom_r`` of
@@ -245,8 +247,8 @@ waiver rests on the input contract of cnk_sgm, so it was not tried.
 
 The last run of ``make mutants`` took 381 s with 2 jobs and killed 25 rows.
 Rows 1 and 19 carry the two waivers, and rows 10 and 27 are equivalent by
-proof. Row 25 survives, so ``make mutants`` fails. Rows 10, 25 and 27 each change the reset value of a
-register that is written again before it is used (``err_addr_r`` in
+proof. Row 25 survives, so ``make mutants`` fails. Rows 10, 25 and 27 each
+change the reset value of a register that is written again before it is used (``err_addr_r`` in
 cnk_safe, ``ok_r`` in cnk_csr_desc_queue, ``word_r`` in cnk_rdma_stream).
 Row 12 was killed only after the ``edge`` rectifier mesh and
 the ``rect_right_edge`` test were added for it.
