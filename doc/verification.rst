@@ -248,9 +248,9 @@ waiver rests on the input contract of cnk_sgm, so it was not tried.
 The last run of ``make mutants`` took 381 s with 2 jobs and killed 25 rows.
 Rows 1 and 19 carry the two waivers, and rows 10 and 27 are equivalent by
 proof. Row 25 survives, so ``make mutants`` fails. Rows 10, 25 and 27 each
-change the reset value of a register that is written again before it is used (``err_addr_r`` in
-cnk_safe, ``ok_r`` in cnk_csr_desc_queue, ``word_r`` in cnk_rdma_stream).
-Row 12 was killed only after the ``edge`` rectifier mesh and
+change the reset value of a register that is written again before it is used
+(``err_addr_r`` in cnk_safe, ``ok_r`` in cnk_csr_desc_queue, ``word_r`` in
+cnk_rdma_stream). Row 12 was killed only after the ``edge`` rectifier mesh and
 the ``rect_right_edge`` test were added for it.
 
 Not yet in place
