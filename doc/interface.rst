@@ -360,7 +360,10 @@ rows. The counters count since reset or the last clear, over all jobs.
 Each RAM word is stored as one or more SECDED granules, each with its own
 Hsiao code. A read counts one corrected error for every granule with a
 single-bit error and one double-bit error for every granule with an error it
-cannot correct, so one word can add more than one to a counter. Two
+cannot correct, so one word can add more than one to a counter. Every read
+counts, so an error in a word that is read more than once is counted at each
+read (with ``MEDIAN_EN`` set, a disparity row word is read for up to three
+output rows). Two
 single-bit errors in different granules of a word are both corrected. Granule
 g occupies bits 39g to 39g + 38 of a stored word of (39,32) granules, with its
 data in the low 32 bits and the check bits above them.
@@ -384,8 +387,8 @@ data in the low 32 bits and the check bits above them.
      - row minimum
      - one (14,9)
    * - 5
-     - disparity row bank
-     - one (72,64)
+     - disparity row array (four banks)
+     - two (39,32)
 
 ``STATUS.BUSY`` is set from a job's start to its status push. ``STATUS.IDLE``
 is set when no job is running and no AXI transaction is outstanding or

@@ -227,39 +227,36 @@ any matched state rather than from reset.
      - bounded proof of depth 12 with bitwuzla
      - PASS in 136 s (``make mutants``)
    * - 25
-     - cnk_csr_desc_queue with cnk_safe
-     - none finished
-     - survivor
+     - cnk_csr_desc_queue in ``cnk_desc_head_gate``
+     - bounded proof of depth 8 with bitwuzla
+     - PASS in 23 s
 
 For rows 25 and 27 the miter of the mutated module alone fails in the first
 cycle after reset. The register drives an output directly (``o_head_ok`` and
 ``o_burst.word``), and that output is only meaningful while its valid is
 asserted. The proof is therefore placed at the user of that output. For row
 27 that is cnk_rdma, which reads a stream's burst only on a grant. For row 25
-the only user is cnk_safe, which reads ``i_head_ok`` only together with
-``i_head_valid``, so ``dv/mutants/equiv/cnk_desc_head_context.sv`` wires the
-queue to the sequencer as cnk_top does. That miter is too slow for the
-mutant run, because both copies carry the multipliers of the descriptor check
-and the signature logic of cnk_safe. Induction was not run on it, because
-it cannot close there (a stopped engine can hold an unreachable head for any
-number of cycles). The tries that were run and stopped are listed below.
+the only user is cnk_safe, whose one use of ``i_head_ok`` is its launch term,
+and that term is qualified by ``i_head_valid``. The miter top
+``dv/mutants/equiv/cnk_desc_head_gate.sv`` therefore holds the queue alone and
+shows ``o_head_valid`` and ``o_head_ok`` only as their AND. Depth 8 covers the
+reset, a push in the next cycle, the three stages of the descriptor check and
+the first cycle in which that slot can be the valid head. A deeper run is slow
+because both copies carry the multipliers of the descriptor check (step 9
+alone takes minutes), and induction cannot close without an invariant that
+ties ``ok_r`` to ``checked_r``. Wiring the queue to the whole of cnk_safe
+instead did not reach cycle 7 in 5 minutes with bitwuzla, and abc pdr, yices,
+abc bmc3 and boolector did no better on that larger miter.
 
-- abc pdr was stopped after about 4 minutes with most properties still open.
-- A bounded proof of depth 12 with bitwuzla reached cycle 6 in its 5 minute
-  limit.
-- The same with yices did not finish cycle 1 in a minute, and abc bmc3 did
-  not finish cycle 0 in 3 minutes.
-- A bounded proof of depth 9 with boolector was still on cycle 4 when it was
-  stopped after about 2 minutes.
-
-Both passing miters were also run once by hand with a fault that an output
+The passing miters were also run once by hand with a fault that an output
 can see, to show that they are not vacuous. With ``err_addr_r <= '1;`` in place
 of the fault address (cnk_safe line 225) the bounded form of the row 10 miter
 fails at cycle 3, and its induction step fails too. With ``word_r <= '1;`` in
 the start branch (cnk_rdma_stream line 88) the row 27 miter fails at cycle 3.
 With the same change to the clear in the launch branch (cnk_safe line 218)
 the row 10 miter passes, because ``err_addr_r`` is not read until a fault
-writes it.
+writes it. With ``ok_r[result_slot] <= 1'b1;`` in place of the check result
+the row 25 miter fails.
 
 The same miter was tried on cnk_mesh for row 19. It fails in the cycle after
 reset on the helper assertions for ``node_top_r`` and ``node_bottom_r`` of
@@ -267,13 +264,19 @@ reset on the helper assertions for ``node_top_r`` and ``node_bottom_r`` of
 its waiver. Row 1 changes a load enable rather than a reset value, and its
 waiver rests on the input contract of cnk_sgm, so it was not tried.
 
-The last run of ``make mutants`` took 381 s with 2 jobs and killed 25 rows.
-Rows 1 and 19 carry the two waivers, and rows 10 and 27 are equivalent by
-proof. Row 25 survives, so ``make mutants`` fails. Rows 10, 25 and 27 each
-change the reset value of a register that is written again before it is used
-(``err_addr_r`` in cnk_safe, ``ok_r`` in cnk_csr_desc_queue, ``word_r`` in
-cnk_rdma_stream). Row 12 was killed only after the ``edge`` rectifier mesh and
-the ``rect_right_edge`` test were added for it.
+Rows 10, 25 and 27 each change the reset value of a register that is written
+again before it is used (``err_addr_r`` in cnk_safe, ``ok_r`` in
+cnk_csr_desc_queue, ``word_r`` in cnk_rdma_stream). Row 12 was killed only
+after the ``edge`` rectifier mesh and the ``rect_right_edge`` test were added
+for it. The rewrite of cnk_post_fill moved the lines of rows 21, 26 and 30
+down by 37 lines. Rows 21 and 30 share their old text with the reset branch,
+which is nearer to the recorded numbers, so their line numbers were moved by
+hand to the start and row-end branches they were drawn from. No row lies in
+cnk_sel, because the table was drawn before cnk_sel was rebuilt.
+
+The last run of ``make mutants`` took 172 s on 8 cores with a warm ccache.
+It killed 25 rows, rows 10, 25 and 27 are equivalent by proof, and rows 1 and
+19 carry the two waivers.
 
 Not yet in place
 ----------------

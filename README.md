@@ -36,8 +36,10 @@ with the test that covers each finding.
 | integer argmin with the lowest-disparity tie rule, invalid codes, histogram | built |
 | SECDED on every RAM with per-source counters and the corrupt flag | built |
 | watchdog, error responses and software abort ending a job through one drain | built |
-| sub-pixel fit, uniqueness test, left-right check, 3x3 median, confidence | specified, not built; the descriptor check refuses jobs that enable them |
-| ASAP7 SRAM macros and place and route | not started |
+| uniqueness test, parabolic sub-pixel fit through a pipelined divider, confidence codes | built |
+| right-view winners along the diagonal, left-right check, 3x3 median | built |
+| every array above 4,096 bits on ASAP7 fakeram macros, whole-engine synthesis and timing | built (`make synth`) |
+| place and route | not started |
 
 ## Running
 
@@ -46,44 +48,60 @@ bitwuzla for the mutant proofs, Python 3 with NumPy and pytest, and for timing
 OpenSTA with the ASAP7 platform of the OpenROAD flow scripts.
 
 ```
-make lint test elab     # the CI command
-make perf               # strip performance and the derived frame rate
-make accuracy           # bad pixels and float SGM agreement of the model on the scene set
-make timing             # cnk_sgm and cnk_dsi alone on ASAP7, slow corner
+make lint test elab mutants   # the CI command
+make perf                     # strip performance and the derived frame rate
+make accuracy                 # bad pixels and float SGM agreement of the model on the scene set
+make timing                   # every unit alone on ASAP7, slow corner, RAMs as black boxes
+make synth                    # the whole engine on ASAP7 with the RAMs on macros (not in CI)
 ```
 
 `make test` builds one Verilator binary that holds the top-level testbench
 and every unit bench, and runs the test lists in dv/tests with fixed seeds and
 random initial state. It ends with a line `tests: N passed, N failed`. Tests
 that fail for a reason listed under Known issues are named in
-dv/tests/known_failures.txt and do not fail the run.
+dv/tests/known_failures.txt and do not fail the run. `make mutants` applies
+the 30 deliberate one-line faults of dv/mutants/mutants.tsv, each to a copy of
+the tree, and fails unless every row is killed by its test, proved equivalent
+or one of the two waived rows (doc/verification.rst, Mutants).
 
 ## Measured results
 
-Performance figures come from the 1920x32 and 1920x64 jobs at 192 levels with
-200 cycles of memory latency and 75% random ready on every channel, counted
-from the first descriptor write to the status push. Timing is synthesis with
-Yosys and ASAP7 RVT cells at the slow corner, timed with OpenSTA at 2353 ps,
-before placement, with every RAM as a black box whose read data arrives 500 ps
-after the clock.
+Performance figures come from the 1920x32 and 1920x64 jobs with 200 cycles
+of memory latency and 75% random ready on every channel, counted from the
+first descriptor write to the status push. Unit timing (`make timing-<unit>`)
+is synthesis with Yosys and ASAP7 RVT cells at the slow corner, timed with
+OpenSTA at 2353 ps, before placement, with every RAM as a black box whose
+read data arrives 500 ps after the clock. `make synth` synthesizes every unit
+with its RAMs tiled onto fakeram macros, links the whole engine and times it
+at 2353 ps with separate input and output delays on every port, after the
+platform resizer and before placement. The macros are timed at the one
+corner their liberty files give.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| cycles per output pixel, 1920x32 | at most 3.2 | 3.105 | `make perf` (also `top_perf_1920x32` in `make test`) |
-| cycles per output pixel, 1920x64 | | 3.053 | `make perf` |
+| cycles per output pixel, 1920x32, 192 levels, integer | at most 3.2 | 3.105 | `make perf` (also `top_perf_1920x32` in `make test`) |
+| cycles per output pixel, 1920x32, all five features, 192 levels | at most 3.2 | 3.123 | `make perf` (also `top_perf_feat_1920x32` in `make test`) |
+| the same at 128 and 64 levels | | 3.121, 3.122 | `make perf` |
+| cycles per output pixel, 1920x64, 192 levels, integer | | 3.053 | `make perf` |
 | frame pairs per second at 1920x1280, derived from the two strips | 30 with margin | 57.6 | `make perf` |
 | rectifier samples per cycle, near-identity mesh, 1920 wide | above 1.8 | 1.94 and 1.89 (two cameras) | `make test` (`rect_rate_1920`) |
 | read rate per image stream at 850 cycles of latency | 2 B per cycle | 2.20 B per cycle | `make test` (`rdma_bandwidth_s1`) |
-| cycles from an error or abort to its status | at most 4,000 | at most 619 seen | `make test` (`err_` tests) |
-| worst setup slack, cnk_sgm | 0 or more | +586 ps | `make timing-sgm` |
+| cycles from an error or abort to its status | at most 4,000 | at most 831 seen | `make test` (`err_` tests) |
+| cycles from an error, watchdog expiry or abort to the last new AR or AW | at most 3 | 3 seen | `make test` (`err_` tests) |
+| worst setup slack, cnk_sgm | 0 or more | +550 ps | `make timing-sgm` |
 | worst setup slack, cnk_dsi | 0 or more | +474 ps | `make timing-dsi` |
-| worst setup slack, cnk_cost | 0 or more | +316 ps | `make timing-cost` |
-| worst setup slack, cnk_sel, cnk_post | 0 or more | +999 ps, +961 ps | `make timing-sel`, `make timing-post` |
-| worst setup slack, cnk_rect, cnk_mesh | 0 or more | +733 ps, +882 ps | `make timing-rect`, `make timing-mesh` |
+| worst setup slack, cnk_cost | 0 or more | +415 ps | `make timing-cost` |
+| worst setup slack, cnk_sel, cnk_post | 0 or more | +403 ps, +591 ps | `make timing-sel`, `make timing-post` |
+| worst setup slack, cnk_rect, cnk_mesh | 0 or more | +888 ps, +882 ps | `make timing-rect`, `make timing-mesh` |
 | worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +1201 ps, +791 ps | `make timing-rdma`, `make timing-wdma` |
 | worst setup slack, cnk_csr, cnk_safe | 0 or more | +309 ps, +807 ps | `make timing-csr`, `make timing-safe` |
-| `make test` | every test passes | 215 passed, 0 failed | `make test` |
-| wall time of `make lint test elab` in a clean clone, 8 cores | about 10 minutes | 471 s | `.ci/run` |
+| worst setup slack of the whole engine, RAMs on macros | 0 or more | +204 ps | `make synth` |
+| standard cells and area of the whole engine | | 1,324,901 cells, 848,321 um2 | `make synth` |
+| macros | | 259 (199 fakeram7_2048x39, 60 fakeram7_256x32), 687,749 um2 | `make synth` |
+| wall time and peak memory of `make synth`, 8 cores | fits 24 GB, 2 to 8 cores | 12 min 47 s, 3.7 GB | `make synth` |
+| `make test` | every test passes | 336 passed, 1 known failure (`post_features_ecc_single_bits`) | `make test` |
+| `make mutants` | every row killed, proved equivalent or waived (at most two) | 25 killed, 3 equivalent by proof, 2 waived | `make mutants` |
+| wall time of `make lint test elab mutants` in a clean clone, 8 cores | about 30 minutes | not yet measured | `.ci/run` |
 
 ## Accuracy
 
@@ -129,53 +147,77 @@ algorithm is.
 | valid share of non-occluded pixels | | 97.05% to 99.98%, 99.35% overall | `make accuracy` |
 | valid pixels within one disparity of the float SGM | at least 99% | 99.98% to 100.00% per scene | `make accuracy` |
 | wall time, two processes, 37 scenes | about 20 minutes | 110 s | `make accuracy` |
-| both figures on the engine's own map, 160x32 at 64 levels | at most 4%, at least 99% | not measured, the descriptor is refused | `make test` (`top_accuracy_ci`) |
+| both figures on the engine's own map, 160x32 at 64 levels | at most 4%, at least 99% | 2.54%, 99.95% | `make test` (`top_accuracy_ci`) |
 
 `top_accuracy_ci` runs one scene of dv/tests/cases/accuracy_ci.json (a
 background plane and a nearer full-height box, warped meshes, noise 2) through
 the RTL, compares the map with the model bit for bit, then reads the map back
 from the testbench's memory model and checks both figures against the same
-limits. The model gives 2.51% bad pixels and 99.93% agreement on it. The box
+limits. The engine's map is bit-exact with the model's and gives 2.54% bad
+pixels and 99.95% agreement. The box
 spans the full height because a horizontal depth edge in a 32-row image
 weighs far more than in a full frame.
 
 ## Known issues
 
-- Sub-pixel refinement, the uniqueness test, the left-right check, the median
-  and the confidence codes are specified and modelled but not built.
-  ``FEATURES`` reads 0, and the descriptor check refuses a job that enables
-  any of them (the `top_feat_` tests check that refusal). Review finding 2,
-  the left-right deadlock, cannot be exercised until the check is built.
 - The path-cost bound assertion in cnk_sgm is switched off for the rest of a
   job once one of its RAM reads is uncorrectable, because the corrupted minimum
   makes the recurrence meaningless. Such a job reports ``CORRUPT``.
-- Timing is measured per unit, before placement, at the slow corner only, with
-  the RAMs as black boxes. The margins rely on synthesis buffering the wide
-  window-shift and buffer-select nets. The full design has not been
-  synthesized as one block, the RAMs are not mapped to ASAP7 macros and no
-  place and route has been run.
-- No test drives more than 7 ECC events of one unit in one cycle or an event
-  on a saturated counter; these cases rest on assertions only.
+- No place and route has been run. `make synth` times the macros at their
+  only (typical) corner, leaves hold to the clock tree (the worst hold slack
+  before it is -9 ps, from an input port into a cnk_rdma flop) and uses ASAP7
+  cells that the flow's platform configuration excludes. The synthesized
+  netlist has not been simulated. At 1.32 million cells the engine will go
+  through `make pnr` unit by unit from one config and SDC. cnk_csr, cnk_safe,
+  cnk_rdma and cnk_rect are below 40,000 cells. cnk_dsi (419k), cnk_sgm
+  (233k), cnk_post (111k), cnk_wdma (99k), cnk_cost (87k), cnk_mesh (85k) and
+  cnk_sel (82k) are above it at any width and must be split below the unit
+  level, and cnk_dsi may need RTL changes for that (doc/architecture.rst,
+  Synthesis and layout).
+- The unit timing figures of cnk_dsi, cnk_mesh, cnk_rdma, cnk_wdma, cnk_csr
+  and cnk_safe come from runs before the RAM granule change and the new
+  features. Those units changed little or not at all, and `make synth` times
+  them again as part of the whole engine.
+- cnk_post keeps about 17 kbit of per-lane queues in flops (each array below
+  4,096 bits). The pending queue of the left-right check is 256 deep where
+  about 200 places are used at 192 levels.
+- The disparity row array of cnk_post is single-port. Writes win over the
+  emitters' reads, and two emitters at full output rate together with both
+  lanes' row-end writes can briefly want more than the port gives. The
+  measured rate shows no loss.
+- cnk_sel drains a finished row's winners before the lane's next output only
+  because a lane's pixels are at least two cycles apart. The slot schedule
+  guarantees that and assertions check it, but nothing in cnk_sel enforces it.
+- With the median on, the post benches accept between one and three ECC
+  events per injected error, because every read counts and the number of
+  reads of a row word depends on where the row meets the others.
+- `post_features_ecc_single_bits` fails because its bench places only 9 of
+  its 12 single-bit flips in this short job (its own check of placed flips),
+  while the map is bit-exact. It is listed in dv/tests/known_failures.txt.
+- The review's case for finding 2 is run (`top_feat_lr_stall`,
+  `top_feat_lr_stall_row_end`), but the ports cannot show that both lanes
+  waited at a row end together, and no test counts idle slots at row starts.
+- In the feature test scenes (random texture under shifted meshes) the
+  uniqueness test at ratio 1 marks most pixels at 192 levels, so the all-feature
+  top tests carry only a few hundred valid pixels for sub-pixel, median and
+  confidence. The unit benches cover those stages with crafted sums.
+- Two mutants are waived (rows 1 and 19) and three are equivalent by a reset
+  miter: row 10 by a full proof, row 27 bounded at depth 12 and row 25 bounded
+  at depth 8, both above module level (doc/verification.rst, Mutants). The
+  table has no row in cnk_sel, because it was drawn before cnk_sel was rebuilt,
+  and rows 21 and 30 were relocated by hand after cnk_post_fill moved.
 - Coverage collection and the formal target are not set up.
-- Mutant 25 (reset value of ``ok_r`` in cnk_csr_desc_queue) survives its test
-  and its reset miter is too slow to finish, so ``make mutants`` fails. The
-  miter of cnk_rdma for mutant 27 is a bounded proof of depth 12.
 - The top-level testbench observes five internal nets of cnk_top (start,
   descriptor, queue pop, status push and status entry), and the ECC tests
   flip bits through fixed instance paths.
 - The reference model shows 7.6% bad pixels on a slanted plane with a
   textureless quarter (expected failure in its self-check), above the 4%
   figure of the requirements, which applies to textured scenes.
-- The specification does not bound the delay from an error or abort to the
-  last new AR or AW. The testbench accepts 8 cycles.
 - `planes_n8_warp_192` misses the bad-pixel limit with 4.63% (limit 4%).
   Three quarters of its bad pixels lie within 5 pixels of a depth edge of the
   nearer planes and one eighth in the top three rows, where the downward
   paths have no history. The model's default P1 of 8 gave 4.76%, and P1 of 12
   or 16 or a left-right threshold of 2 gave 4.55% to 4.63%.
-- `top_accuracy_ci` fails until the five features are built in the RTL,
-  because the engine refuses its descriptor with ``BAD_DESC``. It is listed in
-  dv/tests/known_failures.txt.
 - The float SGM has no line-cache window, so a mesh that moves the window
   differs from the engine there by more than rounding. No accuracy scene
   does this.
@@ -186,8 +228,9 @@ weighs far more than in a full frame.
 | --- | --- |
 | rtl/ | one folder per unit with its file list, rtl/common for the shared leaves, rtl/cnk_top.f for the whole design |
 | dv/tb | testbench root, unit benches, top-level testbench, AXI4 memory model, APB host and its C glue |
-| dv/model | bit-exact reference model, floating-point SGM and their self-checks |
-| dv/tests | test lists, generators and the performance report |
+| dv/model | bit-exact reference model, floating-point SGM, scene generator and their self-checks |
+| dv/tests | test lists, generators, the performance and accuracy reports, scene parameters in dv/tests/cases |
+| dv/mutants | mutant table, draw script, runner and the reset miter proofs |
 | doc/ | specification, architecture, verification plan, design review |
-| syn/ | elaboration check and the unit timing flow |
+| syn/ | elaboration check, unit timing flow, whole-engine synthesis with macro tiling and its SDC |
 | sw/ | register header and driver |
