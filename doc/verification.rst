@@ -274,7 +274,7 @@ which is nearer to the recorded numbers, so their line numbers were moved by
 hand to the start and row-end branches they were drawn from. No row lies in
 cnk_sel, because the table was drawn before cnk_sel was rebuilt.
 
-The last run of ``make mutants`` took 172 s on 8 cores with a warm ccache.
+The last run of ``make mutants`` took 176 s on 8 cores in a clean clone.
 It killed 25 rows, rows 10, 25 and 27 are equivalent by proof, and rows 1 and
 19 carry the two waivers.
 

@@ -101,7 +101,7 @@ corner their liberty files give.
 | wall time and peak memory of `make synth`, 8 cores | fits 24 GB, 2 to 8 cores | 12 min 47 s, 3.7 GB | `make synth` |
 | `make test` | every test passes | 336 passed, 1 known failure (`post_features_ecc_single_bits`) | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 25 killed, 3 equivalent by proof, 2 waived | `make mutants` |
-| wall time of `make lint test elab mutants` in a clean clone, 8 cores | about 30 minutes | not yet measured | `.ci/run` |
+| wall time of `make lint test elab mutants` in a clean clone, 8 cores | about 30 minutes | 516 s (mutants 176 s) | `.ci/run` |
 
 ## Accuracy
 
