@@ -66,8 +66,13 @@ Findings on the plan
      - One write and three median reads of single pixels per output pixel
        need four to six accesses per slot from a single-port RAM.
      - critical
-     - Four row banks with four-pixel words and the left-right wait in flops.
-     - the performance runs above
+     - Four-pixel words and the left-right wait in flops. As built, the four
+       row banks are address ranges of one single-port array of two (39,32)
+       granules on two macros, with writes ahead of the emitters' reads.
+       Four-pixel words leave about one access in four cycles per row
+       stream, so one port suffices.
+     - ``top_perf_feat_1920x32`` (all features, median on, 3.123 cycles per
+       pixel) and the other performance runs above
    * - 6
      - The horizontal loop has four cycles, not six, so a six-stage loop
        halves the rate.
