@@ -1,3 +1,4 @@
+dv/tb/cnk_tb_pkg.sv
 dv/tb/cnk_axi_mem.sv
 dv/tb/cnk_apb_host.sv
 dv/tb/tb_common.sv

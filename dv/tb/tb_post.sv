@@ -1,6 +1,7 @@
 // Unit bench for cnk_sel with cnk_post, selected with +bench=post
 module tb_post;
   import cnk_pkg::*;
+  import cnk_tb_pkg::*;
 
   /* verilator lint_off WIDTHEXPAND */
 
@@ -458,24 +459,10 @@ module tb_post;
     while ($fscanf(
         file, "%s %d\n", name, value
     ) == 2) begin
-      case (name)
-        "width": desc.width = COL_W'(value);
-        "height": desc.height = ROW_W'(value);
-        "dmin": desc.dmin = DINT_W'(value);
-        "groups": desc.groups = GROUP_W'(value);
-        "subpix_en": desc.subpix_en = 1'(value);
-        "uniq_en": desc.uniq_en = 1'(value);
-        "lr_en": desc.lr_en = 1'(value);
-        "median_en": desc.median_en = 1'(value);
-        "conf_en": desc.conf_en = 1'(value);
-        "uniq_ratio": desc.uniq_ratio = 4'(value);
-        "lr_thresh": desc.lr_thresh = 2'(value);
-        "conf_shift": desc.conf_shift = 4'(value);
-        default: begin
-          $display("TEST FAILED config=%s unknown config line '%s'", test_name, name);
-          $finish;
-        end
-      endcase
+      if (!set_feature_field(desc, name, value)) begin
+        $display("TEST FAILED config=%s unknown config line '%s'", test_name, name);
+        $finish;
+      end
     end
     $fclose(file);
     width  = desc.width;
