@@ -56,7 +56,7 @@
 /* ECC counters of source s */
 #define CNK_REG_ECC_CORR(s) (0x200u + 8u * (uint32_t)(s))
 #define CNK_REG_ECC_UNCORR(s) (0x204u + 8u * (uint32_t)(s))
-#define CNK_REG_ECC_CLEAR 0x240u
+#define CNK_REG_ECC_CLEAR 0x280u
 
 /* Values */
 #define CNK_ID_VALUE 0x434E4B53u
@@ -198,7 +198,10 @@
 #define CNK_ECC_SGM 3u
 #define CNK_ECC_SEL 4u
 #define CNK_ECC_POST 5u
-#define CNK_ECC_SOURCES 6u
+#define CNK_ECC_MESH_L 6u
+#define CNK_ECC_MESH_R 7u
+#define CNK_ECC_HIST 8u
+#define CNK_ECC_SOURCES 9u
 
 /* Job end causes */
 #define CNK_CAUSE_OK 0u

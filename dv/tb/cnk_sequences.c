@@ -91,7 +91,7 @@ static const reg_info_t reg_table[] = {
 #define REG_COUNT (sizeof reg_table / sizeof reg_table[0])
 
 static const uint32_t unmapped[] = {0x02Cu, 0x03Cu, 0x098u, 0x09Cu, 0x0A4u, 0x0FCu,
-                                    0x11Cu, 0x1FCu, 0x230u, 0x23Cu, 0x244u, 0xFFCu};
+                                    0x11Cu, 0x1FCu, 0x248u, 0x27Cu, 0x284u, 0xFFCu};
 
 static uint32_t reset_value(const reg_info_t *reg, uint32_t features) {
   switch (reg->offset) {

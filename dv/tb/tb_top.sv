@@ -25,7 +25,7 @@ module tb_top;
   localparam logic [APB_ADDR_W-1:0] REG_S_CYCLES = 12'h114;
   localparam logic [APB_ADDR_W-1:0] REG_S_POP = 12'h118;
   localparam logic [APB_ADDR_W-1:0] REG_ECC_FIRST = 12'h200;
-  localparam logic [APB_ADDR_W-1:0] REG_ECC_CLEAR = 12'h240;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_CLEAR = 12'h280;
   localparam logic [APB_ADDR_W-1:0] REG_STAGE_FIRST = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_STAGE_LAST = 12'h094;
   localparam logic [APB_ADDR_W-1:0] REG_D_PUSH = 12'h0A0;

@@ -18,9 +18,9 @@ def package_width(name):
     return int(match.group(1))
 
 
-# Six sources with 16-bit saturating counters, and event counts per source and
+# Sources with 16-bit saturating counters, and event counts per source and
 # cycle up to what the event field of the counter inputs holds
-SOURCES = 6
+SOURCES = package_width("ECC_SOURCES")
 COUNT_MAX = (1 << 16) - 1
 EVENT_W = package_width("ECC_EVT_W")
 EVENT_MAX = (1 << EVENT_W) - 1

@@ -134,7 +134,10 @@ package cnk_pkg;
   localparam int unsigned ECC_SGM = 3;
   localparam int unsigned ECC_SEL = 4;
   localparam int unsigned ECC_POST = 5;
-  localparam int unsigned ECC_SOURCES = 6;
+  localparam int unsigned ECC_MESH_L = 6;
+  localparam int unsigned ECC_MESH_R = 7;
+  localparam int unsigned ECC_HIST = 8;
+  localparam int unsigned ECC_SOURCES = 9;
   localparam int unsigned ECC_EVT_W = 6;
   localparam int unsigned ECC_COUNT_W = 16;
 

@@ -57,7 +57,7 @@ package cnk_csr_pkg;
   // ECC counters, two words per source from 0x200
   localparam cnk_word_addr_t REG_ECC_FIRST = cnk_word_addr_t'(12'h200 >> 2);
   localparam cnk_word_addr_t REG_ECC_LAST = cnk_word_addr_t'((32'h200 + 8 * ECC_SOURCES - 4) >> 2);
-  localparam cnk_word_addr_t REG_ECC_CLEAR = cnk_word_addr_t'(12'h240 >> 2);
+  localparam cnk_word_addr_t REG_ECC_CLEAR = cnk_word_addr_t'(12'h280 >> 2);
 
   // CTRL and STATUS fields
   localparam int unsigned CTRL_STOP = 0;

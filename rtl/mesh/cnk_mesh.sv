@@ -26,7 +26,10 @@ module cnk_mesh
     output cnk_bounds_t o_bounds,
     output logic        o_pos_valid,
     input  logic        i_pos_ready,
-    output cnk_pos_t    o_pos
+    output cnk_pos_t    o_pos,
+
+    // Node row RAM errors
+    output cnk_ecc_evt_t o_ecc
 );
 
   localparam int unsigned NODE_ROW_CNT_W = MESH_ROW_W + 1;
@@ -318,5 +321,8 @@ module cnk_mesh
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    scan_go |-> node_rows_in_r >= scan_need && scan_need <= node_rows_r);
 `endif
+
+  // Node rows are still in flops
+  assign o_ecc = '0;
 
 endmodule

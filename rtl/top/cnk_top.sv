@@ -277,7 +277,8 @@ module cnk_top
       .o_bounds      (left_bounds),
       .o_pos_valid   (left_pos_valid),
       .i_pos_ready   (left_pos_ready),
-      .o_pos         (left_pos)
+      .o_pos         (left_pos),
+      .o_ecc         (ecc[ECC_MESH_L])
   );
 
   cnk_mesh u_mesh_right (
@@ -293,7 +294,8 @@ module cnk_top
       .o_bounds      (right_bounds),
       .o_pos_valid   (right_pos_valid),
       .i_pos_ready   (right_pos_ready),
-      .o_pos         (right_pos)
+      .o_pos         (right_pos),
+      .o_ecc         (ecc[ECC_MESH_R])
   );
 
   cnk_rect u_rect_left (
@@ -435,7 +437,8 @@ module cnk_top
       .i_bresp     (i_axi_bresp),
       .o_idle      (wr_idle),
       .o_done      (map_done),
-      .o_err       (wr_err)
+      .o_err       (wr_err),
+      .o_ecc       (ecc[ECC_HIST])
   );
 
 endmodule

@@ -49,7 +49,10 @@ module cnk_wdma
 
     output logic         o_idle,
     output logic         o_done,
-    output cnk_axi_err_t o_err
+    output cnk_axi_err_t o_err,
+
+    // Histogram RAM errors
+    output cnk_ecc_evt_t o_ecc
 );
 
   localparam int unsigned OUTSTANDING_W = $clog2(OUTSTANDING + 1);
@@ -570,5 +573,8 @@ module cnk_wdma
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_wvalid |-> o_wlast == (check_beats_r == check_len_r[check_rd_r]));
 `endif
+
+  // Bins are still in flops
+  assign o_ecc = '0;
 
 endmodule
