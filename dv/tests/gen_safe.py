@@ -63,6 +63,11 @@ def burst_case(cycles):
     return steps
 
 
+def across(pattern):
+    """A per-source pattern repeated over every source."""
+    return [pattern[source % len(pattern)] for source in range(SOURCES)]
+
+
 def saturate_case():
     steps = []
     quiet = [0] * SOURCES
@@ -78,11 +83,11 @@ def saturate_case():
     steps.append((False, [1] * SOURCES, quiet))
     for _ in range(40):
         steps.append((False, [random.randint(8, EVENT_MAX) for _ in range(SOURCES)], quiet))
-    steps.append((False, [0, 0, EVENT_MAX, 0, 0, 1], quiet))
+    steps.append((False, across([0, 0, EVENT_MAX, 0, 0, 1]), quiet))
     steps.append((False, quiet, quiet))
 
     # Clear with events in the same cycle, then a clear alone
-    steps.append((True, [9, 0, 31, 8, 17, 1], [0, 12, 0, 31, 0, 2]))
+    steps.append((True, across([9, 0, 31, 8, 17, 1]), across([0, 12, 0, 31, 0, 2])))
     for _ in range(20):
         steps.append((False, [random.randint(0, EVENT_MAX) for _ in range(SOURCES)], quiet))
     steps.append((True, quiet, quiet))
