@@ -11,6 +11,9 @@ REPO = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, os.path.join(REPO, "dv"))
 
 from model import cnk_model as model  # noqa: E402
+from model import scenes  # noqa: E402
+
+CASES = os.path.join(REPO, "dv", "tests", "cases")
 
 # Size of the testbench's memory model and of its expected-data array
 MEM_BYTES = 1 << 24
@@ -146,6 +149,9 @@ def build_desc(job, rng, allocator, memory):
 
 
 def place_inputs(job, desc, memory, seed):
+    if isinstance(job.scene, scenes.Scene):
+        memory.place_job(desc, job.scene.left, job.scene.right, job.scene.lmesh, job.scene.rmesh)
+        return
     scene = make_scene(job, seed)
     lmesh = make_mesh(job.lmesh, job.width, job.height)
     rmesh = make_mesh(job.rmesh, job.width, job.height)
@@ -221,8 +227,92 @@ def describe_result(desc, result, memory, need_effect=False, need_ties=False):
             raise SystemExit(f"job {desc.tag}: no tied minimum")
 
 
+# Feature counts and their floors
+OFFSETS = range(-8, 9)
+
+
+def sub_pixel_fits(desc, result):
+    """Fit mask and offsets of every pixel, from the sums by the spec's formula."""
+    # Any value above an 11-bit sum marks an invalid disparity
+    never = 1 << 12
+    masked = np.where(result.invalid, never, result.sums).astype(np.int64)
+    levels = masked.shape[2]
+    kstar = result.selection.kstar
+
+    def at(k):
+        return np.take_along_axis(masked, np.clip(k, 0, levels - 1)[..., None], axis=2)[..., 0]
+
+    c0, c1, c2 = at(kstar - 1), at(kstar), at(kstar + 1)
+    fit = (kstar >= 1) & (kstar <= levels - 2) & (c0 < never) & (c1 < never) & (c2 < never)
+    den = c0 + c2 - 2 * c1
+    offset = np.where(fit & (den != 0), (16 * (c0 - c2) + den) // (2 * np.where(den == 0, 1, den)), 0)
+    return fit, den, offset
+
+
+def feature_counts(desc, result):
+    """Pixels on which each enabled feature acted in the model's map."""
+    code = result.code
+    valid = code < model.CODE_FIRST_INVALID
+    counts = {}
+    if desc.uniq_en:
+        counts["unique_rejects"] = int(np.count_nonzero(code == model.CODE_UNIQUE))
+        counts["unique_passes"] = int(np.count_nonzero(valid | (code == model.CODE_LR)))
+    if desc.lr_en:
+        counts["lr_fails"] = int(np.count_nonzero(code == model.CODE_LR))
+        counts["lr_passes"] = int(np.count_nonzero(valid))
+    if desc.median_en:
+        final = (result.map & 0xFFF).astype(np.int64)
+        counts["median_changes"] = int(np.count_nonzero(valid & (final != result.disp_checked)))
+    if desc.subpix_en:
+        fit, den, offset = sub_pixel_fits(desc, result)
+        # The model's offset, before the median, must be the one of the formula
+        model_offset = result.disp_checked - 16 * result.selection.dint
+        if np.any(valid & (model_offset != offset)):
+            raise SystemExit(f"job {desc.tag}: model offsets differ from the sub-pixel formula")
+        fit &= valid
+        counts["fits"] = int(np.count_nonzero(fit))
+        counts["fits_den_zero"] = int(np.count_nonzero(fit & (den == 0)))
+        histogram = np.bincount(offset[fit] + 8, minlength=len(OFFSETS))
+        counts["offsets"] = {value: int(histogram[value + 8]) for value in OFFSETS}
+    if desc.conf_en:
+        histogram = np.bincount(code[valid], minlength=model.CONF_MAX + 1)
+        counts["levels"] = {level: int(histogram[level]) for level in range(model.CONF_MAX + 1)}
+    return counts
+
+
+def format_counts(counts):
+    parts = []
+    for name, value in counts.items():
+        if isinstance(value, dict):
+            value = "/".join(str(count) for count in value.values())
+        parts.append(f"{name} {value}")
+    return ", ".join(parts)
+
+
+def check_floors(desc, counts, floors):
+    """Stops the generator when a feature acted on fewer pixels than its floor.
+
+    offset_each and level_each apply to every offset from -8 to +8 and to
+    every confidence level."""
+    misses = []
+    for name, floor in floors.items():
+        if name == "offset_each":
+            got = min(counts["offsets"].values())
+        elif name == "level_each":
+            got = min(counts["levels"].values())
+        elif name in counts:
+            got = counts[name]
+        else:
+            raise SystemExit(f"job {desc.tag}: floor {name} for a count this job does not make")
+        print(f"job {desc.tag}: {name} {got} (floor {floor})")
+        if got < floor:
+            misses.append(f"{name} {got} below its floor {floor}")
+    if misses:
+        raise SystemExit(f"job {desc.tag}: " + ", ".join(misses))
+
+
 def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_kind="mid",
-                  need_effect=False, need_ties=()):
+                  need_effect=False, need_ties=(), floors=None):
     """Run the jobs through the model and write the testbench files into out."""
     os.makedirs(out, exist_ok=True)
     rng = np.random.default_rng(seed)
@@ -247,11 +337,16 @@ def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_ki
         if reset_kind == "idle":
             # The spec, not the model, gives this one: an abort of the running job
             checks.append(f"status {desc.tag} {model.CAUSE_ABORT}")
+    floors = floors or {}
     for desc in job_descs:
-        result = model.run_job(desc, final, features=features)
+        result = model.run_job(desc, final, features=features, keep=desc.tag in floors)
         if result.status.cause != model.CAUSE_OK:
             print(f"job {desc.tag}: model status cause {result.status.cause}")
         describe_result(desc, result, final, need_effect, desc.tag in need_ties)
+        if desc.tag in floors:
+            counts = feature_counts(desc, result)
+            print(f"job {desc.tag}: {format_counts(counts)}")
+            check_floors(desc, counts, floors[desc.tag])
         job_text += job_lines(desc, result)
         checks.append(f"status {desc.tag} {result.status.cause}")
         if result.status.cause == model.CAUSE_OK:
@@ -356,6 +451,191 @@ def range_feature_job(tag, groups, enables, rng):
     shape = dict(RANGE_JOBS[groups])
     return Job(tag, shape.pop("width"), shape.pop("height"), groups=groups, **shape,
                **with_features(rng, enables))
+
+
+# Scene cases
+SCENE_FILE = os.path.join(CASES, "feature_scenes.json")
+
+# The recommended settings of the specification, kept here so that the floors
+# below stay with the settings they were measured at
+SCENE_SETTINGS = {
+    "weight_census": 2,
+    "weight_sad": 1,
+    "cost_shift": 3,
+    "p1": 12,
+    "p2": [64, 56, 48, 44, 40, 36, 32, 32, 28, 28, 24, 24, 24, 20, 20, 20],
+    "uniq_ratio": 1,
+    "lr_thresh": 1,
+    "conf_shift": 2,
+}
+
+
+class SceneCase:
+    """One job on a rendered scene and the floors of what its features must do."""
+
+    def __init__(self, scene, features, floors, reason, **changes):
+        self.scene = scene
+        self.features = features
+        self.floors = floors
+        self.reason = reason
+        self.settings = dict(SCENE_SETTINGS, **changes)
+
+
+SCENE_TAG = 80
+
+SCENE_CASES = {
+    "scene_subpix_r64": SceneCase(
+        "depth_n2_warp_64", "subpix", {"fits": 1738, "offset_each": 19},
+        "low noise on slanted planes, so nearly every valid pixel fits and each offset bin fills"),
+    "scene_subpix_r128": SceneCase(
+        "depth_n2_warp_128", "subpix", {"fits": 1842, "offset_each": 16},
+        "the same scene at 128 levels from DMIN 4"),
+    "scene_subpix_r192": SceneCase(
+        "depth_n2_id_192", "subpix", {"fits": 1971, "offset_each": 31},
+        "identity meshes, so no pixel is flagged and all 192 levels compete"),
+    "scene_unique_r64": SceneCase(
+        "flatbox_n8_warp_64", "unique", {"unique_rejects": 474, "unique_passes": 1362},
+        "ratio 3, and over half of the rejects lie in the textureless box, whose minima are flat",
+        uniq_ratio=3),
+    "scene_unique_r128": SceneCase(
+        "flatbox_n8_warp_128", "unique", {"unique_rejects": 491, "unique_passes": 1467},
+        "ratio 2 on the same scene at 128 levels", uniq_ratio=2),
+    "scene_unique_r192": SceneCase(
+        "flatbox_n8_warp_192", "unique", {"unique_rejects": 358, "unique_passes": 1650},
+        "the recommended ratio 1 at 192 levels, rejects in the box and the occluded strips"),
+    "scene_lr_r64": SceneCase(
+        "depth_n8_warp_64", "lr", {"lr_fails": 425, "lr_passes": 1411},
+        "half of the fails lie where a nearer box hides the match from the right camera"),
+    "scene_lr_r128": SceneCase(
+        "depth_n8_id_128", "lr", {"lr_fails": 556, "lr_passes": 1459},
+        "tolerance 0 also fails the off-by-one winners of the slanted planes", lr_thresh=0),
+    "scene_lr_r192": SceneCase(
+        "depth_n8_warp_192", "lr", {"lr_fails": 881, "lr_passes": 1127},
+        "tolerance 2 leaves the occluded strips, which are wider at 192 levels", lr_thresh=2),
+    "scene_median_r64": SceneCase(
+        "depth_n8_warp_64", "median", {"median_changes": 214},
+        "noise 8 leaves isolated winners and ragged depth edges for the median"),
+    "scene_median_r128": SceneCase(
+        "depth_n8_warp_128", "median", {"median_changes": 246},
+        "the same scene at 128 levels"),
+    "scene_median_r192": SceneCase(
+        "depth_n8_warp_192", "median", {"median_changes": 296},
+        "the same scene at 192 levels"),
+    "scene_conf_r64": SceneCase(
+        "flatbox_n2_warp_64", "conf", {"level_each": 45},
+        "the box gives small margins and the texture large ones, and CONF_SHIFT 4 spreads both",
+        conf_shift=4),
+    "scene_conf_r128": SceneCase(
+        "flatbox_n2_id_128", "conf", {"level_each": 89},
+        "CONF_SHIFT 5 on identity meshes", conf_shift=5),
+    "scene_conf_r192": SceneCase(
+        "flatbox_n2_warp_192", "conf", {"level_each": 85},
+        "CONF_SHIFT 3 at 192 levels", conf_shift=3),
+    "scene_all_r64": SceneCase(
+        "depth_n8_warp_64", "all",
+        {"unique_rejects": 154, "unique_passes": 1682, "lr_fails": 317, "lr_passes": 1364,
+         "median_changes": 595, "fits": 1350, "offset_each": 22, "level_each": 54},
+        "recommended settings but CONF_SHIFT 5, because at 2 nearly every valid pixel is level 7",
+        conf_shift=5),
+    "scene_all_r128": SceneCase(
+        "depth_n8_warp_128", "all",
+        {"unique_rejects": 195, "unique_passes": 1763, "lr_fails": 516, "lr_passes": 1247,
+         "median_changes": 511, "fits": 1235, "offset_each": 15, "level_each": 36},
+        "the same settings at 128 levels", conf_shift=5),
+    "scene_all_r192": SceneCase(
+        "depth_n8_warp_192", "all",
+        {"unique_rejects": 273, "unique_passes": 1735, "lr_fails": 652, "lr_passes": 1083,
+         "median_changes": 414, "fits": 1071, "offset_each": 6, "level_each": 42},
+        "the same settings at 192 levels", conf_shift=5),
+}
+
+
+# Floors of the older all-feature jobs, by case and seed, set where a count
+# of the model reaches 50 (a bin 2). The reason names what stays below that.
+EXISTING_FLOORS = {
+    ("feat_all", 29): (
+        {50: {"unique_rejects": 166, "unique_passes": 261, "lr_fails": 51, "lr_passes": 209,
+              "median_changes": 92, "fits": 199, "offset_each": 2}},
+        "confidence levels 0 to 2 never occur"),
+    ("feat_all_r64", 306): (
+        {51: {"unique_rejects": 165, "unique_passes": 681, "lr_fails": 129, "lr_passes": 552,
+              "median_changes": 254, "fits": 508, "offset_each": 7, "level_each": 24}},
+        "every count acts"),
+    ("feat_all_r128", 312): (
+        {52: {"unique_rejects": 752, "unique_passes": 295, "lr_passes": 287, "median_changes": 30,
+              "fits": 271}},
+        "17 left-right fails, offset 7 once, only confidence level 7"),
+    ("feat_all_r192", 318): (
+        {53: {"unique_rejects": 243, "unique_passes": 1585, "lr_fails": 349, "lr_passes": 1236,
+              "median_changes": 552, "fits": 1198, "offset_each": 19}},
+        "confidence levels 0 and 1 never occur"),
+    ("feat_all_1920", 320): (
+        {54: {"unique_rejects": 338, "unique_passes": 2539, "lr_fails": 182, "lr_passes": 2357,
+              "median_changes": 731, "fits": 2354, "offset_each": 11}},
+        "only confidence levels 6 and 7 occur"),
+    ("feat_ties", 321): (
+        {57: {"unique_rejects": 91, "unique_passes": 676, "lr_fails": 240, "lr_passes": 436,
+              "median_changes": 117, "fits": 399, "offset_each": 4, "level_each": 11}},
+        "every count of the all-feature job acts"),
+    ("feat_dmin_limit", 322): (
+        {75: {"unique_rejects": 145, "unique_passes": 238, "lr_passes": 218, "fits": 214},
+         76: {"unique_rejects": 243, "unique_passes": 139, "lr_fails": 50, "lr_passes": 89, "fits": 83},
+         77: {"unique_passes": 315, "lr_fails": 55, "lr_passes": 260, "median_changes": 83, "fits": 208,
+              "offset_each": 1, "level_each": 5}},
+        "job 75 has 41 left-right fails, 19 median changes and missing offsets, job 76 has 25 median "
+        "changes and offset 8 once, both only confidence level 7, and job 77 has 41 uniqueness rejects"),
+    ("feat_mesh_outside", 323): (
+        {61: {"unique_rejects": 57, "unique_passes": 393, "lr_fails": 114, "lr_passes": 279,
+              "median_changes": 92, "fits": 277, "offset_each": 2, "level_each": 18},
+         62: {"unique_rejects": 131, "unique_passes": 260, "lr_fails": 158, "lr_passes": 101,
+              "median_changes": 41, "fits": 98, "level_each": 4},
+         63: {"unique_passes": 62, "lr_passes": 45, "fits": 45}},
+        "job 62 never has offset -8 and has 8 once, and job 63 is 64x8 with few pixels of each kind"),
+    ("feat_queue", 324): (
+        {65: {"unique_rejects": 380, "unique_passes": 467, "lr_fails": 178, "lr_passes": 289,
+              "median_changes": 67, "fits": 276, "offset_each": 1}},
+        "job 65 has only confidence levels 6 and 7, and job 69 is 16x4"),
+    ("feat_lr_stall", 328): (
+        {74: {"unique_rejects": 2629, "unique_passes": 4087, "lr_fails": 902, "lr_passes": 3185,
+              "median_changes": 878, "fits": 3177, "offset_each": 12}},
+        "only confidence level 7 occurs"),
+    ("feat_lr_stall", 329): (
+        {74: {"unique_rejects": 6677, "unique_passes": 39, "lr_passes": 35, "fits": 28}},
+        "uniqueness at ratio 1 rejects all but 78 of 15,360 pixels, so the later features barely act"),
+    ("perf_feat", 45): (
+        {38: {"unique_rejects": 1118, "unique_passes": 28611, "lr_fails": 900, "lr_passes": 27710,
+              "median_changes": 10129, "fits": 27687, "offset_each": 176}},
+        "confidence levels 0 to 3 and 5 never occur"),
+    ("perf_feat", 43): (
+        {38: {"unique_rejects": 327, "unique_passes": 29401, "lr_fails": 586, "lr_passes": 28815,
+              "median_changes": 11381, "fits": 28788, "offset_each": 239, "level_each": 3}},
+        "every count acts"),
+    ("perf_feat", 44): (
+        {38: {"unique_rejects": 481, "unique_passes": 29247, "lr_fails": 978, "lr_passes": 28269,
+              "median_changes": 9650, "fits": 28244, "offset_each": 186}},
+        "only confidence level 7 occurs"),
+}
+
+
+def existing_floors(case, seed):
+    """Floors of an older case, which must have been set for this seed."""
+    seeds = sorted(key[1] for key in EXISTING_FLOORS if key[0] == case)
+    if not seeds:
+        return {}
+    if seed not in seeds:
+        raise SystemExit(f"{case}: floors are set for seeds {seeds}, not {seed}")
+    return EXISTING_FLOORS[(case, seed)][0]
+
+def scene_job(case):
+    """The job of a scene case, with its scene rendered into the job."""
+    specs = {spec.name: spec for spec in scenes.load_specs(SCENE_FILE)}
+    if case.scene not in specs:
+        raise SystemExit(f"no scene {case.scene} in {SCENE_FILE}")
+    spec = specs[case.scene]
+    fields = dict(case.settings)
+    fields.update(FEATURE_SETS[case.features])
+    return Job(SCENE_TAG, spec.width, spec.height, groups=spec.groups, dmin=spec.dmin,
+               scene=scenes.render(spec), **fields)
 
 
 def needed_features(jobs):
@@ -520,6 +800,14 @@ def main():
     parser.add_argument("--groups", type=int, default=3, help="groups of 64 levels of the perf_feat case")
     args = parser.parse_args()
 
+    if args.case in SCENE_CASES:
+        case = SCENE_CASES[args.case]
+        job = scene_job(case)
+        write_vectors(args.out, [job], args.seed, model.FEATURES_ALL, floors={job.tag: case.floors})
+        print(f"{args.case}: scene {case.scene}, {job.width}x{job.height}, dmin {job.dmin}, "
+              f"{64 * job.groups} levels, needs FEATURES {needed_features([job]):#04x}")
+        return
+
     if args.case in FEATURE_CASES:
         jobs = [feature_job(50, **FEATURE_CASES[args.case])]
     else:
@@ -529,7 +817,8 @@ def main():
         small = all(job.width * job.height <= 4096 for job in jobs)
         single = len(enabled_features_of(jobs[0])) == 1 and len(jobs) == 1
         descs = write_vectors(args.out, jobs, args.seed, model.FEATURES_ALL,
-                              need_effect=small and single, need_ties=TIED_JOBS if args.case == "feat_ties" else ())
+                              need_effect=small and single, need_ties=TIED_JOBS if args.case == "feat_ties" else (),
+                              floors=existing_floors(args.case, args.seed))
         for desc in descs:
             print(f"job {desc.tag}: {desc.width}x{desc.height}, dmin {desc.dmin}, {desc.groups} groups, "
                   f"features {', '.join(enabled_features(desc)) or 'none'}, uniq_ratio {desc.uniq_ratio}, "
