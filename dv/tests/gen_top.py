@@ -231,7 +231,7 @@ def describe_result(desc, result, memory, need_effect=False, need_ties=False):
 OFFSETS = range(-8, 9)
 
 
-def sub_pixel_fits(desc, result):
+def sub_pixel_fits(result):
     """Fit mask and offsets of every pixel, from the sums by the spec's formula."""
     # Any value above an 11-bit sum marks an invalid disparity
     never = 1 << 12
@@ -264,7 +264,7 @@ def feature_counts(desc, result):
         final = (result.map & 0xFFF).astype(np.int64)
         counts["median_changes"] = int(np.count_nonzero(valid & (final != result.disp_checked)))
     if desc.subpix_en:
-        fit, den, offset = sub_pixel_fits(desc, result)
+        fit, den, offset = sub_pixel_fits(result)
         # The model's offset, before the median, must be the one of the formula
         model_offset = result.disp_checked - 16 * result.selection.dint
         if np.any(valid & (model_offset != offset)):
@@ -339,14 +339,17 @@ def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_ki
             checks.append(f"status {desc.tag} {model.CAUSE_ABORT}")
     floors = floors or {}
     for desc in job_descs:
-        result = model.run_job(desc, final, features=features, keep=desc.tag in floors)
+        counted = bool(enabled_features(desc)) and model.check_descriptor(desc, features)
+        result = model.run_job(desc, final, features=features, keep=counted)
         if result.status.cause != model.CAUSE_OK:
             print(f"job {desc.tag}: model status cause {result.status.cause}")
         describe_result(desc, result, final, need_effect, desc.tag in need_ties)
-        if desc.tag in floors:
+        if counted:
             counts = feature_counts(desc, result)
             print(f"job {desc.tag}: {format_counts(counts)}")
-            check_floors(desc, counts, floors[desc.tag])
+            check_floors(desc, counts, floors.get(desc.tag, {}))
+        elif desc.tag in floors:
+            raise SystemExit(f"job {desc.tag}: floors for a job without features")
         job_text += job_lines(desc, result)
         checks.append(f"status {desc.tag} {result.status.cause}")
         if result.status.cause == model.CAUSE_OK:
