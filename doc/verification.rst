@@ -28,8 +28,9 @@ disparities, and against every descriptor limit on both sides. The
 floating-point SGM in ``dv/model/float_sgm.py``, written from the
 specification without the model's code, and the bad-pixel metric measure the
 accuracy on the scene set of ``make accuracy``, whose scenes come from
-``dv/model/scenes.py`` with parameters in ``dv/tests/cases``. Other test
-inputs are made at test time from fixed seeds by ``dv/model/cnk_inputs.py``.
+``dv/model/scenes.py`` with parameters in ``dv/tests/cases``, like the scenes
+of the feature tests below. Other test inputs are made at test time from fixed
+seeds by ``dv/model/cnk_inputs.py``.
 
 Testbench components
 --------------------
@@ -113,7 +114,9 @@ Test lists
        feature alone and all five at 64, 128 and 192 levels, ties with
        uniqueness and the left-right check, minimum disparity plus range of
        256, outside meshes and queues of mixed feature sets; the left-right
-       wait against long AWREADY and WREADY stalls
+       wait against long AWREADY and WREADY stalls; every feature alone and
+       all five on rendered scenes, each with floors on what the feature
+       does (Feature tests on scenes)
    * - err.tests
      - tb_top
      - error responses, watchdog, abort, drain time-out, ECC injection and
@@ -132,6 +135,224 @@ Test lists
 
 Every failing test that is not yet fixed is named in
 ``dv/tests/known_failures.txt`` and in the known-issues list of the README.
+
+Feature tests on scenes
+-----------------------
+
+The older feature tests of top.tests run on random texture under shifted
+meshes. There the features can pass a test while they hardly act, because
+uniqueness rejects most pixels of some jobs and confidence sits at level 7.
+The ``top_scene_`` tests run every feature alone, and all five together, on
+scenes from the generator of ``make accuracy`` at 64, 128 and 192 levels. Each
+job carries floors on how many pixels its features acted on, counted in the
+model's map for the test's own inputs. ``gen_top.py`` prints every count with
+its floor and stops with an error when a count is below its floor, so the test
+fails before it is simulated. The map of the RTL is then compared with the
+model bit for bit, as in every top-level test.
+
+The scenes are in ``dv/tests/cases/feature_scenes.json``. All are 256x16
+pixels with the texture of the accuracy set. Two geometries are crossed with
+noise 2 and 8, identity and warped meshes, and the three ranges (64 levels from
+``DMIN`` 16, 128 from 4 and 192 from 0):
+
+* ``depth``: a slanted background, a nearer full-height box and a nearest box,
+  so the right camera cannot see strips left of each box;
+* ``flatbox``: a slanted textured plane behind a textureless box, whose
+  minima are flat.
+
+The settings are the recommended settings of the specification, copied into
+``SCENE_SETTINGS`` of the generator so that the floors stay with the values
+they were measured at. The changes of each test, the floors and the reason for
+each are in ``SCENE_CASES`` beside it. Every floor is half of the model's count
+for that job, so a change of scene, model or setting that halves what a
+feature does fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - count
+     - pixels counted
+   * - ``unique_rejects``, ``unique_passes``
+     - code ``UNIQUE``, and pixels with a match that the test kept (codes 0 to 7
+       and ``LR``)
+   * - ``lr_fails``, ``lr_passes``
+     - code ``LR``, and valid pixels with the check enabled
+   * - ``median_changes``
+     - valid pixels whose map disparity differs from the checked disparity
+       before the median
+   * - ``fits``
+     - valid pixels with k* - 1 and k* + 1 both valid
+   * - ``offset_each``
+     - the smallest count over the 17 offsets from -8 to +8 among the fits
+   * - ``level_each``
+     - the smallest count over the eight confidence levels of valid pixels
+
+The offsets are recomputed from the model's sums with the formula of the
+specification and must equal the model's own, or the generator stops. An offset
+of -8 and one of +8 both give a fraction field of 8, which is why the counts use
+the model's offsets rather than the map. The case den = 0 of the specification
+cannot occur. The winner is the lowest k with the smallest sum, so c0 is above
+c1 and c2 is at least c1, and den is at least 1. The generator prints the
+number of fits with den = 0 (``fits_den_zero``), and it is 0 in every job of
+``make test``.
+
+The counts below are those of the model for each test's job, with the floor in
+parentheses. For ``fits`` the smallest offset bin follows after a slash, and
+for the confidence tests the count is the smallest level. All 18 maps are
+bit-exact with the model (``make test``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - scene
+     - change from the recommended settings
+     - counts (floors)
+   * - ``top_scene_subpix_r64``
+     - ``depth_n2_warp_64``
+     - none
+     - fits 3476 (1738) / 38 (19)
+   * - ``top_scene_subpix_r128``
+     - ``depth_n2_warp_128``
+     - none
+     - fits 3685 (1842) / 33 (16)
+   * - ``top_scene_subpix_r192``
+     - ``depth_n2_id_192``
+     - none
+     - fits 3943 (1971) / 63 (31)
+   * - ``top_scene_unique_r64``
+     - ``flatbox_n8_warp_64``
+     - ``UNIQ_RATIO`` 3
+     - rejects 948 (474), passes 2725 (1362)
+   * - ``top_scene_unique_r128``
+     - ``flatbox_n8_warp_128``
+     - ``UNIQ_RATIO`` 2
+     - rejects 983 (491), passes 2934 (1467)
+   * - ``top_scene_unique_r192``
+     - ``flatbox_n8_warp_192``
+     - none
+     - rejects 716 (358), passes 3301 (1650)
+   * - ``top_scene_lr_r64``
+     - ``depth_n8_warp_64``
+     - none
+     - fails 851 (425), passes 2822 (1411)
+   * - ``top_scene_lr_r128``
+     - ``depth_n8_id_128``
+     - ``LR_THRESH`` 0
+     - fails 1113 (556), passes 2919 (1459)
+   * - ``top_scene_lr_r192``
+     - ``depth_n8_warp_192``
+     - ``LR_THRESH`` 2
+     - fails 1763 (881), passes 2254 (1127)
+   * - ``top_scene_median_r64``
+     - ``depth_n8_warp_64``
+     - none
+     - changes 428 (214)
+   * - ``top_scene_median_r128``
+     - ``depth_n8_warp_128``
+     - none
+     - changes 492 (246)
+   * - ``top_scene_median_r192``
+     - ``depth_n8_warp_192``
+     - none
+     - changes 593 (296)
+   * - ``top_scene_conf_r64``
+     - ``flatbox_n2_warp_64``
+     - ``CONF_SHIFT`` 4
+     - smallest level 91 (45), levels 514 373 209 150 120 91 98 2118
+   * - ``top_scene_conf_r128``
+     - ``flatbox_n2_id_128``
+     - ``CONF_SHIFT`` 5
+     - smallest level 179 (89), levels 1290 247 184 179 201 229 242 1460
+   * - ``top_scene_conf_r192``
+     - ``flatbox_n2_warp_192``
+     - ``CONF_SHIFT`` 3
+     - smallest level 170 (85), levels 452 399 348 299 254 184 170 1911
+   * - ``top_scene_all_r64``
+     - ``depth_n8_warp_64``
+     - ``CONF_SHIFT`` 5
+     - rejects 309 (154), passes 3364 (1682), fails 635 (317), passes 2729
+       (1364), changes 1190 (595), fits 2700 (1350) / 45 (22), smallest
+       level 109 (54)
+   * - ``top_scene_all_r128``
+     - ``depth_n8_warp_128``
+     - ``CONF_SHIFT`` 5
+     - rejects 391 (195), passes 3526 (1763), fails 1032 (516), passes 2494
+       (1247), changes 1023 (511), fits 2470 (1235) / 31 (15), smallest
+       level 73 (36)
+   * - ``top_scene_all_r192``
+     - ``depth_n8_warp_192``
+     - ``CONF_SHIFT`` 5
+     - rejects 546 (273), passes 3471 (1735), fails 1304 (652), passes 2167
+       (1083), changes 829 (414), fits 2142 (1071) / 13 (6), smallest
+       level 84 (42)
+
+The all-feature tests use ``CONF_SHIFT`` 5 because at the recommended 2
+nearly every valid pixel of these scenes is at level 7, and uniqueness removes
+the small margins that would give levels 0 and 1. About half of the uniqueness
+rejects of ``top_scene_unique_r64`` lie in the textureless box, and about half
+to two thirds of the left-right fails lie where a nearer box hides the match
+from the right camera. With 192 levels on 256 columns the pixels left of column
+191 search a shortened range, so the jobs at 192 levels also cover the
+left-edge invalid disparities with every feature on.
+
+The 18 tests took 110 s of CPU time (user and system, generation included)
+when they were run alone from ``make test``'s lists with three processes on a
+busy machine, 62 s of it in the simulator.
+
+Older all-feature jobs
+~~~~~~~~~~~~~~~~~~~~~~
+
+The older all-feature jobs keep their inputs and settings and now carry floors
+too, in ``EXISTING_FLOORS`` of the generator, by case and seed. A count gets a
+floor of half its value when the model's count is at least 50 (at least 2 in
+every offset or level bin). A case with floors run at another seed stops the
+generator, so a changed seed cannot drop them silently. The counts that stay
+below that rule have no floor and are listed here, because these jobs do not
+show those features acting:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - without a floor
+   * - ``top_feat_all``
+     - confidence levels 0 to 2 never occur
+   * - ``top_feat_all_r128``
+     - 17 left-right fails (1504 of 2095 pixels with a match are rejected by
+       uniqueness), offset +7 once, only confidence level 7
+   * - ``top_feat_all_r192``
+     - confidence levels 0 and 1 never occur
+   * - ``top_feat_all_1920``, ``top_feat_queue`` (job 65)
+     - only confidence levels 6 and 7 occur
+   * - ``top_feat_queue`` (job 69)
+     - 16x4 pixels, no count reaches 50
+   * - ``top_feat_dmin_limit``
+     - job 75 has 41 left-right fails, 19 median changes and missing offsets,
+       job 76 has 25 median changes and offset +8 once, both only confidence
+       level 7, and job 77 has 41 uniqueness rejects
+   * - ``top_feat_mesh_outside``
+     - job 62 never has offset -8 and has +8 once, job 63 (64x8) stays below
+       50 in rejects, fails and median changes and misses offsets and levels
+   * - ``top_feat_lr_stall``
+     - only confidence level 7 occurs
+   * - ``top_feat_lr_stall_row_end``
+     - uniqueness at ratio 1 rejects all but 78 of 15,360 pixels, so there
+       are 7 left-right fails, no median change, 57 fits and only level 7
+   * - ``top_perf_feat_1920x32``
+     - confidence levels 0 to 3 and 5 never occur
+   * - ``top_perf_feat_1920x32_r128``
+     - only confidence level 7 occurs
+
+``top_feat_all_r64``, ``top_feat_ties`` (job 57) and
+``top_perf_feat_1920x32_r64`` have a floor on every count. The one-feature
+tests ``top_feat_<feature>`` and ``top_feat_<feature>_r<levels>`` have no
+floors. Each still checks that its feature changes at least one pixel of its
+job, and their counts, which the generator prints for every job with a
+feature, show uniqueness, the left-right check, the median and the sub-pixel
+fit acting on 75 pixels or more, and every offset and every confidence level
+occurring, except in ``top_feat_conf_r192``, where confidence levels 4 and 5
+never occur and levels 3 and 6 occur once.
 
 Mutants
 -------

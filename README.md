@@ -197,10 +197,16 @@ weighs far more than in a full frame.
 - The review's case for finding 2 is run (`top_feat_lr_stall`,
   `top_feat_lr_stall_row_end`), but the ports cannot show that both lanes
   waited at a row end together, and no test counts idle slots at row starts.
-- In the feature test scenes (random texture under shifted meshes) the
-  uniqueness test at ratio 1 marks most pixels at 192 levels, so the all-feature
-  top tests carry only a few hundred valid pixels for sub-pixel, median and
-  confidence. The unit benches cover those stages with crafted sums.
+- Some of the older all-feature top tests run on random texture where
+  uniqueness rejects most pixels (`top_feat_all_r128`,
+  `top_feat_lr_stall_row_end`) or every valid pixel has one or two confidence
+  levels, so parts of their features hardly act. Their counts without a floor
+  are listed in doc/verification.rst (Feature tests on scenes). The
+  `top_scene_` tests run each feature alone and all five together on rendered
+  scenes at 64, 128 and 192 levels, with floors on every count.
+- The sub-pixel rule for den = 0 is never used. The lowest-disparity tie rule
+  makes c0 larger than c1, so den is at least 1, and no test can reach that
+  case. The feature test generator counts such fits and finds none.
 - Two mutants are waived (rows 1 and 19) and three are equivalent by a reset
   miter: row 10 by a full proof, row 27 bounded at depth 12 and row 25 bounded
   at depth 8, both above module level (doc/verification.rst, Mutants). The
