@@ -153,11 +153,11 @@ model bit for bit, as in every top-level test.
 The scenes are in ``dv/tests/cases/feature_scenes.json``. All are 256x16
 pixels with the texture of the accuracy set. Two geometries are crossed with
 noise 2 and 8, identity and warped meshes, and the three ranges (64 levels from
-``DMIN`` 16, 128 from 4 and 192 from 0):
+``DMIN`` 16, 128 from 4 and 192 from 0). The geometries are:
 
-* ``depth``: a slanted background, a nearer full-height box and a nearest box,
-  so the right camera cannot see strips left of each box;
-* ``flatbox``: a slanted textured plane behind a textureless box, whose
+* ``depth``, a slanted background with a nearer full-height box and a nearest
+  box. The right camera cannot see a strip left of each box.
+* ``flatbox``, a slanted textured plane behind a textureless box, whose
   minima are flat.
 
 The settings are the recommended settings of the specification, copied into
@@ -291,8 +291,8 @@ The all-feature tests use ``CONF_SHIFT`` 5 because at the recommended 2
 nearly every valid pixel of these scenes is at level 7, and uniqueness removes
 the small margins that would give levels 0 and 1. About half of the uniqueness
 rejects of ``top_scene_unique_r64`` lie in the textureless box, and about half
-to two thirds of the left-right fails lie where a nearer box hides the match
-from the right camera. With 192 levels on 256 columns the pixels left of column
+to two thirds of the left-right fails lie on pixels that the scene generator
+marks as occluded. With 192 levels on 256 columns the pixels left of column
 191 search a shortened range, so the jobs at 192 levels also cover the
 left-edge invalid disparities with every feature on.
 

@@ -508,7 +508,7 @@ SCENE_CASES = {
         "the recommended ratio 1 at 192 levels, rejects in the box and the occluded strips"),
     "scene_lr_r64": SceneCase(
         "depth_n8_warp_64", "lr", {"lr_fails": 425, "lr_passes": 1411},
-        "half of the fails lie where a nearer box hides the match from the right camera"),
+        "half of the fails lie on pixels that the scene marks occluded"),
     "scene_lr_r128": SceneCase(
         "depth_n8_id_128", "lr", {"lr_fails": 556, "lr_passes": 1459},
         "tolerance 0 also fails the off-by-one winners of the slanted planes", lr_thresh=0),
