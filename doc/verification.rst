@@ -337,8 +337,9 @@ show those features acting:
    * - ``top_feat_lr_stall``
      - only confidence level 7 occurs
    * - ``top_feat_lr_stall_row_end``
-     - uniqueness at ratio 1 rejects all but 78 of 15,360 pixels, so there
-       are 7 left-right fails, no median change, 57 fits and only level 7
+     - uniqueness at ratio 1 rejects 13,355 of the 13,433 pixels with a
+       match, so there are 7 left-right fails, no median change, 57 fits and
+       only confidence level 7
    * - ``top_perf_feat_1920x32``
      - confidence levels 0 to 3 and 5 never occur
    * - ``top_perf_feat_1920x32_r128``

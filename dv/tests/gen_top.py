@@ -604,7 +604,7 @@ EXISTING_FLOORS = {
         "only confidence level 7 occurs"),
     ("feat_lr_stall", 329): (
         {74: {"unique_rejects": 6677, "unique_passes": 39, "lr_passes": 35, "fits": 28}},
-        "uniqueness at ratio 1 rejects all but 78 of 15,360 pixels, so the later features barely act"),
+        "uniqueness at ratio 1 rejects 13,355 of 13,433 pixels with a match, so later features barely act"),
     ("perf_feat", 45): (
         {38: {"unique_rejects": 1118, "unique_passes": 28611, "lr_fails": 900, "lr_passes": 27710,
               "median_changes": 10129, "fits": 27687, "offset_each": 176}},
