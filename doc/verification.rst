@@ -299,7 +299,7 @@ left-edge invalid disparities with every feature on.
 The 18 tests took 110 s of CPU time (user and system, generation included)
 when they were run alone from the lists of ``make test`` with three processes
 on a busy machine, 62 s of it in the simulator. A whole ``make test`` took
-1,760 s of CPU time on the same machine, so they add about 6%.
+1,926 s of CPU time on the same machine, so they add about 6%.
 
 Older all-feature jobs
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -99,7 +99,7 @@ corner their liberty files give.
 | standard cells and area of the whole engine | | 1,324,901 cells, 848,321 um2 | `make synth` |
 | macros | | 259 (199 fakeram7_2048x39, 60 fakeram7_256x32), 687,749 um2 | `make synth` |
 | wall time and peak memory of `make synth`, 8 cores | fits 24 GB, 2 to 8 cores | 12 min 47 s, 3.7 GB | `make synth` |
-| `make test` | every test passes | 336 passed, 1 known failure (`post_features_ecc_single_bits`) | `make test` |
+| `make test` | every test passes | 354 passed, 1 known failure (`post_features_ecc_single_bits`) | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 25 killed, 3 equivalent by proof, 2 waived | `make mutants` |
 | wall time of `make lint test elab mutants` in a clean clone, 8 cores | about 30 minutes | 516 s (mutants 176 s) | `.ci/run` |
 
