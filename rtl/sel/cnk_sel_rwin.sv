@@ -54,6 +54,7 @@ module cnk_sel_rwin
   cnk_col_t                                drain_col_r;
   pointer_t                                drain_pointer_r;
   pointer_t                                drain_first;
+  logic      [   LEVEL_W-1:0]              drain_index;
   logic                                    drain_hit;
   logic                                    drain_last;
   cnk_rwin_t                               rwin_r;
@@ -127,6 +128,10 @@ module cnk_sel_rwin
   assign drain_hit = drain_pointer_r >= 0;
   assign drain_last = drain_col_r == i_width - COL_W'(1);
 
+  // Yosys' slang front end takes a part-select of the signed pointer as a
+  // signed index and loses entries 128 to 191, so the index gets its own net
+  assign drain_index = drain_pointer_r[LEVEL_W-1:0];
+
   always_ff @(posedge i_clk) begin
     if (row_end) begin
       drain_found_r <= found_new;
@@ -166,9 +171,9 @@ module cnk_sel_rwin
       rwin_r.valid <= 1'b1;
       rwin_r.row <= drain_row_r;
       rwin_r.col <= drain_col_r;
-      rwin_r.found <= drain_hit && drain_found_r[drain_pointer_r[LEVEL_W-1:0]];
-      rwin_r.dint  <= (drain_hit && drain_found_r[drain_pointer_r[LEVEL_W-1:0]])
-          ? i_dmin + drain_level_r[drain_pointer_r[LEVEL_W-1:0]] : '0;
+      rwin_r.found <= drain_hit && drain_found_r[drain_index];
+      rwin_r.dint  <= (drain_hit && drain_found_r[drain_index])
+          ? i_dmin + drain_level_r[drain_index] : '0;
     end else begin
       rwin_r.valid <= 1'b0;
     end
