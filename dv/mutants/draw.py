@@ -72,14 +72,27 @@ def strip_comment(text):
     return text if index < 0 else text[:index]
 
 
-def rtl_files():
+def rtl_files(units=UNITS, exclude=()):
     files = []
-    for unit in UNITS:
+    for unit in units:
         folder = os.path.join(REPO, "rtl", unit)
         for name in sorted(os.listdir(folder)):
-            if name.endswith(".sv"):
-                files.append((unit, os.path.join("rtl", unit, name)))
+            path = os.path.join("rtl", unit, name)
+            if name.endswith(".sv") and not any(path.startswith(prefix) for prefix in exclude):
+                files.append((unit, path))
     return files
+
+
+def changed_lines(path, since):
+    """Numbers of the lines of a file that were added or changed after a commit."""
+    result = subprocess.run(["git", "diff", "-U0", "--no-color", "--no-ext-diff", since, "--", path],
+                            cwd=REPO, capture_output=True, text=True, check=True)
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        first = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(first, first + count))
+    return numbers
 
 
 def expression_span(code, tokens, continuation):
@@ -402,12 +415,15 @@ def constant_by_one(value):
     return None
 
 
-def candidates(exclude):
+def candidates(exclude, units=UNITS, skip_files=(), since=None):
     pool = {"control": [], "data": []}
-    for unit, path in rtl_files():
+    for unit, path in rtl_files(units, skip_files):
+        recent = changed_lines(path, since) if since else None
         for entry in candidate_lines(path):
             code = strip_comment(entry["text"]).rstrip()
             if (path, entry["text"].strip()) in exclude:
+                continue
+            if recent is not None and entry["line"] not in recent:
                 continue
             if not faults(code, entry):
                 continue
@@ -471,6 +487,10 @@ def main():
     parser.add_argument("--table", default=TABLE)
     parser.add_argument("--top-up", action="store_true",
                         help="append rows to an existing table instead of starting one")
+    parser.add_argument("--units", nargs="+", default=UNITS, help="folders under rtl to draw from")
+    parser.add_argument("--since", help="draw only from lines added or changed after this commit")
+    parser.add_argument("--exclude", action="append", default=[],
+                        help="leave out files whose path starts with this, may be repeated")
     args = parser.parse_args()
 
     header, rows = read_table(args.table)
@@ -479,7 +499,11 @@ def main():
     if args.top_up and not rows:
         raise SystemExit(f"{args.table} has no rows to add to")
     exclude = {(row["file"], row["old"].strip()) for row in rows}
-    pool = candidates(exclude)
+    if args.since:
+        args.since = subprocess.run(["git", "rev-parse", "--verify", args.since + "^{commit}"],
+                                    cwd=REPO, capture_output=True, text=True,
+                                    check=True).stdout.strip()
+    pool = candidates(exclude, args.units, args.exclude, args.since)
 
     chosen = []
     for kind, count in (("control", args.control), ("data", args.data)):
@@ -514,8 +538,15 @@ def main():
             handle.write("# Rows are drawn by dv/mutants/draw.py. The test column is then set "
                          "per row, and an outcome of waived or equivalent needs a reason.\n")
             handle.write("\t".join(COLUMNS) + "\n")
+        scope = ""
+        if args.units != UNITS:
+            scope += f", units {' '.join(args.units)}"
+        if args.since:
+            scope += f", lines changed after {args.since[:12]}"
+        if args.exclude:
+            scope += f", without {' '.join(args.exclude)}"
         handle.write(f"# draw seed {args.seed}: {args.control} control and {args.data} data lines, "
-                     f"{len(pool['control'])} and {len(pool['data'])} candidates\n")
+                     f"{len(pool['control'])} and {len(pool['data'])} candidates{scope}\n")
         for row in new_rows:
             handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
     for row in new_rows:
