@@ -107,14 +107,11 @@ module tb_post;
   int unsigned uncorr_seen;
   bit map_trusted;
 
-  // Injected bit errors, one word at a time between its write and its read
+  // Injected bit errors, each in a written word that an emitter will still read
   int unsigned job_index;
   int unsigned flips_done;
   int unsigned doubles_done;
-  bit flip_waiting;
-  int unsigned flip_lane;
-  int unsigned flip_row;
-  int unsigned flip_addr;
+  bit flipped_words[longint];
   int unsigned target_bank;
   int unsigned target_addr;
   int unsigned target_bit;
@@ -396,36 +393,57 @@ module tb_post;
     end
   endtask
 
-  // Flip one bit of a word that its row has written and its emitter not yet read
+  // An emitter reads a row while it emits that row and, with the median on,
+  // the rows above and below it. Each lane emits every second row in order.
+  task automatic still_read(input int unsigned row, input int unsigned word, output bit ahead);
+    int unsigned first;
+    int unsigned last;
+    int unsigned emit_row;
+    int unsigned emit_word;
+    first = (desc.median_en && row > 0) ? row - 1 : row;
+    last  = (desc.median_en && row + 1 < height) ? row + 1 : row;
+    ahead = 1'b0;
+    for (int unsigned reader = first; reader <= last; reader++) begin
+      emit_position(reader % LANES, emit_row, emit_word);
+      if (emit_row < reader || (emit_row == reader && emit_word < word)) begin
+        ahead = 1'b1;
+      end
+    end
+  endtask
+
+  // Flip one bit of a word that its row has written and an emitter will still
+  // read. A word is flipped at most once per job, so two single flips never
+  // meet in one SECDED word.
   task automatic inject();
     int unsigned row;
     int unsigned word;
     int unsigned bank;
     int unsigned written;
-    if (flip_waiting) begin
-      emit_position(flip_lane, row, word);
-      if (row > flip_row || (row == flip_row && word > flip_addr)) begin
-        flip_waiting = 1'b0;
-      end
-      return;
-    end
+    longint key;
+    bit ahead;
     if ((flips_done >= flips && (job_index > 0 || doubles_done >= double_flips)) || random_range(
             1, FLIP_PERIOD
         ) != 1) begin
       return;
     end
-    flip_lane = random_range(0, LANES - 1);
-    emit_position(flip_lane, row, word);
-    bank = row % BANKS;
+    bank = random_range(0, BANKS - 1);
+    row = 32'(u_post.bank_row[bank]);
     written = 32'(u_post.bank_written[bank]);
-    if (row >= height || !u_post.bank_busy[bank] || 32'(u_post.bank_row[bank]) != row
-        || written < word + 2) begin
+    if (!u_post.bank_busy[bank] || row >= height || written == 0) begin
       return;
     end
-    flip_row = row;
-    flip_addr = random_range(word + 1, written - 1);
+    word = random_range(0, written - 1);
+    key = longint'(row) * MAX_PIXELS + longint'(word);
+    if (flipped_words.exists(key)) begin
+      return;
+    end
+    still_read(row, word, ahead);
+    if (!ahead) begin
+      return;
+    end
+    flipped_words[key] = 1'b1;
     target_bank = bank;
-    target_addr = flip_addr;
+    target_addr = word;
     target_bit = random_range(0, BANK_CODE_W - 1);
     ->flip_now;
     #0;
@@ -443,7 +461,6 @@ module tb_post;
       doubles_done++;
       map_trusted = 1'b0;
     end
-    flip_waiting = 1'b1;
   endtask
 
   task automatic read_config();
@@ -495,7 +512,7 @@ module tb_post;
     uncorr_seen = 0;
     flips_done = 0;
     doubles_done = 0;
-    flip_waiting = 1'b0;
+    flipped_words.delete();
     map_trusted = 1'b1;
     right_done = 0;
     // A build without the left-right check need not give right winners, but
