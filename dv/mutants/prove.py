@@ -12,7 +12,7 @@ import time
 REPO = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 EQUIV = os.path.join(REPO, "dv", "mutants", "equiv")
 PROOFS = os.path.join(EQUIV, "proofs.tsv")
-PROOF_COLUMNS = ["id", "context", "mode", "engine", "depth", "timeout"]
+PROOF_COLUMNS = ["id", "context", "mode", "engine", "depth", "timeout", "invariants", "unequal"]
 RTL_LIST = "rtl/cnk_top.f"
 CLOCK = "i_clk"
 RESET = "i_rst_n"
@@ -33,6 +33,8 @@ def read_proofs(path=PROOFS):
                 raise SystemExit(f"{path}: unparsed line: {line.rstrip()}")
             proof = dict(zip(PROOF_COLUMNS, fields))
             proof["context"] = proof["context"].split(",")
+            proof["invariants"] = "" if proof["invariants"] == "-" else proof["invariants"]
+            proof["unequal"] = [] if proof["unequal"] == "-" else proof["unequal"].split(",")
             proofs[proof["id"]] = proof
     return proofs
 
@@ -130,12 +132,35 @@ def context_ports_and_state(top, sources, folder, timeout):
     return ports, sorted(state)
 
 
-def write_miter(top, ports, state, mutated, path):
+def read_invariants(name):
+    """Expressions of an invariant file, one per line, over u_original and u_mutant."""
+    if not name:
+        return []
+    expressions = []
+    with open(os.path.join(EQUIV, name), encoding="utf-8") as handle:
+        for line in handle:
+            line = line.strip()
+            if line and not line.startswith("//"):
+                expressions.append(line)
+    if not expressions:
+        raise RuntimeError(f"{name} holds no invariant")
+    return expressions
+
+
+def write_miter(top, ports, state, unequal, path, invariants=()):
     """Both copies on the same free inputs, reset in the first cycle, outputs compared after it.
 
-    Both copies start from the same arbitrary state. After the reset cycle every
-    register other than the mutated one is also asserted equal, which is what
-    lets induction close.
+    Both copies start from the same arbitrary state. Every register other than
+    the mutated one is also asserted equal, which is what lets induction close.
+    These asserts and the row's invariants hold trivially in the first cycle,
+    where the state is assumed equal. They are not placed under the first-cycle
+    test, so the induction hypothesis states them outright and the solver can
+    substitute one copy's registers for the other's (the multipliers of the
+    descriptor check are not solved twice). The row's invariants relate the
+    two copies of the mutated register where it differs after reset, and sby
+    proves them in the same run. The registers named in unequal (the mutated
+    one and any that it feeds without reaching an output) are left out of the
+    equality asserts, and the invariants cover them instead.
     """
     inputs = [(name, width) for name, direction, width in ports if direction == "input"]
     outputs = [(name, width) for name, direction, width in ports if direction == "output"]
@@ -163,10 +188,12 @@ def write_miter(top, ports, state, mutated, path):
     text.append("    end else begin")
     for name, _ in outputs:
         text.append(f"      assert (original_{name} == mutant_{name});")
-    for name in state:
-        if name.split(".")[-1] != mutated:
-            text.append(f"      assert (u_original.{name} == u_mutant.{name});")
     text.append("    end")
+    for name in state:
+        if name not in unequal and name.split(".")[-1] not in unequal:
+            text.append(f"    assert (u_original.{name} == u_mutant.{name});")
+    for expression in invariants:
+        text.append(f"    assert ({expression});")
     text.append("  end")
     text.append("endmodule")
     with open(path, "w", encoding="utf-8") as handle:
@@ -195,10 +222,16 @@ def prove(row, number, proof, folder):
         sources = rtl_files(REPO) + extra
         ports, state = context_ports_and_state(top, sources, folder, timeout)
         miter = os.path.join(folder, f"{top}_miter.sv")
+        # The register that the mutated line assigns differs after reset; a
+        # mutated continuous assignment names what it feeds in the unequal column
         target = re.match(r"^\s*(\w+)\s*(\[[^\]]*\]\s*)*<=", row["old"])
-        if not target:
-            raise RuntimeError(f"no register assigned in '{row['old']}'")
-        write_miter(top, ports, state, target.group(1), miter)
+        unequal = list(proof["unequal"]) + ([target.group(1)] if target else [])
+        if not unequal:
+            raise RuntimeError(f"no register assigned in '{row['old']}' and none named as unequal")
+        missing = [name for name in proof["unequal"] if name not in state]
+        if missing:
+            raise RuntimeError(f"unequal registers not in the design: {', '.join(missing)}")
+        write_miter(top, ports, state, unequal, miter, read_invariants(proof["invariants"]))
     except (RuntimeError, SystemExit, subprocess.TimeoutExpired, OSError, KeyError) as error:
         return "error", f"miter: {error}", time.time() - start
     depth = f"depth {proof['depth']}\n" if proof["depth"] else ""
