@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 """Reset miter of a mutated module against the original, checked with SymbiYosys."""
 
+import hashlib
 import json
 import os
 import re
 import shutil
 import signal
 import subprocess
+import threading
 import time
 
 REPO = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -17,6 +19,14 @@ RTL_LIST = "rtl/cnk_top.f"
 CLOCK = "i_clk"
 RESET = "i_rst_n"
 SUFFIX = "_mutant"
+
+# Views of the engine that only synthesis reads, for rows proved by elaboration:
+# the defines and the sources added to the product's file list
+ELAB_VIEWS = {
+    "macros": (["SYNTHESIS", "CNK_RAM_MACROS"], ["rtl/common/cnk_ram_tiles.sv", "syn/fakeram7_bb.sv"]),
+}
+elab_lock = threading.Lock()
+elab_original = {}
 
 
 def read_proofs(path=PROOFS):
@@ -152,15 +162,14 @@ def write_miter(top, ports, state, unequal, path, invariants=()):
 
     Both copies start from the same arbitrary state. Every register other than
     the mutated one is also asserted equal, which is what lets induction close.
-    These asserts and the row's invariants hold trivially in the first cycle,
-    where the state is assumed equal. They are not placed under the first-cycle
-    test, so the induction hypothesis states them outright and the solver can
+    These equalities hold trivially in the first cycle, where the state is
+    assumed equal, so they are not placed under the first-cycle test. The
+    induction hypothesis then states them outright and the solver can
     substitute one copy's registers for the other's (the multipliers of the
-    descriptor check are not solved twice). The row's invariants relate the
-    two copies of the mutated register where it differs after reset, and sby
-    proves them in the same run. The registers named in unequal (the mutated
-    one and any that it feeds without reaching an output) are left out of the
-    equality asserts, and the invariants cover them instead.
+    descriptor check are not solved twice). The registers named in unequal
+    (the mutated one and any that it feeds without reaching an output) are left
+    out of the equalities. The row's invariants cover them instead and are
+    asserted from the cycle after reset, so sby proves them in the same run.
     """
     inputs = [(name, width) for name, direction, width in ports if direction == "input"]
     outputs = [(name, width) for name, direction, width in ports if direction == "output"]
@@ -188,16 +197,82 @@ def write_miter(top, ports, state, unequal, path, invariants=()):
     text.append("    end else begin")
     for name, _ in outputs:
         text.append(f"      assert (original_{name} == mutant_{name});")
+    for expression in invariants:
+        text.append(f"      assert ({expression});")
     text.append("    end")
     for name in state:
         if name not in unequal and name.split(".")[-1] not in unequal:
             text.append(f"    assert (u_original.{name} == u_mutant.{name});")
-    for expression in invariants:
-        text.append(f"    assert ({expression});")
     text.append("  end")
     text.append("endmodule")
     with open(path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(text) + "\n")
+
+
+def elaborate(top, sources, view, folder, name, timeout):
+    """Digest of the elaborated design, every module with its hierarchy kept, and its module names."""
+    defines, _ = ELAB_VIEWS[view]
+    rtlil = os.path.join(folder, f"{name}.il")
+    read = "read_slang --keep-hierarchy " + " ".join(f"-D {define}" for define in defines)
+    yosys(f"{read} --top {top} " + " ".join(sources) + f"; hierarchy -top {top}; write_rtlil {rtlil}",
+          folder, name, timeout)
+    digest = hashlib.sha256()
+    modules = {}
+    current = None
+    with open(rtlil, encoding="utf-8") as handle:
+        for line in handle:
+            stripped = line.strip()
+            # Source positions differ on the mutated line only, so they are left out
+            if stripped.startswith("attribute \\src") or stripped.startswith("autoidx"):
+                continue
+            if stripped.startswith("module "):
+                current = stripped.split()[1]
+                modules[current] = hashlib.sha256()
+            if current is not None:
+                modules[current].update(stripped.encode())
+            digest.update(stripped.encode())
+    os.unlink(rtlil)
+    return digest.hexdigest(), {module: value.hexdigest() for module, value in modules.items()}
+
+
+def prove_elaboration(row, number, proof, folder, start):
+    """The mutated line sits in code that only synthesis reads. The row is
+    equivalent when the engine, elaborated in that view with and without the
+    fault, gives the same netlist, module by module."""
+    view = proof["engine"]
+    if view not in ELAB_VIEWS:
+        return "error", f"unknown elaboration view '{view}'", 0.0
+    top = proof["context"][-1]
+    timeout = int(proof["timeout"])
+    _, extra = ELAB_VIEWS[view]
+    sources = rtl_files(REPO) + [os.path.join(REPO, path) for path in extra]
+    mutated = os.path.join(REPO, row["file"])
+    if mutated not in sources:
+        return "error", f"{row['file']} is not read in the {view} view", time.time() - start
+    with open(mutated, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    old = lines[number - 1]
+    lines[number - 1] = old[:len(old) - len(old.lstrip())] + row["new"]
+    copy = os.path.join(folder, os.path.basename(mutated))
+    with open(copy, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines))
+    try:
+        with elab_lock:
+            if (top, view) not in elab_original:
+                base = os.path.join(os.path.dirname(folder), f"elab_{view}")
+                os.makedirs(base, exist_ok=True)
+                elab_original[(top, view)] = elaborate(top, sources, view, base, "original", timeout)
+        digest, modules = elab_original[(top, view)]
+        mutant_sources = [copy if path == mutated else path for path in sources]
+        mutant_digest, mutant_modules = elaborate(top, mutant_sources, view, folder, "mutant", timeout)
+    except (RuntimeError, subprocess.TimeoutExpired, OSError) as error:
+        return "error", f"elaboration: {error}", time.time() - start
+    spent = time.time() - start
+    if mutant_digest == digest:
+        return "equivalent", f"same netlist of {len(modules)} modules in the {view} view ({spent:.0f} s)", spent
+    changed = sorted(name for name in set(modules) | set(mutant_modules)
+                     if modules.get(name) != mutant_modules.get(name))
+    return "not equivalent", f"{len(changed)} modules differ in the {view} view, first {changed[0]}", spent
 
 
 def prove(row, number, proof, folder):
@@ -213,6 +288,8 @@ def prove(row, number, proof, folder):
     for tool in ("yosys", "sby"):
         if not shutil.which(tool):
             return "error", f"missing tool: {tool}", 0.0
+    if proof["mode"] == "elab":
+        return prove_elaboration(row, number, proof, folder, start)
     timeout = int(proof["timeout"])
     context = proof["context"]
     top = context[-1]
