@@ -45,7 +45,10 @@ with the test that covers each finding.
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
 bitwuzla for the mutant proofs, Python 3 with NumPy and pytest, and for timing
-OpenSTA with the ASAP7 platform of the OpenROAD flow scripts.
+OpenSTA with the ASAP7 platform of the OpenROAD flow scripts. `.ci/run`
+installs NumPy and pytest into a virtual environment in build/venv, because
+Debian's system Python refuses pip installs into itself, and runs the CI
+command with that environment first on the path.
 
 ```
 make lint test elab mutants   # the CI command
@@ -60,7 +63,7 @@ and every unit bench, and runs the test lists in dv/tests with fixed seeds and
 random initial state. It ends with a line `tests: N passed, N failed`. Tests
 that fail for a reason listed under Known issues are named in
 dv/tests/known_failures.txt and do not fail the run. `make mutants` applies
-the 30 deliberate one-line faults of dv/mutants/mutants.tsv, each to a copy of
+the 46 deliberate one-line faults of dv/mutants/mutants.tsv, each to a copy of
 the tree, and fails unless every row is killed by its test, proved equivalent
 or one of the two waived rows (doc/verification.rst, Mutants).
 
@@ -191,9 +194,6 @@ weighs far more than in a full frame.
 - With the median on, the post benches accept between one and three ECC
   events per injected error, because every read counts and the number of
   reads of a row word depends on where the row meets the others.
-- `post_features_ecc_single_bits` fails because its bench places only 9 of
-  its 12 single-bit flips in this short job (its own check of placed flips),
-  while the map is bit-exact. It is listed in dv/tests/known_failures.txt.
 - The review's case for finding 2 is run (`top_feat_lr_stall`,
   `top_feat_lr_stall_row_end`), but the ports cannot show that both lanes
   waited at a row end together, and no test counts idle slots at row starts.
