@@ -137,17 +137,16 @@ Mutants
 -------
 
 ``make mutants`` checks that the tests can see a fault. The table
-``dv/mutants/mutants.tsv`` holds 30 one-line faults, and each row names the
+``dv/mutants/mutants.tsv`` holds 46 one-line faults, and each row names the
 test that must fail when its fault is present. These are deliberate test bugs,
 and they are only ever applied to a copy of the tree under the build folder.
 
-``dv/mutants/draw.py`` made the table once. It lists the statement and
-condition lines of the eleven units (blank lines, comments, declarations,
-instance connections, assertions and code under ``ifndef SYNTHESIS`` are left
-out). A line is a control line when it tests a condition or assigns a signal
-whose name marks state, valid, ready, credit, count, select and the like, and
-a data line otherwise. The script draws 15 of each with ``shuf`` from a seeded
-random source. The seed is recorded in the table. Each
+``dv/mutants/draw.py`` lists the statement and condition lines of the units
+(blank lines, comments, declarations, instance connections, assertions and
+code under ``ifndef SYNTHESIS`` are left out). A line is a control line when it
+tests a condition or assigns a signal whose name marks state, valid, ready,
+credit, count, select and the like, and a data line otherwise. The script
+draws from each class with ``shuf`` from a seeded random source, and each
 drawn line gets one fault, picked with the same seed from the operators that
 apply to it:
 
@@ -171,10 +170,39 @@ apply to it:
    * - ``swap_ternary``
      - ``c ? a : b`` becomes ``c ? b : a``
 
+The table was drawn twice, and each draw records its seed and scope in a
+comment line above its rows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - seed
+     - drawn from
+     - control, data
+   * - 1 to 30
+     - 4711
+     - every line of the eleven units
+     - 15, 15
+   * - 31 to 46
+     - 2609
+     - lines added or changed after the first draw, in the eleven units and
+       ``rtl/common``, without ``rtl/mesh`` and ``rtl/wdma/cnk_wdma_hist.sv``
+     - 8, 8
+
+The second draw covers what was built after the first one: the rebuilt
+cnk_sel with its uniqueness, sub-pixel and right-winner modules, the post
+features (left-right check, median, shared row array) and the RAM granule and
+macro tiling code in ``rtl/common``. It was made with ``draw.py --top-up
+--seed 2609 --control 8 --data 8 --units <the eleven units> common --since
+<commit of the first draw> --exclude rtl/mesh/ --exclude
+rtl/wdma/cnk_wdma_hist.sv``. The mesh unit and the histogram writer were left
+out because they were being rewritten at the time, and a later draw covers
+them. The rows were committed before any of them was run.
+
 The test of a row is chosen by hand from the unit's bench after the draw.
 Rows only leave the table when their fault does not build or their line is
-gone, and new rows are added with ``draw.py --top-up --seed N --control C
---data D``, which draws from the lines not yet in the table and appends.
+gone, and later draws only add rows.
 
 ``dv/mutants/run.py`` finds each row's line by its old text within 60 lines
 of the recorded number, so edits above it do not matter. It builds every bench
@@ -197,19 +225,45 @@ rows may carry a waiver with its reason. The ``outcome`` column of the table is
 empty for a row that its test must kill, and ``waived`` or ``equivalent`` for
 the others, each with its reason in the ``reason`` column.
 
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
 A row marked ``equivalent`` is proved instead of simulated, in the way mcy
 does it. ``dv/mutants/prove.py`` applies the fault to a renamed copy of the
 module (``cnk_safe_mutant``) and, when the proof needs the module's user,
 renames each module above it and points its instance at the copy. It then
 writes a miter of the original and the mutated module on the same free inputs.
 Both copies start from the same arbitrary state, reset is asserted in the
-first cycle, and from the next cycle on every output is asserted equal, and so
-is every register other than the mutated one, which is what lets induction
-close. SymbiYosys runs the miter with the mode, engine and depth given for the
-row in ``dv/mutants/equiv/proofs.tsv``. Only a PASS from sby counts. A
+first cycle, and from the next cycle on every output is asserted equal.
+Every register other than the mutated one is asserted equal in every cycle,
+which holds trivially in the first cycle and is what lets induction close. We
+state these equalities outside the first-cycle test on purpose, because the
+solver can then substitute one copy's registers for the other's. Inside it,
+the multipliers of the descriptor check had to be solved twice and the
+induction step of row 25 did not finish in 5 minutes.
+
+Where the mutated register differs between the copies after reset, the row
+names an invariant file in ``dv/mutants/equiv``. Its expressions relate the two
+copies (for row 25, a slot whose check result is back holds the same
+``ok_r`` in both). They are asserted from the cycle after reset like the
+outputs, so sby proves them in the same run, and they are what the induction
+step assumes. Registers that the fault changes without reaching an output are
+listed as ``unequal`` and left out of the equalities, and the invariants cover
+them instead. SymbiYosys runs the miter with the mode, engine and depth given
+for the row in ``dv/mutants/equiv/proofs.tsv``. Only a PASS from sby counts. A
 counterexample, an undecided proof, a crash or the time-out in that file fails
-the row. eqy does not fit these faults, because it starts both designs from
-any matched state rather than from reset.
+the row. eqy does not fit these faults, because it starts both designs from any
+matched state rather than from reset.
+
+Three rows of the second draw lie in code that only synthesis reads (the
+macro tiling under ``CNK_RAM_MACROS``). For these ``prove.py`` elaborates the
+whole engine with Yosys and read_slang in the view of ``make synth``
+(``SYNTHESIS`` and ``CNK_RAM_MACROS`` defined, the fakeram black boxes, the
+hierarchy kept), once without and once with the fault, and compares the
+netlists module by module with source positions left out. The row is
+equivalent when all 982 modules are the same, so the engine that would be
+taped out does not change. That says nothing about other sizes. A RAM that
+picked the 256x34 shape, for example, would get no macro at all under row 38.
 
 .. list-table::
    :header-rows: 1
@@ -221,15 +275,34 @@ any matched state rather than from reset.
    * - 10
      - cnk_safe
      - full proof, 2-induction with bitwuzla
-     - PASS in 55 s (``make mutants``)
-   * - 27
-     - cnk_rdma, all four streams mutated
-     - bounded proof of depth 12 with bitwuzla
-     - PASS in 136 s (``make mutants``)
+     - PASS in 14 s
    * - 25
      - cnk_csr_desc_queue in ``cnk_desc_head_gate``
-     - bounded proof of depth 8 with bitwuzla
-     - PASS in 23 s
+     - full proof, 2-induction with bitwuzla, invariant on ``ok_r`` of
+       checked slots
+     - PASS in 13 s
+   * - 27
+     - cnk_rdma, all four streams mutated
+     - full proof, 2-induction with bitwuzla, invariant on ``word_r`` of
+       active streams
+     - PASS in 12 s
+   * - 39
+     - cnk_sel_refine
+     - full proof, 2-induction with bitwuzla, invariants on ``numer_r`` and
+       the divider stages whose pixel asks for a fit
+     - PASS in 2 s
+   * - 45
+     - cnk_sel_divider
+     - full proof, 2-induction with bitwuzla, invariants on the decided
+       quotient bits of each stage
+     - PASS in 3 s
+   * - 34, 38, 42
+     - cnk_top, ``make synth`` view
+     - same elaborated netlist
+     - same 982 modules, 23 to 48 s
+
+The times are those of the last ``make mutants`` run. The first elaboration
+row also elaborates the engine without the fault, which the other two reuse.
 
 For rows 25 and 27 the miter of the mutated module alone fails in the first
 cycle after reset. The register drives an output directly (``o_head_ok`` and
@@ -239,44 +312,94 @@ asserted. The proof is therefore placed at the user of that output. For row
 the only user is cnk_safe, whose one use of ``i_head_ok`` is its launch term,
 and that term is qualified by ``i_head_valid``. The miter top
 ``dv/mutants/equiv/cnk_desc_head_gate.sv`` therefore holds the queue alone and
-shows ``o_head_valid`` and ``o_head_ok`` only as their AND. Depth 8 covers the
-reset, a push in the next cycle, the three stages of the descriptor check and
-the first cycle in which that slot can be the valid head. A deeper run is slow
-because both copies carry the multipliers of the descriptor check (step 9
-alone takes minutes), and induction cannot close without an invariant that
-ties ``ok_r`` to ``checked_r``. Wiring the queue to the whole of cnk_safe
-instead did not reach cycle 7 in 5 minutes with bitwuzla, and abc pdr, yices,
-abc bmc3 and boolector did no better on that larger miter.
+shows ``o_head_valid`` and ``o_head_ok`` only as their AND. Earlier runs
+proved rows 25 and 27 only to depth 8 and 12 with bmc. With the invariants
+both close by 2-induction, and without them the induction step of each of
+rows 25, 27, 39 and 45 fails (sby reports UNKNOWN).
 
-The passing miters were also run once by hand with a fault that an output
-can see, to show that they are not vacuous. With ``err_addr_r <= '1;`` in place
-of the fault address (cnk_safe line 225) the bounded form of the row 10 miter
-fails at cycle 3, and its induction step fails too. With ``word_r <= '1;`` in
-the start branch (cnk_rdma_stream line 88) the row 27 miter fails at cycle 3.
-With the same change to the clear in the launch branch (cnk_safe line 218)
-the row 10 miter passes, because ``err_addr_r`` is not read until a fault
-writes it. With ``ok_r[result_slot] <= 1'b1;`` in place of the check result
-the row 25 miter fails.
+The miters were also run by hand in bmc with a fault that an output can see,
+to show that they are not vacuous, and each gave a counterexample:
 
-The same miter was tried on cnk_mesh for row 19. It fails in the cycle after
-reset on the helper assertions for ``node_top_r`` and ``node_bottom_r`` of
-``u_scan``, not on an output. The cause was not looked into, so row 19 keeps
-its waiver. Row 1 changes a load enable rather than a reset value, and its
-waiver rests on the input contract of cnk_sgm, so it was not tried.
+.. list-table::
+   :header-rows: 1
 
-Rows 10, 25 and 27 each change the reset value of a register that is written
-again before it is used (``err_addr_r`` in cnk_safe, ``ok_r`` in
-cnk_csr_desc_queue, ``word_r`` in cnk_rdma_stream). Row 12 was killed only
-after the ``edge`` rectifier mesh and the ``rect_right_edge`` test were added
-for it. The rewrite of cnk_post_fill moved the lines of rows 21, 26 and 30
-down by 37 lines. Rows 21 and 30 share their old text with the reset branch,
-which is nearer to the recorded numbers, so their line numbers were moved by
-hand to the start and row-end branches they were drawn from. No row lies in
-cnk_sel, because the table was drawn before cnk_sel was rebuilt.
+   * - row
+     - fault put in place of the row's
+     - counterexample
+   * - 25
+     - ``ok_r[result_slot] <= 1'b1;`` as the check result
+     - step 5, on the launch term
+   * - 27
+     - ``word_r <= '1;`` in the start branch of cnk_rdma_stream
+     - step 2 on the invariant, step 3 on the tracker's burst register
+       without the invariants
+   * - 39
+     - ``numer + 1'b1`` as the registered numerator
+     - step 8, on ``o_disp``
+   * - 45
+     - ``i_numer + 1'b1`` as the divider's first remainder
+     - step 5, on ``o_quotient``
+   * - 34, 38, 42
+     - ``MACRO_ADDR_W'(i_addr + 1'b1)`` as the tiling address
+     - 42 modules differ
 
-The last run of ``make mutants`` took 176 s on 8 cores in a clean clone.
-It killed 25 rows, rows 10, 25 and 27 are equivalent by proof, and rows 1 and
-19 carry the two waivers.
+In prove mode the faults of rows 25 and 27 end as UNKNOWN, not PASS. For row
+10, ``err_addr_r <= '1;`` in place of the fault address (cnk_safe line 225)
+made the bounded form of its miter fail at cycle 3 and its induction step fail
+too, while the same change to the clear in the launch branch (line 218)
+passed, because ``err_addr_r`` is not read until a fault writes it. These row
+10 checks were run before the register equalities moved out of the
+first-cycle test.
+
+Survivors
+~~~~~~~~~
+
+Two rows of the second draw survive their tests and have no proof, and ``make
+mutants`` fails on them:
+
+- Row 31 (cnk_sgm_pbuf) stops a clear from cancelling a path buffer write
+  requested in the same cycle, so one stale word is written after the clear.
+  We believe it cannot be seen: the next job's first row never reads the
+  buffer, and every later row reads only columns that the row before it wrote
+  in the same job. If that holds, no test can kill it. A proof needs an
+  invariant over the whole buffer memory, which the miter does not state.
+- Row 43 (cnk_sel_rwin) shifts a level of 1 instead of 0 into the window
+  entry that moves in, whose found flag is clear. The miter top
+  ``dv/mutants/equiv/cnk_rwin_groups_gate.sv`` holds the descriptor between
+  starts and passes at least one group, as cnk_sel does. Its invariants say
+  that found entries and drained found entries hold the same level in both
+  copies and that a running drain stays inside the window and the row. With
+  today's cnk_sel_rwin the base case fails at step 3 on ``o_rwin``, because
+  read_slang treats ``drain_pointer_r[LEVEL_W-1:0]`` as a signed index (the
+  variable is of a signed type) and elaborates the reads of drain entries 128
+  to 191 as undefined, which each copy resolves on its own. Verilator reads
+  these entries as the language defines a part-select (unsigned), so
+  simulation is not affected. On a scratch copy in which that select goes
+  through an unsigned signal first, the proof passes by 2-induction in 55 s.
+  The proof settings are in ``proofs.tsv``, and the row can be marked
+  equivalent once cnk_sel_rwin reads the drain window through an unsigned
+  index.
+
+Rows 1 and 19 carry the two waivers. Row 1 changes a load enable rather than
+a reset value, and its waiver rests on the input contract of cnk_sgm, so no
+proof was tried. For row 19 the same miter was tried on cnk_mesh. It fails in
+the cycle after reset on the helper assertions for ``node_top_r`` and
+``node_bottom_r`` of ``u_scan``, not on an output. The cause was not looked
+into, so row 19 keeps its waiver.
+
+Row 12 was killed only after the ``edge`` rectifier mesh and the
+``rect_right_edge`` test were added for it. The rewrite of cnk_post_fill moved
+the lines of rows 21, 26 and 30 down by 37 lines. Rows 21 and 30 share their
+old text with the reset branch, which is nearer to the recorded numbers, so
+their line numbers were moved by hand to the start and row-end branches they
+were drawn from.
+
+The last ``make mutants`` run (``--jobs 2 --build-jobs 2``) took 1628 s on
+the shared 8-core machine while other builds ran (load of about 25). It killed
+34 rows, proved 8 equivalent (rows 10, 25, 27, 39 and 45 by miter, rows 34, 38
+and 42 by elaboration), rows 1 and 19 survived with their waivers, and rows 31
+and 43 survived, so the target failed. ``dv/mutants/results.tsv`` holds the
+outcome table of that run, written by ``run.py``.
 
 Not yet in place
 ----------------

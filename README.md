@@ -102,9 +102,10 @@ corner their liberty files give.
 | standard cells and area of the whole engine | | 1,324,901 cells, 848,321 um2 | `make synth` |
 | macros | | 259 (199 fakeram7_2048x39, 60 fakeram7_256x32), 687,749 um2 | `make synth` |
 | wall time and peak memory of `make synth`, 8 cores | fits 24 GB, 2 to 8 cores | 12 min 47 s, 3.7 GB | `make synth` |
-| `make test` | every test passes | 336 passed, 1 known failure (`post_features_ecc_single_bits`) | `make test` |
-| `make mutants` | every row killed, proved equivalent or waived (at most two) | 25 killed, 3 equivalent by proof, 2 waived | `make mutants` |
-| wall time of `make lint test elab mutants` in a clean clone, 8 cores | about 30 minutes | 516 s (mutants 176 s) | `.ci/run` |
+| `make test` | every test passes | 336 passed, 1 known failure (`post_features_ecc_single_bits`) in the last full run; post.tests alone 54 passed after the post bench change, that test included | `make test` |
+| `make mutants` | every row killed, proved equivalent or waived (at most two) | 46 rows: 34 killed, 8 equivalent by proof, 2 waived, 2 survivors (rows 31 and 43) | `make mutants` |
+| wall time of `make mutants` with `--jobs 2 --build-jobs 2`, shared machine at a load of about 25 | | 1628 s | `make mutants` |
+| wall time of `make lint test elab mutants` in a clean clone, 8 cores | about 30 minutes | 516 s (mutants 176 s), measured with the 30-row mutant table | `.ci/run` |
 
 ## Accuracy
 
@@ -201,11 +202,23 @@ weighs far more than in a full frame.
   uniqueness test at ratio 1 marks most pixels at 192 levels, so the all-feature
   top tests carry only a few hundred valid pixels for sub-pixel, median and
   confidence. The unit benches cover those stages with crafted sums.
-- Two mutants are waived (rows 1 and 19) and three are equivalent by a reset
-  miter: row 10 by a full proof, row 27 bounded at depth 12 and row 25 bounded
-  at depth 8, both above module level (doc/verification.rst, Mutants). The
-  table has no row in cnk_sel, because it was drawn before cnk_sel was rebuilt,
-  and rows 21 and 30 were relocated by hand after cnk_post_fill moved.
+- Mutant rows 31 (cnk_sgm_pbuf, a clear that no longer cancels a path
+  buffer write) and 43 (cnk_sel_rwin, the level shifted into an empty window
+  entry) survive their tests and have no proof, so `make mutants` fails on
+  them. Both look unobservable, and the attempts are described in
+  doc/verification.rst (Mutants, Survivors). Rows 1 and 19 carry the two
+  waivers.
+- Mutant rows 34, 38 and 42 lie in the macro tiling that only synthesis reads.
+  They are equivalent for the engine's own RAM sizes, shown by comparing the
+  elaborated netlists, and would change a RAM of another size.
+- The second mutant draw left out rtl/mesh and rtl/wdma/cnk_wdma_hist.sv,
+  which were being rewritten. Rows 21 and 30 were relocated by hand after
+  cnk_post_fill moved.
+- read_slang treats `drain_pointer_r[LEVEL_W-1:0]` in cnk_sel_rwin as a signed
+  index and elaborates the reads of drain entries 128 to 191 as undefined.
+  Verilator reads them as the language defines it, so simulation is not
+  affected, but the synthesized netlist of `make synth` was not checked for
+  this.
 - Coverage collection and the formal target are not set up.
 - The top-level testbench observes five internal nets of cnk_top (start,
   descriptor, queue pop, status push and status entry), and the ECC tests
@@ -230,7 +243,7 @@ weighs far more than in a full frame.
 | dv/tb | testbench root, unit benches, top-level testbench, AXI4 memory model, APB host and its C glue |
 | dv/model | bit-exact reference model, floating-point SGM, scene generator and their self-checks |
 | dv/tests | test lists, generators, the performance and accuracy reports, scene parameters in dv/tests/cases |
-| dv/mutants | mutant table, draw script, runner and the reset miter proofs |
+| dv/mutants | mutant table, draw script, runner, the reset miter proofs and the elaboration check |
 | doc/ | specification, architecture, verification plan, design review |
 | syn/ | elaboration check, unit timing flow, whole-engine synthesis with macro tiling and its SDC |
 | sw/ | register header and driver |
