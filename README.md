@@ -208,9 +208,10 @@ weighs far more than in a full frame.
   them. Both look unobservable, and the attempts are described in
   doc/verification.rst (Mutants, Survivors). Rows 1 and 19 carry the two
   waivers.
-- Mutant rows 34, 38 and 42 lie in the macro tiling that only synthesis reads.
-  They are equivalent for the engine's own RAM sizes, shown by comparing the
-  elaborated netlists, and would change a RAM of another size.
+- Mutant rows 34, 38 and 42 lie in the macro view of cnk_ram_1p and
+  cnk_ram_tiles, which only synthesis reads. They are equivalent for the
+  engine's own RAM sizes, shown by comparing the elaborated netlists, and can
+  change a RAM of another size.
 - The second mutant draw left out rtl/mesh and rtl/wdma/cnk_wdma_hist.sv,
   which were being rewritten. Rows 21 and 30 were relocated by hand after
   cnk_post_fill moved.
