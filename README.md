@@ -45,7 +45,10 @@ with the test that covers each finding.
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
 bitwuzla for the mutant proofs, Python 3 with NumPy and pytest, and for timing
-OpenSTA with the ASAP7 platform of the OpenROAD flow scripts.
+OpenSTA with the ASAP7 platform of the OpenROAD flow scripts. `.ci/run`
+installs NumPy and pytest into a virtual environment in build/venv, because
+Debian's system Python refuses pip installs into itself, and runs the CI
+command with that environment first on the path.
 
 ```
 make lint test elab mutants   # the CI command
@@ -60,7 +63,7 @@ and every unit bench, and runs the test lists in dv/tests with fixed seeds and
 random initial state. It ends with a line `tests: N passed, N failed`. Tests
 that fail for a reason listed under Known issues are named in
 dv/tests/known_failures.txt and do not fail the run. `make mutants` applies
-the 30 deliberate one-line faults of dv/mutants/mutants.tsv, each to a copy of
+the 46 deliberate one-line faults of dv/mutants/mutants.tsv, each to a copy of
 the tree, and fails unless every row is killed by its test, proved equivalent
 or one of the two waived rows (doc/verification.rst, Mutants).
 
@@ -100,8 +103,9 @@ corner their liberty files give.
 | macros | | 259 (199 fakeram7_2048x39, 60 fakeram7_256x32), 687,749 um2 | `make synth` |
 | wall time and peak memory of `make synth`, 8 cores | fits 24 GB, 2 to 8 cores | 12 min 47 s, 3.7 GB | `make synth` |
 | `make test` | every test passes | 354 passed, 1 known failure (`post_features_ecc_single_bits`) | `make test` |
-| `make mutants` | every row killed, proved equivalent or waived (at most two) | 25 killed, 3 equivalent by proof, 2 waived | `make mutants` |
-| wall time of `make lint test elab mutants` in a clean clone, 8 cores | about 30 minutes | 516 s (mutants 176 s) | `.ci/run` |
+| `make mutants` | every row killed, proved equivalent or waived (at most two) | 46 rows: 34 killed, 8 equivalent by proof, 2 waived, 2 survivors (rows 31 and 43) | `make mutants` |
+| wall time of `make mutants` with `--jobs 2 --build-jobs 2`, shared machine at a load of about 25 | | 1628 s | `make mutants` |
+| wall time of `make lint test elab mutants` in a clean clone, 8 cores | about 30 minutes | 516 s (mutants 176 s), measured with the 30-row mutant table | `.ci/run` |
 
 ## Accuracy
 
@@ -191,9 +195,6 @@ weighs far more than in a full frame.
 - With the median on, the post benches accept between one and three ECC
   events per injected error, because every read counts and the number of
   reads of a row word depends on where the row meets the others.
-- `post_features_ecc_single_bits` fails because its bench places only 9 of
-  its 12 single-bit flips in this short job (its own check of placed flips),
-  while the map is bit-exact. It is listed in dv/tests/known_failures.txt.
 - The review's case for finding 2 is run (`top_feat_lr_stall`,
   `top_feat_lr_stall_row_end`), but the ports cannot show that both lanes
   waited at a row end together, and no test counts idle slots at row starts.
@@ -207,11 +208,24 @@ weighs far more than in a full frame.
 - The sub-pixel rule for den = 0 is never used. The lowest-disparity tie rule
   makes c0 larger than c1, so den is at least 1, and no test can reach that
   case. The feature test generator counts such fits and finds none.
-- Two mutants are waived (rows 1 and 19) and three are equivalent by a reset
-  miter: row 10 by a full proof, row 27 bounded at depth 12 and row 25 bounded
-  at depth 8, both above module level (doc/verification.rst, Mutants). The
-  table has no row in cnk_sel, because it was drawn before cnk_sel was rebuilt,
-  and rows 21 and 30 were relocated by hand after cnk_post_fill moved.
+- Mutant rows 31 (cnk_sgm_pbuf, a clear that no longer cancels a path
+  buffer write) and 43 (cnk_sel_rwin, the level shifted into an empty window
+  entry) survive their tests and have no proof, so `make mutants` fails on
+  them. Both look unobservable, and the attempts are described in
+  doc/verification.rst (Mutants, Survivors). Rows 1 and 19 carry the two
+  waivers.
+- Mutant rows 34, 38 and 42 lie in the macro view of cnk_ram_1p and
+  cnk_ram_tiles, which only synthesis reads. They are equivalent for the
+  engine's own RAM sizes, shown by comparing the elaborated netlists, and can
+  change a RAM of another size.
+- The second mutant draw left out rtl/mesh and rtl/wdma/cnk_wdma_hist.sv,
+  which were being rewritten. Rows 21 and 30 were relocated by hand after
+  cnk_post_fill moved.
+- read_slang treats `drain_pointer_r[LEVEL_W-1:0]` in cnk_sel_rwin as a signed
+  index and elaborates the reads of drain entries 128 to 191 as undefined.
+  Verilator reads them as the language defines it, so simulation is not
+  affected, but the synthesized netlist of `make synth` was not checked for
+  this.
 - Coverage collection and the formal target are not set up.
 - The top-level testbench observes five internal nets of cnk_top (start,
   descriptor, queue pop, status push and status entry), and the ECC tests
@@ -236,7 +250,7 @@ weighs far more than in a full frame.
 | dv/tb | testbench root, unit benches, top-level testbench, AXI4 memory model, APB host and its C glue |
 | dv/model | bit-exact reference model, floating-point SGM, scene generator and their self-checks |
 | dv/tests | test lists, generators, the performance and accuracy reports, scene parameters in dv/tests/cases |
-| dv/mutants | mutant table, draw script, runner and the reset miter proofs |
+| dv/mutants | mutant table, draw script, runner, the reset miter proofs and the elaboration check |
 | doc/ | specification, architecture, verification plan, design review |
 | syn/ | elaboration check, unit timing flow, whole-engine synthesis with macro tiling and its SDC |
 | sw/ | register header and driver |
