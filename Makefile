@@ -26,7 +26,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) \
   --Mdir $(BUILD)/sim -o Vcnk_tb
 
 .PHONY: all lint lint-verilator lint-slang elab sim test \
-        perf accuracy timing synth clean help
+        perf accuracy timing synth formal clean help
 
 all: lint test elab
 
@@ -34,6 +34,7 @@ help:
 	@echo "make lint   Verilator -Wall and slang on the RTL"
 	@echo "make test   model self-checks, unit benches and top-level tests"
 	@echo "make elab   Yosys elaboration check of the whole design"
+	@echo "make formal SymbiYosys proofs of dv/formal and their table"
 	@echo "make perf   1920x32 and 1920x64 strip jobs and the derived frame rate"
 	@echo "make accuracy bad pixels and float SGM agreement of the model on the scene set"
 	@echo "make timing ASAP7 slow-corner timing of each unit alone (make timing-<unit> for one)"
@@ -85,6 +86,14 @@ mutants:
 	mkdir -p $(BUILD)/mutants
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --build-jobs 2 \
 	  --results $(BUILD)/mutants/results.tsv
+
+# Formal proofs, FORMAL_JOBS solver runs at once
+FORMAL_JOBS ?= 3
+
+formal:
+	mkdir -p $(BUILD)/formal
+	$(PYTHON) dv/formal/run.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) \
+	  | tee $(BUILD)/formal/report.txt
 
 # Unit timing on ASAP7 at the slow corner
 TIMING_UNITS := sgm dsi cost sel post rect mesh rdma wdma csr safe
