@@ -278,7 +278,187 @@ The last run of ``make mutants`` took 176 s on 8 cores in a clean clone.
 It killed 25 rows, rows 10, 25 and 27 are equivalent by proof, and rows 1 and
 19 carry the two waivers.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal`` and prints
+one line per proof with its mode, depth, result and time. Each harness
+instantiates the unit, drives its inputs freely under the unit's input
+contract (written as ``assume``) and holds the properties as immediate
+assertions, because Yosys takes only those or a clocked ``assert property``
+of one expression. All harnesses use the smtbmc engine with bitwuzla. A proof
+in ``prove`` mode is a full proof by k-induction, and its depth is the
+induction length. A proof in ``bmc`` mode is bounded: it only shows that no
+counterexample exists within that many cycles from reset. The run fails when
+any proof fails, is undecided, does not finish inside its time limit in
+``dv/formal/proofs.tsv`` or cannot run, unless ``proofs.tsv`` names it as a
+known failure. No proof is listed as known failure today.
+
+Most harnesses follow the usual argument for queues. A counter of what
+entered minus what left is kept at the ports, and one entry, picked by a free
+input at any push and carrying a free data value, is followed to its exit. It
+must leave exactly when every entry ahead of it has left, and with its own
+value. Because the pick and the value are free, this covers every entry. The
+assertions whose names begin with ``h_`` are induction helpers. They tie the
+harness counters to the unit's registers (read through hierarchical names) and
+are proved along with the properties, so they add nothing to what is assumed.
+
+Where a unit holds arrays that play no part in a property, the sby script
+turns the module that holds them into a cut point (``cutpoint -blackbox``),
+so its outputs become free inputs. This only widens the behaviour that is
+checked. Where a unit takes its sizes from the package, the harness bounds the
+descriptor instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - harness
+     - mode
+     - depth
+     - state
+     - time
+   * - cnk_fifo loses, duplicates and reorders nothing, at depths 4 and 3
+     - ``cnk_fifo_formal``
+     - prove
+     - 4
+     - PASS
+     - 2 s each
+   * - cnk_skid loses, duplicates and reorders nothing
+     - ``cnk_skid_formal``
+     - prove
+     - 3
+     - PASS
+     - 2 s
+   * - every job pushed through D_PUSH is queued, running or has exactly one
+       status entry, the status queue keeps every entry, and each job's
+       status carries its tag
+     - ``cnk_status_formal``: cnk_csr and cnk_safe
+     - prove
+     - 4
+     - PASS
+     - 13 s
+   * - cnk_rdma is idle only when every issued read ID has its last beat, and
+       at most OUTSTANDING bursts are open
+     - ``cnk_rdma_formal``
+     - prove
+     - 4
+     - PASS
+     - 5 s
+   * - cnk_wdma is idle only when every launched burst has its last W beat and
+       its response
+     - ``cnk_wdma_formal``
+     - prove
+     - 4
+     - PASS
+     - 5 s
+   * - no new AR or AW is presented more than 3 cycles after an event of the
+       running job, except the one read burst queued behind a stalled AR
+     - ``cnk_stop_formal``: cnk_safe, cnk_rdma and cnk_wdma
+     - prove
+     - 8
+     - PASS
+     - 15 s
+   * - each read stream's beats return in the order of its walk, one per R
+       beat of its ID with that beat's data, and only for granted rows
+     - ``cnk_rdma_order_formal``
+     - prove
+     - 4
+     - PASS
+     - 160 s
+   * - between claim and release only the row's lane writes a row bank, in
+       word order, emitters read only words written in that period, and a
+       bank is released only when no emitter will read its row again
+     - ``cnk_post_banks_formal``: cnk_post
+     - prove
+     - 3
+     - PASS
+     - 18 s
+   * - the left-right wait of a lane ends in the cycle after the head pixel's
+       winner has arrived, and at once for a pixel that needs no check
+     - ``cnk_post_lr_formal``: cnk_post_lr
+     - prove
+     - 4
+     - PASS
+     - 86 s
+
+The times are from one run of ``make formal`` with three proofs at once, which
+took 101 s of wall time on 8 cores.
+
+Parameters and input contracts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DMA harnesses use OUTSTANDING of 8 (the smallest the units accept) and a
+read tracker depth of 2. The memory answers only IDs with an open burst, and
+the write memory responds only after both the address and the last data beat.
+cnk_safe starts and clears the DMAs only when they are idle. The read order
+harness adds a memory model that answers each ID in order with the lengths of
+its AR bursts and may interleave IDs freely. It takes any size that the
+descriptor check accepts, and the consumers' row credits never fall during a
+job. Its helpers state that the bursts of a stream that are issued and not
+yet retired are the tracker entries in order, that each follows the previous
+one in the stream's walk, and that the oldest one, advanced by its beat count,
+is the position of the next beat to leave.
+
+The status harness drives the APB port freely. The descriptor check, the ECC
+counters and the signatures are cut points, so the check result of every slot
+is arbitrary. The stop harness counts these event cycles: the R handshake of
+an error beat, the B handshake of an error response, and the cycles in which
+the sequencer sees a watchdog expiry or a matching abort. cnk_csr raises the
+abort in the APB access phase without a register, so the last of these is the
+access phase of the ABORT write. After the event the harness stays armed until
+the sequencer clears the datapath.
+
+The post harnesses bound the job. The bank harness takes widths of 16 to 24
+pixels in whole words and 1 to 12 rows, and the descriptor changes only
+between a clear and the next start, as cnk_safe loads it. The left-right
+check, the median network and the row array RAMs are cut points there. The
+left-right harness takes a width of 16 to 20 pixels and rows 0 to 7, pixels
+and winners in column order as cnk_sel gives them, and a checked pixel's match
+inside the row.
+
+Concurrent forms
+~~~~~~~~~~~~~~~~
+
+Every property is also written as concurrent SVA in a bind module under
+``dv/tb/sva``, compiled into the Verilator build, so every test that reaches
+the unit checks it. The simulation forms follow each entry in turn instead of
+a freely picked one. They are bound as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bind module
+     - bound into
+     - checks
+   * - ``cnk_fifo_sva``, ``cnk_skid_sva``
+     - every cnk_fifo and cnk_skid
+     - count against a model, each followed entry leaves in its turn
+   * - ``cnk_rdma_sva``
+     - cnk_rdma
+     - idle only with no open read ID, outstanding limit, walk order, data
+       and credit of every beat
+   * - ``cnk_wdma_sva``
+     - cnk_wdma
+     - idle only with every burst finished and answered
+   * - ``cnk_top_sva``
+     - cnk_top
+     - job and status counts, each followed job's tag, no late AR or AW
+   * - ``cnk_post_sva``, ``cnk_post_lr_sva``
+     - cnk_post, cnk_post_lr
+     - bank ownership, the left-right wait
+
+What the proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+That winners reach the left-right check
+at all, which depends on the credits between cnk_post, cnk_sel and cnk_dsi, is
+not proved. The left-right proof only shows that nothing but a missing winner
+holds the head back. The stop proof takes the watchdog and abort events at the
+sequencer, not at the APB port. None of the harnesses covers a reset of one
+unit alone in mid-traffic, because all units in a harness share one reset.
+
 Not yet in place
 ----------------
 
-Coverage collection and formal proofs are not set up.
+Coverage collection is not set up.

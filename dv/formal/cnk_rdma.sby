@@ -5,8 +5,8 @@ order
 [options]
 drain: mode prove
 drain: depth 4
-order: mode bmc
-order: depth 12
+order: mode prove
+order: depth 4
 
 [engines]
 smtbmc bitwuzla

@@ -156,16 +156,12 @@ module cnk_rdma_order_formal
     assume (!i_start || (idle && cleared_r));
     assume (!i_clear || idle);
     assume (!(i_start && i_clear));
-    assume (i_desc.width <= cnk_col_t'(64) && i_desc.height <= cnk_row_t'(4));
-    // Narrow data and low addresses keep the unrolled model small
-    assume (i_rdata[AXI_DATA_W-1:8] == '0);
-    assume (i_desc.left_base < 32'h1000 && i_desc.right_base < 32'h1000);
-    assume (i_desc.lmesh_base < 32'h1000 && i_desc.rmesh_base < 32'h1000);
-    assume (i_desc.left_stride < 32'h1000 && i_desc.right_stride < 32'h1000);
-    assume (i_desc.lmesh_stride < 32'h1000 && i_desc.rmesh_stride < 32'h1000);
+    // Sizes that pass the descriptor check
+    assume (i_desc.width[3:0] == '0 && i_desc.width >= cnk_col_t'(MIN_WIDTH));
+    assume (i_desc.width <= cnk_col_t'(MAX_WIDTH) && i_desc.height <= cnk_row_t'(MAX_HEIGHT));
+    assume (i_desc.height != '0);
     for (int unsigned s = 0; s < STREAMS; s++) begin
       assume (i_start || allowed[s] >= allowed_r[s]);
-      assume (allowed[s] <= cnk_rowcnt_t'(6));
     end
     assume (!i_rvalid || (i_rid < AXI_ID_W'(STREAMS) && open_count_r[r_stream] != '0));
     assume (!i_rvalid || i_rlast == (open_beat_r[r_stream] == open_len_r[r_stream][0]));
@@ -228,6 +224,176 @@ module cnk_rdma_order_formal
           assert (beat[s].row == expect_row_r[s] && beat[s].word == expect_word_r[s]);
           assert (beat[s].data == r_data_r[1]);
           assert (cnk_rowcnt_t'(beat[s].row) < allowed[s]);
+        end
+      end
+    end
+  end
+
+  // Induction helpers. Per stream, the bursts issued and not yet retired are
+  // the tracker entries in order and the one written next cycle. The oldest
+  // may have its last beat in the R input stage, the next ones are open at the
+  // memory, and the newest may still wait in the AR queue.
+  typedef struct packed {
+    cnk_row_t row;
+    logic [WORD_W-1:0] word;
+  } position_t;
+
+  function automatic position_t after(position_t at, logic [WORD_W-1:0] beats,
+                                      logic [WORD_W-1:0] row_words);
+    position_t next;
+    next = at;
+    if (at.word + beats == row_words) begin
+      next.row = at.row + cnk_row_t'(1'b1);
+      next.word = '0;
+    end else begin
+      next.word = at.word + beats;
+    end
+    return next;
+  endfunction
+
+  logic [AXI_ID_W-1:0] out_id;
+  logic [AXI_ID_W-1:0] skid_id;
+  logic [BURST_LEN_W-1:0] out_len;
+  logic [BURST_LEN_W-1:0] skid_len;
+
+  assign out_id = AXI_ID_W'(u_dut.u_ar.out_data_r[u_dut.AR_W-1-:STREAM_W]);
+  assign skid_id = AXI_ID_W'(u_dut.u_ar.skid_data_r[u_dut.AR_W-1-:STREAM_W]);
+  assign out_len = u_dut.u_ar.out_data_r[BURST_LEN_W-1:0];
+  assign skid_len = u_dut.u_ar.skid_data_r[BURST_LEN_W-1:0];
+
+  always_comb begin
+    if (i_rst_n && !first_cycle) begin
+      h_outstanding : assert (32'(u_dut.outstanding_r) <= OUTSTANDING
+                              && 32'(u_dut.outstanding_r) == 32'(g_helper[0].issued_count)
+                              + 32'(g_helper[1].issued_count) + 32'(g_helper[2].issued_count)
+                              + 32'(g_helper[3].issued_count));
+      h_stage_known : assert (!u_dut.in_valid_r || u_dut.in_id_r < AXI_ID_W'(STREAMS));
+      h_queue_order : assert (!u_dut.u_ar.skid_valid_r || u_dut.u_ar.out_valid_r);
+      h_queue_ready : assert (!u_dut.u_ar.ready_r || !u_dut.u_ar.skid_valid_r);
+      h_push_one : assert ((u_dut.push_r & (u_dut.push_r - 4'(1'b1))) == '0);
+      h_push_queued : assert (!(|u_dut.push_r) || u_dut.u_ar.out_valid_r);
+      h_seen : assert (r_seen_r[1] == u_dut.beat_valid_r && r_seen_r[0] == (u_dut.in_valid_r
+                       ? STREAMS'(1'b1) << u_dut.in_id_r[STREAM_W-1:0] : '0));
+      h_data : assert ((!u_dut.in_valid_r || r_data_r[0] == u_dut.in_data_r)
+                       && (u_dut.beat_valid_r == '0 || r_data_r[1] == u_dut.beat_data_r));
+      h_beat_one : assert ((u_dut.beat_valid_r & (u_dut.beat_valid_r - 4'(1'b1))) == '0);
+    end
+  end
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_helper
+    logic [1:0] count;
+    logic rd;
+    cnk_rdma_burst_t first;
+    cnk_rdma_burst_t second;
+    cnk_rdma_burst_t pushed;
+    logic pending;
+    logic stage;
+    logic stage_last;
+    logic [1:0] open;
+    logic out_here;
+    logic skid_here;
+    logic active;
+    position_t walk;
+    position_t expect_at;
+    position_t output_next;
+    position_t first_next;
+    logic [WORD_W-1:0] row_words;
+    logic [BURST_LEN_W-1:0] beat_index;
+    cnk_rdma_burst_t issued [3];
+    logic [1:0] issued_count;
+
+    assign count = 2'(u_dut.g_stream[s].u_tracker.count_r);
+    assign rd = u_dut.g_stream[s].u_tracker.rd_ptr_r;
+    assign first = rd ? u_dut.g_stream[s].u_tracker.entry_r[1] : u_dut.g_stream[s].u_tracker.entry_r[0];
+    assign second = rd ? u_dut.g_stream[s].u_tracker.entry_r[0] : u_dut.g_stream[s].u_tracker.entry_r[1];
+    assign pushed = u_dut.push_burst_r;
+    assign pending = u_dut.push_r[s];
+    assign stage = u_dut.in_valid_r && u_dut.in_id_r == AXI_ID_W'(s);
+    assign stage_last = stage && u_dut.in_last_r;
+    assign open = 2'(open_count_r[s]);
+    assign out_here = u_dut.u_ar.out_valid_r && out_id == AXI_ID_W'(s);
+    assign skid_here = u_dut.u_ar.skid_valid_r && skid_id == AXI_ID_W'(s);
+    assign active = u_dut.g_stream[s].u_stream.active_r;
+    assign walk = '{row: cnk_row_t'(u_dut.g_stream[s].u_stream.row_r),
+                    word: u_dut.g_stream[s].u_stream.word_r};
+    assign row_words = u_dut.g_stream[s].u_stream.row_beats_r;
+    assign beat_index = u_dut.beat_count_r[s];
+    assign expect_at = '{row: expect_row_r[s], word: expect_word_r[s]};
+    assign output_next = beat[s].valid ? after(expect_at, WORD_W'(1), row_words) : expect_at;
+    assign first_next = '{row: issued[0].row, word: issued[0].word + WORD_W'(beat_index)};
+
+    // Issued bursts, oldest first
+    always_comb begin
+      issued[0] = first;
+      issued[1] = second;
+      issued[2] = pushed;
+      issued_count = count + 2'(pending);
+      if (count == 2'd0) begin
+        issued[0] = pushed;
+      end else if (count == 2'd1) begin
+        issued[1] = pushed;
+      end
+    end
+
+    always_comb begin
+      if (i_rst_n && !first_cycle) begin
+        h_tracker_range : assert (count <= 2'd2 && issued_count <= 2'd2);
+        h_tracker_pointers : assert (1'(u_dut.g_stream[s].u_tracker.rd_ptr_r + count[0])
+                                     == u_dut.g_stream[s].u_tracker.wr_ptr_r);
+        h_split : assert (32'(issued_count) == 32'(stage_last) + 32'(open)
+                          + 32'(out_here) + 32'(skid_here));
+        h_open_range : assert (open <= 2'd2);
+        h_allowed : assert (u_dut.g_stream[s].u_stream.allowed_r == allowed_r[s]);
+        h_stream : assert (!active || (row_words != '0 && row_words <= WORD_W'(MAX_WIDTH / 16)
+                           && walk.word < row_words));
+        h_cleared : assert (!cleared_r || !active);
+        h_inactive : assert (active || (issued_count == '0 && !stage && !beat[s].valid));
+
+        // Lengths at the memory and in the AR queue
+        for (int unsigned k = 0; k < 2; k++) begin
+          if (k < 32'(open)) begin
+            assert (open_len_r[s][k] == AXI_LEN_W'(issued[k+32'(stage_last)].len));
+          end
+        end
+        if (out_here) begin
+          h_out_len : assert (out_len == issued[32'(stage_last)+32'(open)].len);
+        end
+        if (skid_here) begin
+          h_skid_len : assert (skid_len == issued[32'(stage_last)+32'(open)+32'(out_here)].len);
+        end
+
+        // Beats of the oldest burst
+        if (stage_last) begin
+          h_stage_last : assert (open_beat_r[s] == '0 && beat_index == first.len && count != '0);
+        end else begin
+          h_beat_count : assert (open_beat_r[s] == AXI_LEN_W'(beat_index) + AXI_LEN_W'(stage)
+                                 && (issued_count != '0 || (beat_index == '0 && !stage)));
+          h_beat_in_burst : assert (issued_count == '0 || 32'(beat_index) + 32'(stage)
+                                    <= 32'(issued[0].len));
+        end
+
+        // Walk order from the output register back to the stream
+        if (issued_count != '0) begin
+          h_first : assert (first_next == output_next && issued[0].row < allowed_r[s]);
+          h_first_row : assert (32'(issued[0].word) + 32'(issued[0].len) + 1 <= 32'(row_words));
+        end else if (active) begin
+          h_walk : assert (walk == output_next);
+        end
+        if (issued_count == 2'd2) begin
+          h_second : assert (after(position_t'{row: issued[0].row, word: issued[0].word},
+                                   WORD_W'(issued[0].len) + WORD_W'(1), row_words)
+                             == position_t'{row: issued[1].row, word: issued[1].word}
+                             && issued[1].row < allowed_r[s]
+                             && 32'(issued[1].word) + 32'(issued[1].len) + 1 <= 32'(row_words));
+        end
+        if (issued_count != '0 && active) begin
+          h_last : assert (after(position_t'{row: issued[issued_count-1].row, word: issued[issued_count-1].word},
+                                 WORD_W'(issued[issued_count-1].len) + WORD_W'(1), row_words)
+                           == walk);
+        end
+        if (beat[s].valid) begin
+          h_beat_allowed : assert (cnk_rowcnt_t'(beat[s].row) < allowed_r[s]
+                                   || cnk_rowcnt_t'(beat[s].row) < allowed[s]);
         end
       end
     end

@@ -44,11 +44,12 @@ with the test that covers each finding.
 ## Running
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
-bitwuzla for the mutant proofs, Python 3 with NumPy and pytest, and for timing
+bitwuzla for the formal and mutant proofs, Python 3 with NumPy and pytest, and for timing
 OpenSTA with the ASAP7 platform of the OpenROAD flow scripts.
 
 ```
-make lint test elab mutants   # the CI command
+make lint test elab mutants formal   # the CI command
+make formal                   # SymbiYosys proofs of dv/formal and their table
 make perf                     # strip performance and the derived frame rate
 make accuracy                 # bad pixels and float SGM agreement of the model on the scene set
 make timing                   # every unit alone on ASAP7, slow corner, RAMs as black boxes
@@ -62,7 +63,11 @@ that fail for a reason listed under Known issues are named in
 dv/tests/known_failures.txt and do not fail the run. `make mutants` applies
 the 30 deliberate one-line faults of dv/mutants/mutants.tsv, each to a copy of
 the tree, and fails unless every row is killed by its test, proved equivalent
-or one of the two waived rows (doc/verification.rst, Mutants).
+or one of the two waived rows (doc/verification.rst, Mutants). `make formal`
+runs the SymbiYosys proofs of dv/formal, three at a time (`FORMAL_JOBS`), and
+prints a table of every proof with its mode, depth, result and time. It fails
+when a proof fails, is undecided or runs past its time limit
+(doc/verification.rst, Formal proofs).
 
 ## Measured results
 
@@ -101,6 +106,8 @@ corner their liberty files give.
 | wall time and peak memory of `make synth`, 8 cores | fits 24 GB, 2 to 8 cores | 12 min 47 s, 3.7 GB | `make synth` |
 | `make test` | every test passes | 336 passed, 1 known failure (`post_features_ecc_single_bits`) | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 25 killed, 3 equivalent by proof, 2 waived | `make mutants` |
+| `make formal` | every proof passes | 10 full proofs pass | `make formal` |
+| wall time of `make formal`, 8 cores | | 101 s | `make formal` |
 | wall time of `make lint test elab mutants` in a clean clone, 8 cores | about 30 minutes | 516 s (mutants 176 s) | `.ci/run` |
 
 ## Accuracy
@@ -206,7 +213,19 @@ weighs far more than in a full frame.
   at depth 8, both above module level (doc/verification.rst, Mutants). The
   table has no row in cnk_sel, because it was drawn before cnk_sel was rebuilt,
   and rows 21 and 30 were relocated by hand after cnk_post_fill moved.
-- Coverage collection and the formal target are not set up.
+- Coverage collection is not set up.
+- The formal proofs are full proofs by k-induction, but some run on
+  harnesses that bound the descriptor (the post proofs at 16 to 24 pixels and
+  at most 12 rows) and that turn the descriptor check, the ECC counters, the
+  signatures, the write row assemblers, the histogram, the median network and
+  the row array RAMs into free cut points (doc/verification.rst, Formal
+  proofs).
+- The left-right proof shows only that nothing but a missing winner holds the
+  head pixel back. That the winners always arrive, which rests on the credits
+  between cnk_post, cnk_sel and cnk_dsi, is not proved formally.
+- The stop proof takes the watchdog expiry and the abort where cnk_safe sees
+  them, one combinational step after the APB access phase for the abort,
+  not at the APB port.
 - The top-level testbench observes five internal nets of cnk_top (start,
   descriptor, queue pop, status push and status entry), and the ECC tests
   flip bits through fixed instance paths.
