@@ -12,4 +12,11 @@ dv/tb/tb_sel.sv
 dv/tb/tb_post.sv
 dv/tb/tb_safe.sv
 dv/tb/tb_top.sv
+dv/tb/sva/cnk_fifo_sva.sv
+dv/tb/sva/cnk_skid_sva.sv
+dv/tb/sva/cnk_rdma_sva.sv
+dv/tb/sva/cnk_wdma_sva.sv
+dv/tb/sva/cnk_top_sva.sv
+dv/tb/sva/cnk_post_sva.sv
+dv/tb/sva/cnk_post_lr_sva.sv
 dv/tb/cnk_tb.sv
