@@ -289,10 +289,11 @@ assertions, because Yosys takes only those or a clocked ``assert property``
 of one expression. All harnesses use the smtbmc engine with bitwuzla. A proof
 in ``prove`` mode is a full proof by k-induction, and its depth is the
 induction length. A proof in ``bmc`` mode is bounded: it only shows that no
-counterexample exists within that many cycles from reset. The run fails when
-any proof fails, is undecided, does not finish inside its time limit in
-``dv/formal/proofs.tsv`` or cannot run, unless ``proofs.tsv`` names it as a
-known failure. No proof is listed as known failure today.
+counterexample exists within that many cycles from reset. No proof is bounded
+today. The run fails when a proof fails, is undecided, does not finish inside
+its time limit in ``dv/formal/proofs.tsv`` or cannot run. Only a
+counterexample of a proof that ``proofs.tsv`` lists as a known failure, with
+its reason, leaves the run passing, and no proof is listed so today.
 
 Most harnesses follow the usual argument for queues. A counter of what
 entered minus what left is kept at the ports, and one entry, picked by a free
@@ -318,7 +319,8 @@ descriptor instead.
      - depth
      - state
      - time
-   * - cnk_fifo loses, duplicates and reorders nothing, at depths 4 and 3
+   * - cnk_fifo loses, duplicates and reorders nothing, with 4 and with 3
+       entries
      - ``cnk_fifo_formal``
      - prove
      - 4

@@ -49,7 +49,7 @@ module cnk_fifo_formal #(
   end
 
   // Reference count
-  logic [WIDTH-1:0] symbol;
+  logic [  WIDTH-1:0] symbol;
   logic [COUNT_W-1:0] model_count_r;
   logic               tracked_r;
   logic [COUNT_W-1:0] ahead_r;
@@ -100,8 +100,10 @@ module cnk_fifo_formal #(
   assign tracked_slot = (32'(u_dut.rd_ptr_r) + 32'(ahead_r)) % DEPTH;
   always_comb begin
     if (i_rst_n && !first_cycle) begin
-      h_range : assert (32'(u_dut.count_r) <= DEPTH && 32'(u_dut.rd_ptr_r) < DEPTH && 32'(u_dut.wr_ptr_r) < DEPTH);
-      h_pointers : assert ((32'(u_dut.rd_ptr_r) + 32'(u_dut.count_r)) % DEPTH == 32'(u_dut.wr_ptr_r));
+      h_range :
+      assert (32'(u_dut.count_r) <= DEPTH && 32'(u_dut.rd_ptr_r) < DEPTH && 32'(u_dut.wr_ptr_r) < DEPTH);
+      h_pointers :
+      assert ((32'(u_dut.rd_ptr_r) + 32'(u_dut.count_r)) % DEPTH == 32'(u_dut.wr_ptr_r));
       for (int unsigned slot = 0; slot < DEPTH; slot++) begin
         if (tracked_r && tracked_slot == slot) begin
           assert (u_dut.entry_r[slot] == symbol);

@@ -18,10 +18,10 @@ module cnk_post_banks_formal
     input logic                  i_opix_ready
 );
 
-  logic      [LANES-1:0] credit;
-  logic                  opix_valid;
-  cnk_opix_t             opix;
-  cnk_ecc_evt_t          ecc;
+  logic         [LANES-1:0] credit;
+  logic                     opix_valid;
+  cnk_opix_t                opix;
+  cnk_ecc_evt_t             ecc;
 
   cnk_post u_dut (
       .i_clk       (i_clk),
@@ -124,9 +124,11 @@ module cnk_post_banks_formal
     always_comb begin
       if (i_rst_n && !first_cycle && !i_clear && !i_start) begin
         a_claim_free : assert (!claim || !busy);
-        a_write_owned : assert (!write || (busy && written < u_dut.words
+        a_write_owned :
+        assert (!write || (busy && written < u_dut.words
                                 && BANK_COUNT_W'(u_dut.fill_write_addr[OWNER]) == written));
-        a_release_unread : assert (!release_now || (u_dut.fetch_row[OWNER] > row
+        a_release_unread :
+        assert (!release_now || (u_dut.fetch_row[OWNER] > row
                                    && (!i_desc.median_en || row + cnk_row_t'(1) >= i_desc.height
                                    || u_dut.fetch_row[OTHER] > row + cnk_row_t'(1))));
         for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -162,28 +164,33 @@ module cnk_post_banks_formal
 
     always_comb begin
       if (i_rst_n && !first_cycle) begin
-        h_cleared : assert (!cleared_r || (!u_dut.g_fill[lane].u_fill.running_r && !claimed && !write
+        h_cleared :
+        assert (!cleared_r || (!u_dut.g_fill[lane].u_fill.running_r && !claimed && !write
                                            && row == cnk_row_t'(lane) && col == '0
                                            && u_dut.bank_busy == '0));
         h_lane_row : assert (row[0] == lane[0] && col < i_desc.width && (claimed || col == '0));
         h_claimed_active : assert (!claimed || active);
-        h_claim_match : assert (!active || claimed == (u_dut.bank_busy[bank]
-                                && u_dut.bank_row[bank] == row));
-        h_unclaimed_write : assert (claimed || !write
-                                    || u_dut.bank_row[write_bank] + cnk_row_t'(LANES) == row);
+        h_claim_match :
+        assert (!active || claimed == (u_dut.bank_busy[bank] && u_dut.bank_row[bank] == row));
+        h_unclaimed_write :
+        assert (claimed || !write || u_dut.bank_row[write_bank] + cnk_row_t'(LANES) == row);
         if (claimed) begin
-          h_claimed_bank : assert (u_dut.bank_busy[bank] && u_dut.bank_row[bank] == row
+          h_claimed_bank :
+          assert (u_dut.bank_busy[bank] && u_dut.bank_row[bank] == row
                                    && 32'(u_dut.bank_written[bank]) + 32'(pending_here)
                                    == 32'(col >> SLOT_W));
         end
         if (write) begin
-          h_write_bank : assert (u_dut.bank_busy[write_bank] && write_bank[0] == lane[0]
+          h_write_bank :
+          assert (u_dut.bank_busy[write_bank] && write_bank[0] == lane[0]
                                  && u_dut.bank_written[write_bank] == write_addr
                                  && write_addr < u_dut.words
                                  && u_dut.bank_row[write_bank][BANK_SEL_W-1:0] == write_bank);
-          h_write_row : assert (u_dut.bank_row[write_bank] == row
+          h_write_row :
+          assert (u_dut.bank_row[write_bank] == row
                                 || u_dut.bank_row[write_bank] + cnk_row_t'(LANES) == row);
-          h_write_last : assert (u_dut.bank_row[write_bank] == row
+          h_write_last :
+          assert (u_dut.bank_row[write_bank] == row
                                  || write_addr + BANK_COUNT_W'(1'b1) == u_dut.words);
         end
       end
@@ -208,23 +215,28 @@ module cnk_post_banks_formal
       if (i_rst_n && !first_cycle) begin
         h_emit_lane : assert (read_row[0] == lane[0] && read_word < u_dut.words);
         h_emit_behind : assert (read_row <= u_dut.g_fill[lane].u_fill.row_r);
-        h_emit_cleared : assert (!cleared_r || (read_row == cnk_row_t'(lane) && read_word == '0
+        h_emit_cleared :
+        assert (!cleared_r || (read_row == cnk_row_t'(lane) && read_word == '0
                                  && read_part == PART_W'(PART_UP)
                                  && !u_dut.g_emit[lane].u_emit.running_r));
-        h_running : assert (u_dut.g_emit[lane].u_emit.running_r == !cleared_r
+        h_running :
+        assert (u_dut.g_emit[lane].u_emit.running_r == !cleared_r
                             && u_dut.g_fill[lane].u_fill.running_r == !cleared_r);
-        h_rows_bounded : assert (read_row <= i_desc.height + cnk_row_t'(1)
+        h_rows_bounded :
+        assert (read_row <= i_desc.height + cnk_row_t'(1)
                                  && u_dut.g_fill[lane].u_fill.row_r <= i_desc.height + cnk_row_t'(1));
-        h_emit_part : assert (read_part <= PART_W'(PART_DOWN)
+        h_emit_part :
+        assert (read_part <= PART_W'(PART_DOWN)
                               && (i_desc.median_en || read_part == PART_W'(PART_UP)));
         if (read_row < i_desc.height) begin
           if (holds_row) begin
             h_emit_written : assert (read_word <= u_dut.bank_written[bank]);
-            h_emit_middle_read : assert (!(i_desc.median_en && read_part == PART_W'(PART_DOWN))
+            h_emit_middle_read :
+            assert (!(i_desc.median_en && read_part == PART_W'(PART_DOWN))
                                          || read_word < u_dut.bank_written[bank]);
           end else begin
-            h_emit_waiting : assert (read_word == '0
-                                     && (!i_desc.median_en || read_part <= PART_W'(PART_MID)));
+            h_emit_waiting :
+            assert (read_word == '0 && (!i_desc.median_en || read_part <= PART_W'(PART_MID)));
           end
         end
       end
@@ -240,7 +252,8 @@ module cnk_post_banks_formal
         && u_dut.g_fill[OWNER].u_fill.write_bank_r == BANK_SEL_W'(bank);
     always_comb begin
       if (i_rst_n && !first_cycle && u_dut.bank_busy[bank]) begin
-        h_bank_row : assert (u_dut.bank_row[bank][BANK_SEL_W-1:0] == BANK_SEL_W'(bank)
+        h_bank_row :
+        assert (u_dut.bank_row[bank][BANK_SEL_W-1:0] == BANK_SEL_W'(bank)
                              && u_dut.bank_row[bank] <= fill_row
                              && u_dut.bank_row[bank] < i_desc.height);
         h_bank_count : assert (u_dut.bank_written[bank] <= u_dut.words);
@@ -254,7 +267,8 @@ module cnk_post_banks_formal
   // Only one lane reaches the row array in a cycle
   always_comb begin
     if (i_rst_n && !first_cycle) begin
-      a_one_access : assert (32'(u_dut.fill_grant[0]) + 32'(u_dut.fill_grant[1]) + 32'(u_dut.emit_grant[0])
+      a_one_access :
+      assert (32'(u_dut.fill_grant[0]) + 32'(u_dut.fill_grant[1]) + 32'(u_dut.emit_grant[0])
                              + 32'(u_dut.emit_grant[1]) <= 1);
     end
   end

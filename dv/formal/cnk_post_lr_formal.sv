@@ -5,16 +5,16 @@ module cnk_post_lr_formal
   import cnk_pkg::*;
   import cnk_post_pkg::*;
 (
-    input logic              i_clk,
-    input logic              i_rst_n,
-    input logic              i_start,
-    input logic              i_clear,
-    input logic              i_push,
-    input logic              i_pix_valid,
-    input logic [DINT_W-1:0] i_dint,
-    input cnk_rwin_t         i_rwin,
-    input logic              i_verdict_pop,
-    input logic              i_pick
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_start,
+    input logic                   i_clear,
+    input logic                   i_push,
+    input logic                   i_pix_valid,
+    input logic      [DINT_W-1:0] i_dint,
+    input cnk_rwin_t              i_rwin,
+    input logic                   i_verdict_pop,
+    input logic                   i_pick
 );
 
   localparam logic LANE = 1'b0;
@@ -131,7 +131,7 @@ module cnk_post_lr_formal
   always_ff @(posedge i_clk) begin
     if (restart) begin
       tracked_r <= 1'b0;
-      ahead_r <= '0;
+      ahead_r   <= '0;
     end else if (pick) begin
       tracked_r <= 1'b1;
       ahead_r <= CREDIT_W'(u_dut.pend_count) - CREDIT_W'(decide);
@@ -163,22 +163,31 @@ module cnk_post_lr_formal
   always_comb begin
     if (i_rst_n && !first_cycle) begin
       h_winners : assert (u_dut.win_row_r == win_row_r && u_dut.win_col_r == win_col_r);
-      h_held : assert (32'(held_r) == 32'(u_dut.pend_count) + 32'(u_dut.verdict_count)
+      h_held :
+      assert (32'(held_r) == 32'(u_dut.pend_count) + 32'(u_dut.verdict_count)
                        + 32'(u_dut.decided_r) && 32'(held_r) <= INBUF_DEPTH);
       h_tracked : assert (!tracked_r || ahead_r < u_dut.pend_count);
-      h_pending : assert (32'(u_dut.u_pending.count_r) <= INBUF_DEPTH
+      h_pending :
+      assert (32'(u_dut.u_pending.count_r) <= INBUF_DEPTH
                           && 8'(u_dut.u_pending.rd_ptr_r + u_dut.u_pending.count_r[7:0])
                           == u_dut.u_pending.wr_ptr_r);
-      h_decision_rows : assert (u_dut.dec_row_r[0] == LANE && u_dut.dec_col_r < width
+      h_decision_rows :
+      assert (u_dut.dec_row_r[0] == LANE && u_dut.dec_col_r < width
                                 && u_dut.dec_row_r <= cnk_row_t'(8));
-      h_push_rows : assert (push_row_r[0] == LANE && push_col_r < width && push_row_r <= cnk_row_t'(8)
+      h_push_rows :
+      assert (push_row_r[0] == LANE && push_col_r < width && push_row_r <= cnk_row_t'(8)
                             && win_row_r[0] == LANE && win_col_r < width && win_row_r <= cnk_row_t'(8));
-      h_push_order : assert (raster(push_row_r, push_col_r)
-                             == raster(u_dut.dec_row_r, u_dut.dec_col_r) + 32'(u_dut.pend_count));
-      h_tracked_position : assert (!tracked_r || (row_r[0] == LANE && col_r < width && row_r < cnk_row_t'(8)));
+      h_push_order :
+      assert (raster(
+          push_row_r, push_col_r
+      ) == raster(
+          u_dut.dec_row_r, u_dut.dec_col_r
+      ) + 32'(u_dut.pend_count));
+      h_tracked_position :
+      assert (!tracked_r || (row_r[0] == LANE && col_r < width && row_r < cnk_row_t'(8)));
       if (tracked_r) begin
-        h_order : assert (raster(u_dut.dec_row_r, u_dut.dec_col_r) + 32'(ahead_r)
-                          == raster(row_r, col_r));
+        h_order :
+        assert (raster(u_dut.dec_row_r, u_dut.dec_col_r) + 32'(ahead_r) == raster(row_r, col_r));
         for (int unsigned slot = 0; slot < INBUF_DEPTH; slot++) begin
           if (8'(u_dut.u_pending.rd_ptr_r + ahead_r[7:0]) == 8'(slot)) begin
             assert (u_dut.u_pending.entry_r[slot] == {check_r, dint_r});

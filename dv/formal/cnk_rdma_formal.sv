@@ -7,39 +7,39 @@ module cnk_rdma_formal
     parameter int unsigned OUTSTANDING  = 8,
     parameter int unsigned STREAM_DEPTH = 2
 ) (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input cnk_desc_t             i_desc,
-    input logic                  i_start,
-    input logic                  i_clear,
-    input logic                  i_stop_issue,
-    input logic                  i_arready,
-    input logic                  i_rvalid,
-    input logic [  AXI_ID_W-1:0] i_rid,
-    input logic [AXI_DATA_W-1:0] i_rdata,
-    input logic [           1:0] i_rresp,
-    input logic                  i_rlast,
-    input cnk_rowcnt_t           i_left_rows_allowed,
-    input cnk_rowcnt_t           i_right_rows_allowed,
-    input cnk_rowcnt_t           i_lmesh_rows_allowed,
-    input cnk_rowcnt_t           i_rmesh_rows_allowed
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input cnk_desc_t                    i_desc,
+    input logic                         i_start,
+    input logic                         i_clear,
+    input logic                         i_stop_issue,
+    input logic                         i_arready,
+    input logic                         i_rvalid,
+    input logic        [  AXI_ID_W-1:0] i_rid,
+    input logic        [AXI_DATA_W-1:0] i_rdata,
+    input logic        [           1:0] i_rresp,
+    input logic                         i_rlast,
+    input cnk_rowcnt_t                  i_left_rows_allowed,
+    input cnk_rowcnt_t                  i_right_rows_allowed,
+    input cnk_rowcnt_t                  i_lmesh_rows_allowed,
+    input cnk_rowcnt_t                  i_rmesh_rows_allowed
 );
 
   localparam int unsigned COUNT_W = $clog2(OUTSTANDING + 1);
 
-  logic                  arvalid;
-  logic [  AXI_ID_W-1:0] arid;
-  logic [AXI_ADDR_W-1:0] araddr;
-  logic [ AXI_LEN_W-1:0] arlen;
-  logic [           2:0] arsize;
-  logic [           1:0] arburst;
-  logic                  rready;
-  cnk_beat_t             left_beat;
-  cnk_beat_t             right_beat;
-  cnk_beat_t             lmesh_beat;
-  cnk_beat_t             rmesh_beat;
-  logic                  idle;
-  cnk_axi_err_t          err;
+  logic                          arvalid;
+  logic         [  AXI_ID_W-1:0] arid;
+  logic         [AXI_ADDR_W-1:0] araddr;
+  logic         [ AXI_LEN_W-1:0] arlen;
+  logic         [           2:0] arsize;
+  logic         [           1:0] arburst;
+  logic                          rready;
+  cnk_beat_t                     left_beat;
+  cnk_beat_t                     right_beat;
+  cnk_beat_t                     lmesh_beat;
+  cnk_beat_t                     rmesh_beat;
+  logic                          idle;
+  cnk_axi_err_t                  err;
 
   cnk_rdma #(
       .OUTSTANDING (OUTSTANDING),
@@ -114,7 +114,8 @@ module cnk_rdma_formal
   always_comb begin
     if (i_rst_n && !first_cycle) begin
       a_idle_all_answered : assert (!idle || issued_r == '0);
-      a_outstanding_limit : assert (32'(issued_r[0]) + 32'(issued_r[1]) + 32'(issued_r[2])
+      a_outstanding_limit :
+      assert (32'(issued_r[0]) + 32'(issued_r[1]) + 32'(issued_r[2])
                                     + 32'(issued_r[3]) <= OUTSTANDING);
       a_known_ids : assert (!arvalid || arid < AXI_ID_W'(STREAMS));
     end
@@ -128,11 +129,11 @@ module cnk_rdma_formal
   logic [31:0] in_stage;
   logic [31:0] on_bus;
 
-  assign out_id = AXI_ID_W'(u_dut.u_ar.out_data_r[u_dut.AR_W-1-:STREAM_W]);
-  assign skid_id = AXI_ID_W'(u_dut.u_ar.skid_data_r[u_dut.AR_W-1-:STREAM_W]);
+  assign out_id   = AXI_ID_W'(u_dut.u_ar.out_data_r[u_dut.AR_W-1-:STREAM_W]);
+  assign skid_id  = AXI_ID_W'(u_dut.u_ar.skid_data_r[u_dut.AR_W-1-:STREAM_W]);
   assign in_queue = 32'(u_dut.u_ar.out_valid_r) + 32'(u_dut.u_ar.skid_valid_r);
   assign in_stage = 32'(u_dut.in_valid_r && u_dut.in_last_r);
-  assign on_bus = 32'(issued_r[0]) + 32'(issued_r[1]) + 32'(issued_r[2]) + 32'(issued_r[3]);
+  assign on_bus   = 32'(issued_r[0]) + 32'(issued_r[1]) + 32'(issued_r[2]) + 32'(issued_r[3]);
 
   always_comb begin
     if (i_rst_n && !first_cycle) begin
@@ -153,7 +154,8 @@ module cnk_rdma_formal
         + 32'(u_dut.in_valid_r && u_dut.in_last_r && u_dut.in_id_r == AXI_ID_W'(s));
     always_comb begin
       if (i_rst_n && !first_cycle) begin
-        h_tracker : assert (32'(u_dut.g_stream[s].u_tracker.count_r) + 32'(u_dut.push_r[s])
+        h_tracker :
+        assert (32'(u_dut.g_stream[s].u_tracker.count_r) + 32'(u_dut.push_r[s])
                             == 32'(issued_r[s]) + queued);
         h_tracker_range : assert (32'(u_dut.g_stream[s].u_tracker.count_r) <= STREAM_DEPTH);
       end

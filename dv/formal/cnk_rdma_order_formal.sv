@@ -7,39 +7,39 @@ module cnk_rdma_order_formal
     parameter int unsigned OUTSTANDING  = 8,
     parameter int unsigned STREAM_DEPTH = 2
 ) (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input cnk_desc_t             i_desc,
-    input logic                  i_start,
-    input logic                  i_clear,
-    input logic                  i_stop_issue,
-    input logic                  i_arready,
-    input logic                  i_rvalid,
-    input logic [  AXI_ID_W-1:0] i_rid,
-    input logic [AXI_DATA_W-1:0] i_rdata,
-    input logic [           1:0] i_rresp,
-    input logic                  i_rlast,
-    input cnk_rowcnt_t           i_left_rows_allowed,
-    input cnk_rowcnt_t           i_right_rows_allowed,
-    input cnk_rowcnt_t           i_lmesh_rows_allowed,
-    input cnk_rowcnt_t           i_rmesh_rows_allowed
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input cnk_desc_t                    i_desc,
+    input logic                         i_start,
+    input logic                         i_clear,
+    input logic                         i_stop_issue,
+    input logic                         i_arready,
+    input logic                         i_rvalid,
+    input logic        [  AXI_ID_W-1:0] i_rid,
+    input logic        [AXI_DATA_W-1:0] i_rdata,
+    input logic        [           1:0] i_rresp,
+    input logic                         i_rlast,
+    input cnk_rowcnt_t                  i_left_rows_allowed,
+    input cnk_rowcnt_t                  i_right_rows_allowed,
+    input cnk_rowcnt_t                  i_lmesh_rows_allowed,
+    input cnk_rowcnt_t                  i_rmesh_rows_allowed
 );
 
   localparam int unsigned COUNT_W = $clog2(OUTSTANDING + 1);
 
-  logic                  arvalid;
-  logic [  AXI_ID_W-1:0] arid;
-  logic [AXI_ADDR_W-1:0] araddr;
-  logic [ AXI_LEN_W-1:0] arlen;
-  logic [           2:0] arsize;
-  logic [           1:0] arburst;
-  logic                  rready;
-  cnk_beat_t             left_beat;
-  cnk_beat_t             right_beat;
-  cnk_beat_t             lmesh_beat;
-  cnk_beat_t             rmesh_beat;
-  logic                  idle;
-  cnk_axi_err_t          err;
+  logic                          arvalid;
+  logic         [  AXI_ID_W-1:0] arid;
+  logic         [AXI_ADDR_W-1:0] araddr;
+  logic         [ AXI_LEN_W-1:0] arlen;
+  logic         [           2:0] arsize;
+  logic         [           1:0] arburst;
+  logic                          rready;
+  cnk_beat_t                     left_beat;
+  cnk_beat_t                     right_beat;
+  cnk_beat_t                     lmesh_beat;
+  cnk_beat_t                     rmesh_beat;
+  logic                          idle;
+  cnk_axi_err_t                  err;
 
   cnk_rdma #(
       .OUTSTANDING (OUTSTANDING),
@@ -91,14 +91,14 @@ module cnk_rdma_order_formal
   logic [STREAMS-1:0][AXI_LEN_W-1:0] open_beat_r;
   logic [STREAM_W-1:0] r_stream;
 
-  assign ar_fire = arvalid && i_arready;
-  assign r_fire = i_rvalid && rready;
+  assign ar_fire  = arvalid && i_arready;
+  assign r_fire   = i_rvalid && rready;
   assign r_stream = i_rid[STREAM_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_count_r <= '0;
-      open_beat_r <= '0;
+      open_beat_r  <= '0;
     end else begin
       for (int unsigned s = 0; s < STREAMS; s++) begin
         logic [OPEN_W-1:0] count;
@@ -132,7 +132,7 @@ module cnk_rdma_order_formal
   cnk_rowcnt_t [STREAMS-1:0] allowed;
   cnk_rowcnt_t [STREAMS-1:0] allowed_r;
 
-  assign allowed[STREAM_LEFT] = i_left_rows_allowed;
+  assign allowed[STREAM_LEFT]  = i_left_rows_allowed;
   assign allowed[STREAM_RIGHT] = i_right_rows_allowed;
   assign allowed[STREAM_LMESH] = i_lmesh_rows_allowed;
   assign allowed[STREAM_RMESH] = i_rmesh_rows_allowed;
@@ -179,7 +179,7 @@ module cnk_rdma_order_formal
     assign row_beats[s] = u_dut.g_stream[s].u_stream.row_beats_r;
   end
 
-  assign beat[STREAM_LEFT] = left_beat;
+  assign beat[STREAM_LEFT]  = left_beat;
   assign beat[STREAM_RIGHT] = right_beat;
   assign beat[STREAM_LMESH] = lmesh_beat;
   assign beat[STREAM_RMESH] = rmesh_beat;
@@ -200,13 +200,13 @@ module cnk_rdma_order_formal
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
-      expect_row_r <= '0;
+      expect_row_r  <= '0;
       expect_word_r <= '0;
     end else begin
       for (int unsigned s = 0; s < STREAMS; s++) begin
         if (beat[s].valid) begin
           if (expect_word_r[s] + WORD_W'(1'b1) == row_beats[s]) begin
-            expect_row_r[s] <= expect_row_r[s] + cnk_row_t'(1'b1);
+            expect_row_r[s]  <= expect_row_r[s] + cnk_row_t'(1'b1);
             expect_word_r[s] <= '0;
           end else begin
             expect_word_r[s] <= expect_word_r[s] + WORD_W'(1'b1);
@@ -243,7 +243,7 @@ module cnk_rdma_order_formal
     position_t next;
     next = at;
     if (at.word + beats == row_words) begin
-      next.row = at.row + cnk_row_t'(1'b1);
+      next.row  = at.row + cnk_row_t'(1'b1);
       next.word = '0;
     end else begin
       next.word = at.word + beats;
@@ -256,14 +256,15 @@ module cnk_rdma_order_formal
   logic [BURST_LEN_W-1:0] out_len;
   logic [BURST_LEN_W-1:0] skid_len;
 
-  assign out_id = AXI_ID_W'(u_dut.u_ar.out_data_r[u_dut.AR_W-1-:STREAM_W]);
-  assign skid_id = AXI_ID_W'(u_dut.u_ar.skid_data_r[u_dut.AR_W-1-:STREAM_W]);
-  assign out_len = u_dut.u_ar.out_data_r[BURST_LEN_W-1:0];
+  assign out_id   = AXI_ID_W'(u_dut.u_ar.out_data_r[u_dut.AR_W-1-:STREAM_W]);
+  assign skid_id  = AXI_ID_W'(u_dut.u_ar.skid_data_r[u_dut.AR_W-1-:STREAM_W]);
+  assign out_len  = u_dut.u_ar.out_data_r[BURST_LEN_W-1:0];
   assign skid_len = u_dut.u_ar.skid_data_r[BURST_LEN_W-1:0];
 
   always_comb begin
     if (i_rst_n && !first_cycle) begin
-      h_outstanding : assert (32'(u_dut.outstanding_r) <= OUTSTANDING
+      h_outstanding :
+      assert (32'(u_dut.outstanding_r) <= OUTSTANDING
                               && 32'(u_dut.outstanding_r) == 32'(g_helper[0].issued_count)
                               + 32'(g_helper[1].issued_count) + 32'(g_helper[2].issued_count)
                               + 32'(g_helper[3].issued_count));
@@ -272,9 +273,11 @@ module cnk_rdma_order_formal
       h_queue_ready : assert (!u_dut.u_ar.ready_r || !u_dut.u_ar.skid_valid_r);
       h_push_one : assert ((u_dut.push_r & (u_dut.push_r - 4'(1'b1))) == '0);
       h_push_queued : assert (!(|u_dut.push_r) || u_dut.u_ar.out_valid_r);
-      h_seen : assert (r_seen_r[1] == u_dut.beat_valid_r && r_seen_r[0] == (u_dut.in_valid_r
+      h_seen :
+      assert (r_seen_r[1] == u_dut.beat_valid_r && r_seen_r[0] == (u_dut.in_valid_r
                        ? STREAMS'(1'b1) << u_dut.in_id_r[STREAM_W-1:0] : '0));
-      h_data : assert ((!u_dut.in_valid_r || r_data_r[0] == u_dut.in_data_r)
+      h_data :
+      assert ((!u_dut.in_valid_r || r_data_r[0] == u_dut.in_data_r)
                        && (u_dut.beat_valid_r == '0 || r_data_r[1] == u_dut.beat_data_r));
       h_beat_one : assert ((u_dut.beat_valid_r & (u_dut.beat_valid_r - 4'(1'b1))) == '0);
     end
@@ -299,7 +302,7 @@ module cnk_rdma_order_formal
     position_t first_next;
     logic [WORD_W-1:0] row_words;
     logic [BURST_LEN_W-1:0] beat_index;
-    cnk_rdma_burst_t issued [3];
+    cnk_rdma_burst_t issued[3];
     logic [1:0] issued_count;
 
     assign count = 2'(u_dut.g_stream[s].u_tracker.count_r);
@@ -314,8 +317,10 @@ module cnk_rdma_order_formal
     assign out_here = u_dut.u_ar.out_valid_r && out_id == AXI_ID_W'(s);
     assign skid_here = u_dut.u_ar.skid_valid_r && skid_id == AXI_ID_W'(s);
     assign active = u_dut.g_stream[s].u_stream.active_r;
-    assign walk = '{row: cnk_row_t'(u_dut.g_stream[s].u_stream.row_r),
-                    word: u_dut.g_stream[s].u_stream.word_r};
+    assign walk = '{
+            row: cnk_row_t'(u_dut.g_stream[s].u_stream.row_r),
+            word: u_dut.g_stream[s].u_stream.word_r
+        };
     assign row_words = u_dut.g_stream[s].u_stream.row_beats_r;
     assign beat_index = u_dut.beat_count_r[s];
     assign expect_at = '{row: expect_row_r[s], word: expect_word_r[s]};
@@ -338,13 +343,15 @@ module cnk_rdma_order_formal
     always_comb begin
       if (i_rst_n && !first_cycle) begin
         h_tracker_range : assert (count <= 2'd2 && issued_count <= 2'd2);
-        h_tracker_pointers : assert (1'(u_dut.g_stream[s].u_tracker.rd_ptr_r + count[0])
+        h_tracker_pointers :
+        assert (1'(u_dut.g_stream[s].u_tracker.rd_ptr_r + count[0])
                                      == u_dut.g_stream[s].u_tracker.wr_ptr_r);
-        h_split : assert (32'(issued_count) == 32'(stage_last) + 32'(open)
-                          + 32'(out_here) + 32'(skid_here));
+        h_split :
+        assert (32'(issued_count) == 32'(stage_last) + 32'(open) + 32'(out_here) + 32'(skid_here));
         h_open_range : assert (open <= 2'd2);
         h_allowed : assert (u_dut.g_stream[s].u_stream.allowed_r == allowed_r[s]);
-        h_stream : assert (!active || (row_words != '0 && row_words <= WORD_W'(MAX_WIDTH / 16)
+        h_stream :
+        assert (!active || (row_words != '0 && row_words <= WORD_W'(MAX_WIDTH / 16)
                            && walk.word < row_words));
         h_cleared : assert (!cleared_r || !active);
         h_inactive : assert (active || (issued_count == '0 && !stage && !beat[s].valid));
@@ -366,10 +373,11 @@ module cnk_rdma_order_formal
         if (stage_last) begin
           h_stage_last : assert (open_beat_r[s] == '0 && beat_index == first.len && count != '0);
         end else begin
-          h_beat_count : assert (open_beat_r[s] == AXI_LEN_W'(beat_index) + AXI_LEN_W'(stage)
+          h_beat_count :
+          assert (open_beat_r[s] == AXI_LEN_W'(beat_index) + AXI_LEN_W'(stage)
                                  && (issued_count != '0 || (beat_index == '0 && !stage)));
-          h_beat_in_burst : assert (issued_count == '0 || 32'(beat_index) + 32'(stage)
-                                    <= 32'(issued[0].len));
+          h_beat_in_burst :
+          assert (issued_count == '0 || 32'(beat_index) + 32'(stage) <= 32'(issued[0].len));
         end
 
         // Walk order from the output register back to the stream
@@ -380,19 +388,29 @@ module cnk_rdma_order_formal
           h_walk : assert (walk == output_next);
         end
         if (issued_count == 2'd2) begin
-          h_second : assert (after(position_t'{row: issued[0].row, word: issued[0].word},
-                                   WORD_W'(issued[0].len) + WORD_W'(1), row_words)
-                             == position_t'{row: issued[1].row, word: issued[1].word}
-                             && issued[1].row < allowed_r[s]
-                             && 32'(issued[1].word) + 32'(issued[1].len) + 1 <= 32'(row_words));
+          h_second :
+          assert (after(
+              position_t
+'{row: issued[0].row, word: issued[0].word},
+              WORD_W'(issued[0].len) + WORD_W'(1),
+              row_words
+          ) == position_t
+'{row: issued[1].row, word: issued[1].word}
+          && issued[1].row < allowed_r[s] &&
+              32'(issued[1].word) + 32'(issued[1].len) + 1 <= 32'(row_words));
         end
         if (issued_count != '0 && active) begin
-          h_last : assert (after(position_t'{row: issued[issued_count-1].row, word: issued[issued_count-1].word},
-                                 WORD_W'(issued[issued_count-1].len) + WORD_W'(1), row_words)
-                           == walk);
+          h_last :
+          assert (after(
+              position_t
+'{row: issued[issued_count-1].row, word: issued[issued_count-1].word},
+              WORD_W'(issued[issued_count-1].len) + WORD_W'(1),
+              row_words
+          ) == walk);
         end
         if (beat[s].valid) begin
-          h_beat_allowed : assert (cnk_rowcnt_t'(beat[s].row) < allowed_r[s]
+          h_beat_allowed :
+          assert (cnk_rowcnt_t'(beat[s].row) < allowed_r[s]
                                    || cnk_rowcnt_t'(beat[s].row) < allowed[s]);
         end
       end

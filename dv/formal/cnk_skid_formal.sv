@@ -40,13 +40,13 @@ module cnk_skid_formal #(
   end
 
   // Reference count and tracked beat
-  logic       in_fire;
-  logic       out_fire;
-  logic       pick;
+  logic             in_fire;
+  logic             out_fire;
+  logic             pick;
   logic [WIDTH-1:0] symbol;
-  logic [1:0] model_count_r;
-  logic       tracked_r;
-  logic [1:0] ahead_r;
+  logic [      1:0] model_count_r;
+  logic             tracked_r;
+  logic [      1:0] ahead_r;
 
   assign in_fire  = i_valid && ready;
   assign out_fire = valid && i_ready;

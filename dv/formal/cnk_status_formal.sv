@@ -5,21 +5,21 @@ module cnk_status_formal
   import cnk_pkg::*;
   import cnk_csr_pkg::*;
 (
-    input logic                   i_clk,
-    input logic                   i_rst_n,
-    input logic                   i_psel,
-    input logic                   i_penable,
-    input logic                   i_pwrite,
-    input logic [ APB_ADDR_W-1:0] i_paddr,
-    input logic [ APB_DATA_W-1:0] i_pwdata,
-    input logic [APB_DATA_W/8-1:0] i_pstrb,
-    input logic [            2:0] i_pprot,
-    input logic                   i_rd_idle,
-    input cnk_axi_err_t           i_rd_err,
-    input logic                   i_wr_idle,
-    input cnk_axi_err_t           i_wr_err,
-    input logic                   i_map_done,
-    input logic                   i_pick
+    input logic                            i_clk,
+    input logic                            i_rst_n,
+    input logic                            i_psel,
+    input logic                            i_penable,
+    input logic                            i_pwrite,
+    input logic         [  APB_ADDR_W-1:0] i_paddr,
+    input logic         [  APB_DATA_W-1:0] i_pwdata,
+    input logic         [APB_DATA_W/8-1:0] i_pstrb,
+    input logic         [             2:0] i_pprot,
+    input logic                            i_rd_idle,
+    input cnk_axi_err_t                    i_rd_err,
+    input logic                            i_wr_idle,
+    input cnk_axi_err_t                    i_wr_err,
+    input logic                            i_map_done,
+    input logic                            i_pick
 );
 
   logic [APB_DATA_W-1:0] prdata;
@@ -204,7 +204,8 @@ module cnk_status_formal
   always_comb begin
     if (i_rst_n && !first_cycle) begin
       // Every job pushed is queued, running or has exactly one status
-      a_jobs_conserved : assert (jobs_r == statuses_r + TALLY_W'(u_csr.desc_count) + TALLY_W'(busy));
+      a_jobs_conserved :
+      assert (jobs_r == statuses_r + TALLY_W'(u_csr.desc_count) + TALLY_W'(busy));
       a_statuses_kept : assert (statuses_r == popped_r + TALLY_W'(u_csr.stat_count));
       a_status_room : assert (!stat_push || stat_room);
       a_take_has_head : assert (!head_pop || head_valid);
@@ -235,7 +236,8 @@ module cnk_status_formal
   always_comb begin
     if (i_rst_n && !first_cycle) begin
       h_desc_count : assert (32'(u_csr.u_desc_queue.count_r) <= DESC_QUEUE_DEPTH);
-      h_desc_pointers : assert ((32'(u_csr.u_desc_queue.rd_ptr_r) + 32'(u_csr.u_desc_queue.count_r))
+      h_desc_pointers :
+      assert ((32'(u_csr.u_desc_queue.rd_ptr_r) + 32'(u_csr.u_desc_queue.count_r))
                                 % DESC_QUEUE_DEPTH == 32'(u_csr.u_desc_queue.wr_ptr_r));
       h_stat_count : assert (32'(u_csr.u_stat_queue.count_r) <= STAT_QUEUE_DEPTH);
       h_state : assert (u_safe.state_r <= 3'd4);

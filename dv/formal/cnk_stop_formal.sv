@@ -4,35 +4,35 @@
 module cnk_stop_formal
   import cnk_pkg::*;
 #(
-    parameter int unsigned OUTSTANDING = 8,
+    parameter int unsigned OUTSTANDING  = 8,
     parameter int unsigned STREAM_DEPTH = 2
 ) (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input logic                  i_head_valid,
-    input cnk_desc_t             i_head_desc,
-    input logic                  i_head_ok,
-    input logic                  i_stop,
-    input logic                  i_abort_req,
-    input logic [           7:0] i_abort_tag,
-    input logic                  i_stat_room,
-    input logic                  i_arready,
-    input logic                  i_rvalid,
-    input logic [  AXI_ID_W-1:0] i_rid,
-    input logic [AXI_DATA_W-1:0] i_rdata,
-    input logic [           1:0] i_rresp,
-    input logic                  i_rlast,
-    input cnk_rowcnt_t           i_left_rows_allowed,
-    input cnk_rowcnt_t           i_right_rows_allowed,
-    input cnk_rowcnt_t           i_lmesh_rows_allowed,
-    input cnk_rowcnt_t           i_rmesh_rows_allowed,
-    input logic                  i_opix_valid,
-    input cnk_opix_t             i_opix,
-    input logic                  i_awready,
-    input logic                  i_wready,
-    input logic                  i_bvalid,
-    input logic [  AXI_ID_W-1:0] i_bid,
-    input logic [           1:0] i_bresp
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input logic                         i_head_valid,
+    input cnk_desc_t                    i_head_desc,
+    input logic                         i_head_ok,
+    input logic                         i_stop,
+    input logic                         i_abort_req,
+    input logic        [           7:0] i_abort_tag,
+    input logic                         i_stat_room,
+    input logic                         i_arready,
+    input logic                         i_rvalid,
+    input logic        [  AXI_ID_W-1:0] i_rid,
+    input logic        [AXI_DATA_W-1:0] i_rdata,
+    input logic        [           1:0] i_rresp,
+    input logic                         i_rlast,
+    input cnk_rowcnt_t                  i_left_rows_allowed,
+    input cnk_rowcnt_t                  i_right_rows_allowed,
+    input cnk_rowcnt_t                  i_lmesh_rows_allowed,
+    input cnk_rowcnt_t                  i_rmesh_rows_allowed,
+    input logic                         i_opix_valid,
+    input cnk_opix_t                    i_opix,
+    input logic                         i_awready,
+    input logic                         i_wready,
+    input logic                         i_bvalid,
+    input logic        [  AXI_ID_W-1:0] i_bid,
+    input logic        [           1:0] i_bresp
 );
 
   localparam int unsigned COUNT_W = $clog2(OUTSTANDING + 1);
@@ -99,17 +99,17 @@ module cnk_stop_formal
   );
 
   // Read DMA
-  logic                  arvalid;
-  logic [  AXI_ID_W-1:0] arid;
-  logic [AXI_ADDR_W-1:0] araddr;
-  logic [ AXI_LEN_W-1:0] arlen;
-  logic [           2:0] arsize;
-  logic [           1:0] arburst;
-  logic                  rready;
-  cnk_beat_t             left_beat;
-  cnk_beat_t             right_beat;
-  cnk_beat_t             lmesh_beat;
-  cnk_beat_t             rmesh_beat;
+  logic                       arvalid;
+  logic      [  AXI_ID_W-1:0] arid;
+  logic      [AXI_ADDR_W-1:0] araddr;
+  logic      [ AXI_LEN_W-1:0] arlen;
+  logic      [           2:0] arsize;
+  logic      [           1:0] arburst;
+  logic                       rready;
+  cnk_beat_t                  left_beat;
+  cnk_beat_t                  right_beat;
+  cnk_beat_t                  lmesh_beat;
+  cnk_beat_t                  rmesh_beat;
 
   cnk_rdma #(
       .OUTSTANDING (OUTSTANDING),
@@ -301,14 +301,17 @@ module cnk_stop_formal
   // Induction helpers
   always_comb begin
     if (i_rst_n && !first_cycle) begin
-      h_read_total : assert (32'(u_rdma.outstanding_r) == 32'(reads_open_r[0]) + 32'(reads_open_r[1])
+      h_read_total :
+      assert (32'(u_rdma.outstanding_r) == 32'(reads_open_r[0]) + 32'(reads_open_r[1])
                              + 32'(reads_open_r[2]) + 32'(reads_open_r[3])
                              + 32'(u_rdma.u_ar.out_valid_r) + 32'(u_rdma.u_ar.skid_valid_r)
                              + 32'(u_rdma.in_valid_r && u_rdma.in_last_r));
       h_read_limit : assert (32'(u_rdma.outstanding_r) <= OUTSTANDING);
       h_read_stage : assert (!u_rdma.in_valid_r || u_rdma.in_id_r < AXI_ID_W'(STREAMS));
-      h_write_address : assert (32'(u_wdma.outstanding_r) == 32'(address_open_r) + 32'(u_wdma.awvalid_r));
-      h_write_data : assert (32'(u_wdma.outstanding_r) == 32'(data_open_r) + 32'(u_wdma.w_busy_r)
+      h_write_address :
+      assert (32'(u_wdma.outstanding_r) == 32'(address_open_r) + 32'(u_wdma.awvalid_r));
+      h_write_data :
+      assert (32'(u_wdma.outstanding_r) == 32'(data_open_r) + 32'(u_wdma.w_busy_r)
                              + 32'(u_wdma.wvalid_r && u_wdma.wlast_r));
       h_write_limit : assert (32'(u_wdma.outstanding_r) <= OUTSTANDING);
       h_stop_draining : assert (!(u_safe.state_r == 3'd3) || (rd_idle && wr_idle));

@@ -6,38 +6,38 @@ module cnk_wdma_formal
 #(
     parameter int unsigned OUTSTANDING = 8
 ) (
-    input logic                i_clk,
-    input logic                i_rst_n,
-    input cnk_desc_t           i_desc,
-    input logic                i_start,
-    input logic                i_clear,
-    input logic                i_stop_issue,
-    input logic                i_opix_valid,
-    input cnk_opix_t           i_opix,
-    input logic                i_awready,
-    input logic                i_wready,
-    input logic                i_bvalid,
-    input logic [AXI_ID_W-1:0] i_bid,
-    input logic [         1:0] i_bresp
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input cnk_desc_t                i_desc,
+    input logic                     i_start,
+    input logic                     i_clear,
+    input logic                     i_stop_issue,
+    input logic                     i_opix_valid,
+    input cnk_opix_t                i_opix,
+    input logic                     i_awready,
+    input logic                     i_wready,
+    input logic                     i_bvalid,
+    input logic      [AXI_ID_W-1:0] i_bid,
+    input logic      [         1:0] i_bresp
 );
 
   localparam int unsigned COUNT_W = $clog2(OUTSTANDING + 1);
 
-  logic                  opix_ready;
-  logic                  awvalid;
-  logic [  AXI_ID_W-1:0] awid;
-  logic [AXI_ADDR_W-1:0] awaddr;
-  logic [ AXI_LEN_W-1:0] awlen;
-  logic [           2:0] awsize;
-  logic [           1:0] awburst;
-  logic                  wvalid;
-  logic [AXI_DATA_W-1:0] wdata;
-  logic [AXI_STRB_W-1:0] wstrb;
-  logic                  wlast;
-  logic                  bready;
-  logic                  idle;
-  logic                  done;
-  cnk_axi_err_t          err;
+  logic                          opix_ready;
+  logic                          awvalid;
+  logic         [  AXI_ID_W-1:0] awid;
+  logic         [AXI_ADDR_W-1:0] awaddr;
+  logic         [ AXI_LEN_W-1:0] awlen;
+  logic         [           2:0] awsize;
+  logic         [           1:0] awburst;
+  logic                          wvalid;
+  logic         [AXI_DATA_W-1:0] wdata;
+  logic         [AXI_STRB_W-1:0] wstrb;
+  logic                          wlast;
+  logic                          bready;
+  logic                          idle;
+  logic                          done;
+  cnk_axi_err_t                  err;
 
   cnk_wdma #(
       .OUTSTANDING(OUTSTANDING)
