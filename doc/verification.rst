@@ -339,35 +339,35 @@ descriptor instead.
      - prove
      - 4
      - PASS
-     - 13 s
+     - 10 s
    * - cnk_rdma is idle only when every issued read ID has its last beat, and
        at most OUTSTANDING bursts are open
      - ``cnk_rdma_formal``
      - prove
      - 4
      - PASS
-     - 5 s
+     - 4 s
    * - cnk_wdma is idle only when every launched burst has its last W beat and
        its response
      - ``cnk_wdma_formal``
      - prove
      - 4
      - PASS
-     - 5 s
+     - 4 s
    * - no new AR or AW is presented more than 3 cycles after an event of the
        running job, except the one read burst queued behind a stalled AR
      - ``cnk_stop_formal``: cnk_safe, cnk_rdma and cnk_wdma
      - prove
      - 8
      - PASS
-     - 15 s
+     - 12 s
    * - each read stream's beats return in the order of its walk, one per R
        beat of its ID with that beat's data, and only for granted rows
      - ``cnk_rdma_order_formal``
      - prove
      - 4
      - PASS
-     - 160 s
+     - 51 s
    * - between claim and release only the row's lane writes a row bank, in
        word order, emitters read only words written in that period, and a
        bank is released only when no emitter will read its row again
@@ -375,17 +375,17 @@ descriptor instead.
      - prove
      - 3
      - PASS
-     - 18 s
+     - 10 s
    * - the left-right wait of a lane ends in the cycle after the head pixel's
        winner has arrived, and at once for a pixel that needs no check
      - ``cnk_post_lr_formal``: cnk_post_lr
      - prove
      - 4
      - PASS
-     - 86 s
+     - 71 s
 
 The times are from one run of ``make formal`` with three proofs at once, which
-took 101 s of wall time on 8 cores.
+took 72 s of wall time on 8 cores shared with other jobs.
 
 Parameters and input contracts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -459,6 +459,13 @@ not proved. The left-right proof only shows that nothing but a missing winner
 holds the head back. The stop proof takes the watchdog and abort events at the
 sequencer, not at the APB port. None of the harnesses covers a reset of one
 unit alone in mid-traffic, because all units in a harness share one reset.
+The concurrent forms were run with every test list of ``dv/tests`` and none of
+them fired, but they have not been run against a planted fault. The proofs
+were run against a few faults applied by hand to a copy of the RTL (the idle
+flag of cnk_rdma, the status push of cnk_safe, a late stop, the presence test
+of the left-right check, the beat word of cnk_rdma, the release test and the
+written test of the row banks), and none of those proofs passed with its
+fault.
 
 Not yet in place
 ----------------

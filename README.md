@@ -107,7 +107,7 @@ corner their liberty files give.
 | `make test` | every test passes | 336 passed, 1 known failure (`post_features_ecc_single_bits`) | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 25 killed, 3 equivalent by proof, 2 waived | `make mutants` |
 | `make formal` | every proof passes | 10 full proofs pass | `make formal` |
-| wall time of `make formal`, 8 cores | | 101 s | `make formal` |
+| wall time of `make formal`, 8 cores | | 72 s | `make formal` |
 | wall time of `make lint test elab mutants` in a clean clone, 8 cores | about 30 minutes | 516 s (mutants 176 s) | `.ci/run` |
 
 ## Accuracy
