@@ -44,14 +44,15 @@ with the test that covers each finding.
 ## Running
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
-bitwuzla for the mutant proofs, Python 3 with NumPy and pytest, and for timing
+bitwuzla for the formal and mutant proofs, Python 3 with NumPy and pytest, and for timing
 OpenSTA with the ASAP7 platform of the OpenROAD flow scripts. `.ci/run`
 installs NumPy and pytest into a virtual environment in build/venv, because
 Debian's system Python refuses pip installs into itself, and runs the CI
 command with that environment first on the path.
 
 ```
-make lint test elab mutants   # the CI command
+make lint test elab mutants formal   # the CI command
+make formal                   # SymbiYosys proofs of dv/formal and their table
 make perf                     # strip performance and the derived frame rate
 make accuracy                 # bad pixels and float SGM agreement of the model on the scene set
 make timing                   # every unit alone on ASAP7, slow corner, RAMs as black boxes
@@ -65,7 +66,11 @@ that fail for a reason listed under Known issues are named in
 dv/tests/known_failures.txt and do not fail the run. `make mutants` applies
 the 46 deliberate one-line faults of dv/mutants/mutants.tsv, each to a copy of
 the tree, and fails unless every row is killed by its test, proved equivalent
-or one of the two waived rows (doc/verification.rst, Mutants).
+or one of the two waived rows (doc/verification.rst, Mutants). `make formal`
+runs the SymbiYosys proofs of dv/formal, three at a time (`FORMAL_JOBS`), and
+prints a table of every proof with its mode, depth, result and time. It fails
+when a proof fails, is undecided or runs past its time limit
+(doc/verification.rst, Formal proofs).
 
 ## Measured results
 
@@ -105,6 +110,8 @@ corner their liberty files give.
 | `make test` | every test passes | 354 passed, 1 known failure (`post_features_ecc_single_bits`) | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 46 rows: 34 killed, 8 equivalent by proof, 2 waived, 2 survivors (rows 31 and 43) | `make mutants` |
 | wall time of `make mutants` with `--jobs 2 --build-jobs 2`, shared machine at a load of about 25 | | 1628 s | `make mutants` |
+| `make formal` | every proof passes | 10 full proofs pass | `make formal` |
+| wall time of `make formal`, 8 cores | | 72 s | `make formal` |
 | wall time of `make lint test elab mutants` in a clean clone, 8 cores | about 30 minutes | 516 s (mutants 176 s), measured with the 30-row mutant table | `.ci/run` |
 
 ## Accuracy
@@ -226,7 +233,19 @@ weighs far more than in a full frame.
   Verilator reads them as the language defines it, so simulation is not
   affected, but the synthesized netlist of `make synth` was not checked for
   this.
-- Coverage collection and the formal target are not set up.
+- Coverage collection is not set up.
+- The formal proofs are full proofs by k-induction, but some run on
+  harnesses that bound the descriptor (the post proofs at 16 to 24 pixels and
+  at most 12 rows) and that turn the descriptor check, the ECC counters, the
+  signatures, the write row assemblers, the histogram, the median network and
+  the row array RAMs into free cut points (doc/verification.rst, Formal
+  proofs).
+- The left-right proof shows only that nothing but a missing winner holds the
+  head pixel back. That the winners always arrive, which rests on the credits
+  between cnk_post, cnk_sel and cnk_dsi, is not proved formally.
+- The stop proof takes the watchdog expiry and the abort where cnk_safe sees
+  them, one combinational step after the APB access phase for the abort,
+  not at the APB port.
 - The top-level testbench observes five internal nets of cnk_top (start,
   descriptor, queue pop, status push and status entry), and the ECC tests
   flip bits through fixed instance paths.
