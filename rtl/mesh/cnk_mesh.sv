@@ -1,8 +1,9 @@
 // Expands one camera's warp mesh into a source position per output pixel. Node
-// rows arrive from cnk_rdma into a four-row store. A scan walker runs ahead of
-// the send walker and reports each row's source-row bounds, so cnk_rect gets
-// bounds(y) before the positions of row y, which the send walker produces at two
-// per cycle.
+// rows arrive from cnk_rdma into a four-row SECDED RAM, which each walker reads
+// once per 32-pixel span for a top and bottom node pair. A scan walker runs
+// ahead of the send walker and reports each row's source-row bounds, so
+// cnk_rect gets bounds(y) before the positions of row y, which the send walker
+// produces at two per cycle.
 module cnk_mesh
   import cnk_pkg::*;
   import cnk_mesh_pkg::*;
@@ -39,49 +40,54 @@ module cnk_mesh
   localparam int unsigned SEND = 1;
 
   // Job set-up
-  logic                                         running_r;
-  cnk_col_t                                     width_r;
-  cnk_row_t                                     height_r;
-  logic        [        NODE_W-1:0]             node_cols_r;
-  logic        [NODE_ROW_CNT_W-1:0]             node_rows_r;
-  logic        [        WORD_W-1:0]             last_word_r;
-  logic        [        PAIR_W-1:0]             tail_pairs_minus1_r;
-  logic        [        NODE_W-1:0]             node_cols;
-  logic        [NODE_ROW_CNT_W-1:0]             node_rows;
+  logic                                           running_r;
+  cnk_col_t                                       width_r;
+  cnk_row_t                                       height_r;
+  logic          [        NODE_W-1:0]             node_cols_r;
+  logic          [NODE_ROW_CNT_W-1:0]             node_rows_r;
+  logic          [        WORD_W-1:0]             last_word_r;
+  logic          [        PAIR_W-1:0]             tail_pairs_minus1_r;
+  logic          [        NODE_W-1:0]             node_cols;
+  logic          [NODE_ROW_CNT_W-1:0]             node_rows;
 
   // Row progress
-  logic        [NODE_ROW_CNT_W-1:0]             node_rows_in_r;
-  cnk_rowcnt_t                                  scan_row_r;
-  cnk_rowcnt_t                                  send_row_r;
-  cnk_rowcnt_t                                  send_fetched_r;
-  cnk_rowcnt_t                                  bounds_sent_r;
-  cnk_rowcnt_t                                  rows_allowed_r;
-  cnk_rowcnt_t                                  rows_allowed_nxt;
-  logic        [NODE_ROW_CNT_W-1:0]             scan_need;
-  cnk_rowcnt_t                                  scan_pending;
-  logic                                         scan_go;
-  logic                                         send_go;
+  logic          [NODE_ROW_CNT_W-1:0]             node_rows_in_r;
+  cnk_rowcnt_t                                    scan_row_r;
+  cnk_rowcnt_t                                    send_row_r;
+  cnk_rowcnt_t                                    send_fetched_r;
+  cnk_rowcnt_t                                    bounds_sent_r;
+  cnk_rowcnt_t                                    rows_allowed_r;
+  cnk_rowcnt_t                                    rows_allowed_nxt;
+  logic          [NODE_ROW_CNT_W-1:0]             scan_need;
+  cnk_rowcnt_t                                    scan_pending;
+  logic                                           scan_go;
+  logic                                           send_go;
 
   // Walkers and node store
-  logic        [               1:0]             cmd_ready;
-  logic        [               1:0]             fetch_done;
-  logic        [               1:0][SLOT_W-1:0] node_slot;
-  logic        [               1:0][NODE_W-1:0] node_index;
-  cnk_node_t   [               1:0]             node_top;
-  cnk_node_t   [               1:0]             node_bottom;
-  logic                                         scan_valid;
-  cnk_pos_t                                     scan_pos;
-  logic                                         send_valid;
-  logic                                         send_ready;
-  cnk_pos_t                                     send_pos;
+  logic          [               1:0]             cmd_ready;
+  logic          [               1:0]             fetch_done;
+  logic          [               1:0]             req_valid;
+  logic          [               1:0]             req_ready;
+  logic          [               1:0][SLOT_W-1:0] req_slot;
+  logic          [               1:0][NODE_W-1:0] req_index;
+  cnk_node_tag_t [               1:0]             req_tag;
+  logic          [               1:0]             rsp_valid;
+  cnk_node_t                                      rsp_top;
+  cnk_node_t                                      rsp_bottom;
+  cnk_node_tag_t                                  rsp_tag;
+  logic                                           scan_valid;
+  cnk_pos_t                                       scan_pos;
+  logic                                           send_valid;
+  logic                                           send_ready;
+  cnk_pos_t                                       send_pos;
 
   // Bounds queue
-  logic                                         bounds_push;
-  cnk_bounds_t                                  bounds_in;
-  logic                                         bounds_full;
-  logic                                         bounds_empty;
-  logic        [BOUNDS_COUNT_W-1:0]             bounds_count;
-  logic                                         bounds_fire;
+  logic                                           bounds_push;
+  cnk_bounds_t                                    bounds_in;
+  logic                                           bounds_full;
+  logic                                           bounds_empty;
+  logic          [BOUNDS_COUNT_W-1:0]             bounds_count;
+  logic                                           bounds_fire;
 
   // Job set-up
   assign node_cols = NODE_W'((32'(i_desc.width) + MESH_SPACING - 1) >> ROW_SHIFT) + NODE_W'(1'b1);
@@ -182,13 +188,20 @@ module cnk_mesh
   cnk_mesh_nodes #(
       .READS(2)
   ) u_nodes (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_beat  (i_beat),
-      .i_slot  (node_slot),
-      .i_index (node_index),
-      .o_top   (node_top),
-      .o_bottom(node_bottom)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .i_beat      (i_beat),
+      .i_req_valid (req_valid),
+      .o_req_ready (req_ready),
+      .i_req_slot  (req_slot),
+      .i_req_index (req_index),
+      .i_req_tag   (req_tag),
+      .o_rsp_valid (rsp_valid),
+      .o_rsp_top   (rsp_top),
+      .o_rsp_bottom(rsp_bottom),
+      .o_rsp_tag   (rsp_tag),
+      .o_ecc       (o_ecc)
   );
 
   // Scan walker
@@ -203,10 +216,15 @@ module cnk_mesh
       .i_cmd_slot         (scan_row_r[FRAC_W+:SLOT_W]),
       .i_cmd_frac         (scan_row_r[FRAC_W-1:0]),
       .o_fetch_done       (fetch_done[SCAN]),
-      .o_node_slot        (node_slot[SCAN]),
-      .o_node_index       (node_index[SCAN]),
-      .i_node_top         (node_top[SCAN]),
-      .i_node_bottom      (node_bottom[SCAN]),
+      .o_req_valid        (req_valid[SCAN]),
+      .i_req_ready        (req_ready[SCAN]),
+      .o_req_slot         (req_slot[SCAN]),
+      .o_req_index        (req_index[SCAN]),
+      .o_req_tag          (req_tag[SCAN]),
+      .i_rsp_valid        (rsp_valid[SCAN]),
+      .i_rsp_top          (rsp_top),
+      .i_rsp_bottom       (rsp_bottom),
+      .i_rsp_tag          (rsp_tag),
       .o_valid            (scan_valid),
       .i_ready            (1'b1),
       .o_pos              (scan_pos)
@@ -254,10 +272,15 @@ module cnk_mesh
       .i_cmd_slot         (send_row_r[FRAC_W+:SLOT_W]),
       .i_cmd_frac         (send_row_r[FRAC_W-1:0]),
       .o_fetch_done       (fetch_done[SEND]),
-      .o_node_slot        (node_slot[SEND]),
-      .o_node_index       (node_index[SEND]),
-      .i_node_top         (node_top[SEND]),
-      .i_node_bottom      (node_bottom[SEND]),
+      .o_req_valid        (req_valid[SEND]),
+      .i_req_ready        (req_ready[SEND]),
+      .o_req_slot         (req_slot[SEND]),
+      .o_req_index        (req_index[SEND]),
+      .o_req_tag          (req_tag[SEND]),
+      .i_rsp_valid        (rsp_valid[SEND]),
+      .i_rsp_top          (rsp_top),
+      .i_rsp_bottom       (rsp_bottom),
+      .i_rsp_tag          (rsp_tag),
       .o_valid            (send_valid),
       .i_ready            (send_ready),
       .o_pos              (send_pos)
@@ -321,8 +344,5 @@ module cnk_mesh
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    scan_go |-> node_rows_in_r >= scan_need && scan_need <= node_rows_r);
 `endif
-
-  // Node rows are still in flops
-  assign o_ecc = '0;
 
 endmodule

@@ -8,6 +8,11 @@ package cnk_mesh_pkg;
   localparam int unsigned SLOT_W = 2;
   localparam int unsigned NODE_W = 6;
   localparam int unsigned NODES_PER_BEAT = AXI_DATA_W / 32;
+  localparam int unsigned NODE_BITS = 32;
+  localparam int unsigned LANE_W = $clog2(NODES_PER_BEAT);
+  localparam int unsigned NODE_WORDS = (MESH_MAX_COLS + NODES_PER_BEAT - 1) / NODES_PER_BEAT;
+  localparam int unsigned NODE_WORD_W = $clog2(NODE_WORDS);
+  localparam int unsigned NODE_RAM_DEPTH = NODE_SLOTS * NODE_WORDS;
 
   // Interpolation widths: node in 1/16, vertical in 1/512, horizontal in 1/16384 pixel
   localparam int unsigned VERT_W = COORD_W + 5;
@@ -25,6 +30,13 @@ package cnk_mesh_pkg;
     cnk_coord_t v;
     cnk_coord_t u;
   } cnk_node_t;
+
+  // Walker context that travels with a node pair read
+  typedef struct packed {
+    logic [FRAC_W-1:0] frac;
+    logic              first;
+    logic              last;
+  } cnk_node_tag_t;
 
   typedef struct packed {
     logic signed [ACC_W-1:0]  start_u;

@@ -1,5 +1,5 @@
-// One row walker of cnk_mesh. It fetches node pairs of the two node rows of an
-// output row, interpolates them vertically, turns each pair of neighbouring
+// One row walker of cnk_mesh. It requests node pairs of the two node rows of an
+// output row from the node store, interpolates them vertically, turns each pair of neighbouring
 // interpolated nodes into a span of 32 pixels, and walks each span with an
 // accumulator at two positions per cycle. The next row's fetch overlaps the
 // current row's walk, so rows follow each other without a gap.
@@ -21,11 +21,16 @@ module cnk_mesh_walk
     input  logic [FRAC_W-1:0] i_cmd_frac,
     output logic              o_fetch_done,
 
-    // Node store read port
-    output logic      [SLOT_W-1:0] o_node_slot,
-    output logic      [NODE_W-1:0] o_node_index,
-    input  cnk_node_t              i_node_top,
-    input  cnk_node_t              i_node_bottom,
+    // Node store requests and node pairs
+    output logic                       o_req_valid,
+    input  logic                       i_req_ready,
+    output logic          [SLOT_W-1:0] o_req_slot,
+    output logic          [NODE_W-1:0] o_req_index,
+    output cnk_node_tag_t              o_req_tag,
+    input  logic                       i_rsp_valid,
+    input  cnk_node_t                  i_rsp_top,
+    input  cnk_node_t                  i_rsp_bottom,
+    input  cnk_node_tag_t              i_rsp_tag,
 
     // Positions
     output logic     o_valid,
@@ -49,6 +54,7 @@ module cnk_mesh_walk
   logic      [      SLOT_W-1:0] fetch_slot_r;
   logic                         fetch_go;
   logic                         fetch_last;
+  logic      [SPAN_COUNT_W-1:0] inflight_r;
 
   // Node and vertical stages
   logic                         node_valid_r;
@@ -94,13 +100,30 @@ module cnk_mesh_walk
   cnk_pos_t                     out_pos_r;
 
   // Fetch
-  assign span_claimed = span_count + SPAN_COUNT_W'(node_valid_r) + SPAN_COUNT_W'(vert_valid_r);
-  assign fetch_go = fetch_active_r && (span_claimed < SPAN_COUNT_W'(SPAN_DEPTH));
+  // Every pair in flight holds a place in the span queue, so the store never
+  // has to wait for the walker.
+  assign span_claimed = span_count + inflight_r + SPAN_COUNT_W'(node_valid_r)
+      + SPAN_COUNT_W'(vert_valid_r);
+  assign o_req_valid = fetch_active_r && (span_claimed < SPAN_COUNT_W'(SPAN_DEPTH));
+  assign fetch_go = o_req_valid && i_req_ready;
   assign fetch_last = fetch_index_r == i_node_cols - NODE_W'(1'b1);
   assign o_cmd_ready = !fetch_active_r;
   assign o_fetch_done = fetch_go && fetch_last;
-  assign o_node_slot = fetch_slot_r;
-  assign o_node_index = fetch_index_r;
+  assign o_req_slot = fetch_slot_r;
+  assign o_req_index = fetch_index_r;
+  assign o_req_tag.frac = fetch_frac_r;
+  assign o_req_tag.first = fetch_index_r == '0;
+  assign o_req_tag.last = fetch_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      inflight_r <= '0;
+    end else if (fetch_go && !i_rsp_valid) begin
+      inflight_r <= inflight_r + SPAN_COUNT_W'(1'b1);
+    end else if (!fetch_go && i_rsp_valid) begin
+      inflight_r <= inflight_r - SPAN_COUNT_W'(1'b1);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -130,17 +153,17 @@ module cnk_mesh_walk
     if (!i_rst_n || i_clear) begin
       node_valid_r <= 1'b0;
     end else begin
-      node_valid_r <= fetch_go;
+      node_valid_r <= i_rsp_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (fetch_go) begin
-      node_top_r    <= i_node_top;
-      node_bottom_r <= i_node_bottom;
-      node_frac_r   <= fetch_frac_r;
-      node_first_r  <= fetch_index_r == '0;
-      node_last_r   <= fetch_last;
+    if (i_rsp_valid) begin
+      node_top_r    <= i_rsp_top;
+      node_bottom_r <= i_rsp_bottom;
+      node_frac_r   <= i_rsp_tag.frac;
+      node_first_r  <= i_rsp_tag.first;
+      node_last_r   <= i_rsp_tag.last;
     end
   end
 
@@ -267,6 +290,12 @@ module cnk_mesh_walk
                    o_valid && !i_ready |=> o_valid && $stable(
       o_pos
   ));
+
+  a_pair_was_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_rsp_valid |-> inflight_r != '0);
+
+  a_claims_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) span_claimed <= SPAN_COUNT_W'(SPAN_DEPTH));
 
   a_command_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> o_cmd_ready);
