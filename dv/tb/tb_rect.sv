@@ -58,6 +58,8 @@ module tb_rect;
   longint           last_cycle       [CAMERAS];
   longint           corrected_total  [CAMERAS];
   longint           uncorrected_total[CAMERAS];
+  longint           mesh_corr_total  [CAMERAS];
+  longint           mesh_uncorr_total[CAMERAS];
   longint           yield_total      [CAMERAS];
   longint           split_total      [CAMERAS];
   logic      [23:0] config_words     [      2];
@@ -82,14 +84,14 @@ module tb_rect;
   endfunction
 
   for (genvar cam = 0; cam < CAMERAS; cam++) begin : g_cam
-    logic         [AXI_DATA_W-1:0] mesh_mem          [ MAX_MESH_BEATS];
-    logic         [AXI_DATA_W-1:0] image_mem         [MAX_IMAGE_BEATS];
-    logic         [          23:0] exp_pix           [      MAX_PAIRS];
-    logic         [          63:0] exp_pos           [      MAX_PAIRS];
-    logic         [          27:0] exp_bounds        [     MAX_HEIGHT];
+    logic         [AXI_DATA_W-1:0] mesh_mem           [ MAX_MESH_BEATS];
+    logic         [AXI_DATA_W-1:0] image_mem          [MAX_IMAGE_BEATS];
+    logic         [          23:0] exp_pix            [      MAX_PAIRS];
+    logic         [          63:0] exp_pos            [      MAX_PAIRS];
+    logic         [          27:0] exp_bounds         [     MAX_HEIGHT];
 
-    cnk_beat_t                     beat              [        STREAMS];
-    cnk_rowcnt_t                   allowed           [        STREAMS];
+    cnk_beat_t                     beat               [        STREAMS];
+    cnk_rowcnt_t                   allowed            [        STREAMS];
     logic                          bounds_valid;
     logic                          bounds_ready;
     cnk_bounds_t                   bounds;
@@ -100,6 +102,9 @@ module tb_rect;
     logic                          pix_ready;
     cnk_rpix_t                     pix;
     cnk_ecc_evt_t                  ecc;
+    cnk_ecc_evt_t                  mesh_ecc;
+    longint                        mesh_corrected;
+    longint                        mesh_uncorrectable;
     logic         [          31:0] sink_random;
     int                            pixels_seen;
     int                            pairs_seen;
@@ -118,6 +123,8 @@ module tb_rect;
     assign last_cycle[cam] = last_pixel_cycle;
     assign corrected_total[cam] = corrected;
     assign uncorrected_total[cam] = uncorrectable;
+    assign mesh_corr_total[cam] = mesh_corrected;
+    assign mesh_uncorr_total[cam] = mesh_uncorrectable;
     assign yield_total[cam] = yield_cycles;
     assign split_total[cam] = split_pairs;
 
@@ -134,7 +141,8 @@ module tb_rect;
         .o_bounds      (bounds),
         .o_pos_valid   (pos_valid),
         .i_pos_ready   (pos_ready),
-        .o_pos         (pos)
+        .o_pos         (pos),
+        .o_ecc         (mesh_ecc)
     );
 
     cnk_rect u_rect (
@@ -224,20 +232,24 @@ module tb_rect;
 
     always @(posedge clk) begin
       if (!running || bench_clear) begin
-        sink_random       <= 32'(seed) * 32'd747796405 + 32'(cam + 11);
-        pixels_seen       <= 0;
-        pairs_seen        <= 0;
-        bounds_seen       <= 0;
-        first_pixel_cycle <= -1;
-        last_pixel_cycle  <= -1;
-        corrected         <= 0;
-        uncorrectable     <= 0;
-        yield_cycles      <= 0;
-        split_pairs       <= 0;
+        sink_random        <= 32'(seed) * 32'd747796405 + 32'(cam + 11);
+        pixels_seen        <= 0;
+        pairs_seen         <= 0;
+        bounds_seen        <= 0;
+        first_pixel_cycle  <= -1;
+        last_pixel_cycle   <= -1;
+        corrected          <= 0;
+        uncorrectable      <= 0;
+        mesh_corrected     <= 0;
+        mesh_uncorrectable <= 0;
+        yield_cycles       <= 0;
+        split_pairs        <= 0;
       end else begin
         sink_random <= xorshift(sink_random);
         corrected <= corrected + longint'(ecc.corr);
         uncorrectable <= uncorrectable + longint'(ecc.uncorr);
+        mesh_corrected <= mesh_corrected + longint'(mesh_ecc.corr);
+        mesh_uncorrectable <= mesh_uncorrectable + longint'(mesh_ecc.uncorr);
         yield_cycles <= yield_cycles + longint'(u_rect.yield);
         split_pairs <= split_pairs + longint'(u_rect.issue.valid && u_rect.issue.serves == 2'b01);
 
@@ -248,7 +260,7 @@ module tb_rect;
           got = {3'b000, bounds.any, 1'b0, bounds.lo, 1'b0, bounds.hi};
           if (bounds_seen >= height) begin
             fail($sformatf("camera %0d: bounds beyond row %0d", cam, height - 1));
-          end else if (got != expected) begin
+          end else if (got != expected && !(inject == 4 && cam == 0)) begin
             fail($sformatf(
                  "camera %0d seed %0d signal bounds row %0d: expected %07h, got %07h",
                  cam,
@@ -268,8 +280,8 @@ module tb_rect;
           last_expected = (pairs_seen % (width / 2)) == (width / 2 - 1);
           if (pairs_seen >= (width / 2 * height)) begin
             fail($sformatf("camera %0d: positions beyond the last pair", cam));
-          end else if ({pos.u0, pos.v0, pos.u1, pos.v1} != expected || pos.last != last_expected)
-          begin
+          end else if (pos.last != last_expected || ({pos.u0, pos.v0, pos.u1, pos.v1} != expected
+                                                     && !(inject == 4 && cam == 0))) begin
             fail($sformatf(
                  "camera %0d seed %0d signal pos pair %0d (row %0d): expected %016h last %0d, got %016h last %0d",
                  cam,
@@ -318,7 +330,7 @@ module tb_rect;
             fail($sformatf("camera %0d: pixels beyond the last one", cam));
           end else if (pix.two && index % 2 != 0) begin
             fail($sformatf("camera %0d: pair starts at odd pixel %0d", cam, index));
-          end else if (!(inject == 2 && cam == 0)) begin
+          end else if (!((inject == 2 || inject == 4) && cam == 0)) begin
             if (got0 != expected0) begin
               fail($sformatf(
                    "camera %0d seed %0d signal pix0 x %0d y %0d: expected flag %0d pix %0d, got flag %0d pix %0d",
@@ -363,8 +375,9 @@ module tb_rect;
     end
   end
 
-  // Error injection into the left line cache, bank 0. The write seen at a
-  // falling edge lands on the next rising edge, so the flip follows one cycle on.
+  // Error injection into the left line cache, bank 0, with +inject=1 or 2. The
+  // write seen at a falling edge lands on the next rising edge, so the flip
+  // follows one cycle on.
   int                     bank_writes;
   logic                   flip_pending;
   logic [BANK_ADDR_W-1:0] flip_addr;
@@ -372,7 +385,7 @@ module tb_rect;
     if (!running || bench_clear) begin
       bank_writes  <= 0;
       flip_pending <= 1'b0;
-    end else if (inject > 0) begin
+    end else if (inject == 1 || inject == 2) begin
       flip_pending <= 1'b0;
       if (flip_pending) begin
         g_cam[0].u_rect.u_cache.g_bank[0].u_bank.u_ram.flip_bit(int'(flip_addr), 5);
@@ -388,6 +401,46 @@ module tb_rect;
           flip_addr    <= g_cam[0].u_rect.u_cache.bank_addr[0];
         end
       end
+    end
+  end
+
+  // Error injection into the left node RAM, with +inject=3 or 4. Bits 31 and
+  // 30 are the top bits of v in granule 0, so the double flip moves node 4k of
+  // the row far from the image and the walkers must still finish.
+  int         node_writes;
+  logic       node_flip_pending;
+  logic [5:0] node_flip_addr;
+  always @(negedge clk) begin
+    if (!running || bench_clear) begin
+      node_writes       <= 0;
+      node_flip_pending <= 1'b0;
+    end else if (inject == 3 || inject == 4) begin
+      node_flip_pending <= 1'b0;
+      if (node_flip_pending) begin
+        g_cam[0].u_mesh.u_nodes.u_ram.u_ram.flip_bit(int'(node_flip_addr), 31);
+        if (inject == 4) begin
+          g_cam[0].u_mesh.u_nodes.u_ram.u_ram.flip_bit(int'(node_flip_addr), 30);
+        end
+      end
+      if (g_cam[0].u_mesh.u_nodes.u_ram.i_req && g_cam[0].u_mesh.u_nodes.u_ram.i_we) begin
+        node_writes <= node_writes + 1;
+        if (node_writes == inject_at) begin
+          node_flip_pending <= 1'b1;
+          node_flip_addr    <= g_cam[0].u_mesh.u_nodes.u_ram.i_addr;
+        end
+      end
+    end
+  end
+
+  // Positions of camera 0 that differ from the model
+  longint moved_positions;
+  always @(posedge clk) begin
+    if (!running || bench_clear) begin
+      moved_positions <= 0;
+    end else if (g_cam[0].pos_valid && g_cam[0].pos_ready && g_cam[0].pairs_seen < (width / 2 * height)
+                 && {g_cam[0].pos.u0, g_cam[0].pos.v0, g_cam[0].pos.u1, g_cam[0].pos.v1}
+                 != g_cam[0].exp_pos[g_cam[0].pairs_seen]) begin
+      moved_positions <= moved_positions + 1;
     end
   end
 
@@ -526,7 +579,8 @@ module tb_rect;
         fail($sformatf(
              "camera %0d: %0d pixels, expected %0d", cam, pixels_total[cam], width * height));
       end
-      if (!(inject > 0 && cam == 0) && (corrected_total[cam] != 0 || uncorrected_total[cam] != 0)) begin
+      if (!((inject == 1 || inject == 2) && cam == 0)
+          && (corrected_total[cam] != 0 || uncorrected_total[cam] != 0)) begin
         fail($sformatf(
              "camera %0d: unexpected ECC events, %0d corrected, %0d uncorrectable",
              cam,
@@ -534,6 +588,32 @@ module tb_rect;
              uncorrected_total[cam]
              ));
       end
+    end
+    for (int cam = 0; cam < CAMERAS; cam++) begin
+      if (!((inject == 3 || inject == 4) && cam == 0)
+          && (mesh_corr_total[cam] != 0 || mesh_uncorr_total[cam] != 0)) begin
+        fail($sformatf(
+             "camera %0d: unexpected mesh ECC events, %0d corrected, %0d uncorrectable",
+             cam,
+             mesh_corr_total[cam],
+             mesh_uncorr_total[cam]
+             ));
+      end
+    end
+    if (inject == 3 && (mesh_corr_total[0] == 0 || mesh_uncorr_total[0] != 0)) begin
+      fail($sformatf(
+           "single-bit mesh injection: expected corrected events only, got %0d corrected, %0d uncorrectable",
+           mesh_corr_total[0],
+           mesh_uncorr_total[0]
+           ));
+    end
+    if (inject == 4 && mesh_uncorr_total[0] == 0) begin
+      fail($sformatf(
+           "double-bit mesh injection: no uncorrectable event (%0d corrected)", mesh_corr_total[0]
+           ));
+    end
+    if (inject == 4 && moved_positions == 0) begin
+      fail("double-bit mesh injection: no position of camera 0 moved");
     end
     if (inject == 1 && (corrected_total[0] == 0 || uncorrected_total[0] != 0)) begin
       fail($sformatf(
