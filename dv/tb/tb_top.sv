@@ -49,7 +49,7 @@ module tb_top;
   // Bits flipped in a stored word, below the narrowest data width (9)
   localparam int FLIP_BIT_SINGLE = 3;
   localparam int FLIP_BIT_SECOND = 6;
-  localparam int FLIP_TARGETS = 6;
+  localparam int FLIP_TARGETS = 8;
 
   localparam logic [2:0] AXI_SIZE_16 = 3'd4;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
@@ -1007,6 +1007,8 @@ module tb_top;
       3: return "row minimum (buffer 2)";
       4: return "post row array (granule 0)";
       5: return "post row array (granule 1)";
+      6: return "mesh node RAM (left, granule 0)";
+      7: return "mesh node RAM (right, granule 0)";
       default: return "unknown";
     endcase
   endfunction
@@ -1016,6 +1018,8 @@ module tb_top;
       0: return ECC_RECT_L;
       1: return ECC_COST;
       2, 3: return ECC_SGM;
+      6: return ECC_MESH_L;
+      7: return ECC_MESH_R;
       default: return ECC_POST;
     endcase
   endfunction
@@ -1048,6 +1052,16 @@ module tb_top;
         we   = u_dut.u_post.u_rows.g_granule[1].u_ram.i_we;
         addr = int'(u_dut.u_post.u_rows.g_granule[1].u_ram.i_addr);
       end
+      6: begin
+        req  = u_dut.u_mesh_left.u_nodes.u_ram.i_req;
+        we   = u_dut.u_mesh_left.u_nodes.u_ram.i_we;
+        addr = int'(u_dut.u_mesh_left.u_nodes.u_ram.i_addr);
+      end
+      7: begin
+        req  = u_dut.u_mesh_right.u_nodes.u_ram.i_req;
+        we   = u_dut.u_mesh_right.u_nodes.u_ram.i_we;
+        addr = int'(u_dut.u_mesh_right.u_nodes.u_ram.i_addr);
+      end
       default: begin
         req  = u_dut.u_post.u_rows.g_granule[0].u_ram.i_req;
         we   = u_dut.u_post.u_rows.g_granule[0].u_ram.i_we;
@@ -1063,6 +1077,8 @@ module tb_top;
       2: u_dut.u_sgm.g_buf[2].u_pbuf.g_bank[0].u_ram.u_ram.flip_bit(addr, bit_index);
       3: u_dut.u_sgm.g_buf[2].u_pbuf.u_min_ram.u_ram.flip_bit(addr, bit_index);
       5: u_dut.u_post.u_rows.g_granule[1].u_ram.u_ram.flip_bit(addr, bit_index);
+      6: u_dut.u_mesh_left.u_nodes.u_ram.u_ram.flip_bit(addr, bit_index);
+      7: u_dut.u_mesh_right.u_nodes.u_ram.u_ram.flip_bit(addr, bit_index);
       default: u_dut.u_post.u_rows.g_granule[0].u_ram.u_ram.flip_bit(addr, bit_index);
     endcase
   endtask

@@ -27,6 +27,13 @@ FLIP_TARGETS = {"rect": 0, "cost": 1, "pbuf": 2, "rowmin": 3, "post": 4}
 # they stay as they were
 ECC_ONLY_TARGETS = {"post_hi": 5}
 
+# Mesh node RAMs, granule 0, also out of the campaign draws. A 128-wide job
+# writes two beats per node row, so a skip of 2 puts the flip into the first
+# word of node row 1.
+MESH_TARGETS = {"mesh_l": 6, "mesh_r": 7}
+MESH_SKIPS = {"mesh_l": 2, "mesh_r": 2}
+ECC_ONLY_TARGETS.update(MESH_TARGETS)
+
 # Interrupt and status bits
 IRQ_DONE_ERROR = 0x3
 IRQ_ERROR = 0x2
@@ -433,6 +440,7 @@ def case_ecc(plan, target, skip=None):
     # four rows into the job
     skips = {"rect": 12, "cost": 2, "pbuf": 3 * 128, "rowmin": 3 * 128, "post": 128 // 4,
              "post_hi": 128 // 4}
+    skips.update(MESH_SKIPS)
     if skip is not None:
         skips[target] = skip
     single = plan.job(0x80, 128, 16, groups=2)
