@@ -66,7 +66,7 @@ Units
    * - cnk_mesh (two)
      - node rows, vertical then horizontal interpolation, source-row
        bounds of each output row
-     - four node rows
+     - four node rows, SECDED
    * - cnk_rect (two)
      - 64-row line cache filled from read beats, window base, bilinear
        sampler at up to two samples per cycle
@@ -195,6 +195,40 @@ samples row y it waits until every source row up to min(hi(y), base(y) + 63,
 H - 1) is in the cache. Samples that need a row outside the window are
 flagged, never stalled.
 
+Mesh node RAM
+-------------
+
+Each cnk_mesh holds four node rows in one single-port RAM behind
+``cnk_ecc_ram``. A word is one read beat of four nodes, stored as four
+(39,32) granules, and the slot (node row mod 4) forms the upper two address
+bits, so the RAM is 64 x 156 bits. A beat is written in the cycle it arrives,
+because cnk_rdma cannot hold a beat back.
+
+A walker needs the top and bottom node of one column once per 32-pixel span,
+which is once every 16 cycles at two positions per cycle. It sends a request
+for the pair to a small arbiter in front of the RAM, and the port serves it as
+a top read and then a bottom read. Writes come first, then the bottom read of
+an open pair, then a new pair, with round robin between the scan and the send
+walker. Each read returns two cycles later, and the pair is registered in the
+walker, which interpolates it vertically as before. A walker counts its pairs
+in flight against its four-entry span queue, so a returning pair always has
+room and the arbiter never waits for a walker.
+
+The port can serve one pair every two cycles, and the two walkers at full rate
+use one pair per eight cycles between them. For example, a node row of a
+1920-wide mesh is 16 beats long. If those beats arrive back to back they block
+the port for 16 cycles, which the four spans (64 cycles) queued in each walker
+cover.
+
+A read counts errors in all four granules of its word, also the three nodes
+the walker does not use. A node with a double-bit error comes out of the
+decoder with its stored bits, so the positions around it can move anywhere,
+far outside the image included. That cannot stall the unit, because nothing in
+the walkers depends on node values. Every row still gives one bounds transfer
+and W / 2 position pairs, positions outside the image are flagged, and the
+bounds only cover positions inside the image. The job finishes and its status
+carries ``CORRUPT``.
+
 Memories
 --------
 
@@ -252,9 +286,14 @@ the share of the macro bits that hold a code bit, depth and width together.
      - fakeram7_2048x39
      - 2
      - 94%
+   * - mesh node rows, 4 slots in one array per camera
+     - 64 x 156, four (39,32), words of 4 nodes
+     - fakeram7_64x28
+     - 6 per camera, 12
+     - 93%
 
-All together the engine holds 199 fakeram7_2048x39 and 60 fakeram7_256x32
-macros, 259 in all.
+All together the engine holds 199 fakeram7_2048x39, 60 fakeram7_256x32 and
+12 fakeram7_64x28 macros, 271 in all.
 
 The row minimum is the one poor fit. It is read at column x + 1 by the up-right
 path and at column x by the other two, so the three paths cannot share a word,
@@ -319,11 +358,6 @@ synthesis.
      - 86,943
      - 30,541
      - 60
-   * - cnk_mesh
-     - 2
-     - 85,163
-     - 8,905
-     - 0
    * - cnk_sel
      - 1
      - 82,044
@@ -339,6 +373,11 @@ synthesis.
      - 31,406
      - 3,645
      - 0
+   * - cnk_mesh
+     - 2
+     - 13,777
+     - 2,135
+     - 6
    * - cnk_rdma
      - 1
      - 12,705
@@ -351,7 +390,11 @@ synthesis.
      - 0
 
 The figures are per copy and the area includes the macros. The cell counts and
-areas are those of Yosys, before the resizer. In all the engine has 1,324,901
+areas are those of Yosys, before the resizer. The cnk_mesh row comes from its
+own unit step of ``make synth`` (``syn/synth.sh``), run alone after the node
+rows moved into RAM. The other rows and the totals that follow are from the
+last full run, which still had the node rows in flops (85,163 cells and
+8,905 um2 per cnk_mesh). In that run the engine has 1,324,901
 standard cells and 259 macros (687,749 um2 of the 848,321 um2 total). The
 worst setup slack is +204 ps, on the chip enable of path buffer macros in
 ``cnk_sgm``. Its register holds the write enable of one bank, and because the
@@ -369,9 +412,9 @@ since 60,000 cells already take 18 GB. A smaller ``MAX_WIDTH`` would shrink
 the RAM depths and little else, because the big units owe their size to the
 64-disparity datapath, the 192-column winner windows and the per-lane post
 buffers, none of which depend on the width. ``cnk_csr``, ``cnk_safe``,
-``cnk_rdma`` and ``cnk_rect`` are below 40,000 cells at full size and go
-whole. ``cnk_dsi``, ``cnk_sgm``, ``cnk_post``, ``cnk_wdma``, ``cnk_cost``,
-``cnk_mesh`` and ``cnk_sel`` are above it and have to be split below the unit
+``cnk_rdma``, ``cnk_rect`` and ``cnk_mesh`` are below 40,000 cells at full
+size and go whole. ``cnk_dsi``, ``cnk_sgm``, ``cnk_post``, ``cnk_wdma``,
+``cnk_cost`` and ``cnk_sel`` are above it and have to be split below the unit
 level. Their submodule sizes have not been measured, and ``cnk_dsi`` may not
 split below 40,000 cells without changes to its RTL.
 

@@ -389,6 +389,15 @@ data in the low 32 bits and the check bits above them.
    * - 5
      - disparity row array (four banks)
      - two (39,32)
+   * - 6, 7
+     - mesh node rows, four nodes per word
+     - four (39,32)
+
+A mesh node word is read twice for each node it holds (once for the row
+bounds and once for the positions), for every output row whose top or bottom
+node row it belongs to. Every read counts all four granules, including those
+of nodes the read does not use, so a single error in a node word can count up
+to 512 times in one job (4 nodes, 2 reads, 64 output rows).
 
 ``STATUS.BUSY`` is set from a job's start to its status push. ``STATUS.IDLE``
 is set when no job is running and no AXI transaction is outstanding or
@@ -771,7 +780,11 @@ status entry, so the address always belongs to the job reported with it. The
 error log (``ERR_CAUSE``, ``ERR_ADDR``) holds the first entry with a cause
 other than OK that was pushed since reset or the last ``ERR_CLEAR``, with its
 tag. A double-bit RAM error does not end the job. It sets ``CORRUPT`` in the
-job's status, and the map of such a job must not be used.
+job's status, and the map of such a job must not be used. A double-bit error
+in a mesh node can move the source positions of every output pixel that uses
+that node anywhere, also far outside the image, which gives flagged pixels.
+The job still writes every map pixel and the histogram and ends with one
+status.
 
 Abort and errors
 ~~~~~~~~~~~~~~~~

@@ -79,7 +79,9 @@ Test lists
    * - rect.tests
      - tb_rect
      - mesh positions, bounds and rectified pixels bit-exact for identity,
-       shifted, rotated, zooming, barrel and outside meshes, sampling rate
+       shifted, rotated, zooming, barrel and outside meshes, sampling rate,
+       ECC errors in the line cache and in the mesh node RAM (a double
+       error there throws a node far outside the image)
    * - dsi.tests
      - tb_dsi
      - cost volume and invalid mask bit-exact, priming at the left edge,

@@ -92,7 +92,7 @@ corner their liberty files give.
 | worst setup slack, cnk_dsi | 0 or more | +474 ps | `make timing-dsi` |
 | worst setup slack, cnk_cost | 0 or more | +415 ps | `make timing-cost` |
 | worst setup slack, cnk_sel, cnk_post | 0 or more | +403 ps, +591 ps | `make timing-sel`, `make timing-post` |
-| worst setup slack, cnk_rect, cnk_mesh | 0 or more | +888 ps, +882 ps | `make timing-rect`, `make timing-mesh` |
+| worst setup slack, cnk_rect, cnk_mesh | 0 or more | +888 ps, +892 ps (cnk_mesh 13,756 cells, node RAM as a black box) | `make timing-rect`, `make timing-mesh` |
 | worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +1201 ps, +791 ps | `make timing-rdma`, `make timing-wdma` |
 | worst setup slack, cnk_csr, cnk_safe | 0 or more | +309 ps, +807 ps | `make timing-csr`, `make timing-safe` |
 | worst setup slack of the whole engine, RAMs on macros | 0 or more | +204 ps | `make synth` |
@@ -169,15 +169,20 @@ weighs far more than in a full frame.
   cells that the flow's platform configuration excludes. The synthesized
   netlist has not been simulated. At 1.32 million cells the engine will go
   through `make pnr` unit by unit from one config and SDC. cnk_csr, cnk_safe,
-  cnk_rdma and cnk_rect are below 40,000 cells. cnk_dsi (419k), cnk_sgm
-  (233k), cnk_post (111k), cnk_wdma (99k), cnk_cost (87k), cnk_mesh (85k) and
+  cnk_rdma, cnk_rect and cnk_mesh are below 40,000 cells. cnk_dsi (419k), cnk_sgm
+  (233k), cnk_post (111k), cnk_wdma (99k), cnk_cost (87k) and
   cnk_sel (82k) are above it at any width and must be split below the unit
   level, and cnk_dsi may need RTL changes for that (doc/architecture.rst,
   Synthesis and layout).
-- The unit timing figures of cnk_dsi, cnk_mesh, cnk_rdma, cnk_wdma, cnk_csr
+- The unit timing figures of cnk_dsi, cnk_rdma, cnk_wdma, cnk_csr
   and cnk_safe come from runs before the RAM granule change and the new
   features. Those units changed little or not at all, and `make synth` times
   them again as part of the whole engine.
+- The whole-engine `make synth` figures above come from a run before the
+  mesh node rows moved into RAM, and `make synth` has not been run since. The
+  cnk_mesh step of `syn/synth.sh`, run alone, gives 13,777 cells, 2,135 um2
+  and six fakeram7_64x28 macros per copy (85,163 cells and 8,905 um2 before),
+  so the engine now holds 271 macros.
 - cnk_post keeps about 17 kbit of per-lane queues in flops (each array below
   4,096 bits). The pending queue of the left-right check is 256 deep where
   about 200 places are used at 192 levels.
