@@ -99,7 +99,7 @@ corner their liberty files give.
 | standard cells and area of the whole engine | | 1,324,901 cells, 848,321 um2 | `make synth` |
 | macros | | 259 (199 fakeram7_2048x39, 60 fakeram7_256x32), 687,749 um2 | `make synth` |
 | wall time and peak memory of `make synth`, 8 cores | fits 24 GB, 2 to 8 cores | 12 min 47 s, 3.7 GB | `make synth` |
-| `make test` | every test passes | 336 passed, 1 known failure (`post_features_ecc_single_bits`) | `make test` |
+| `make test` | every test passes | 338 passed, 3 known failures; the model self-check did not run (pytest missing in that Python) | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 25 killed, 3 equivalent by proof, 2 waived | `make mutants` |
 | wall time of `make lint test elab mutants` in a clean clone, 8 cores | about 30 minutes | 516 s (mutants 176 s) | `.ci/run` |
 
@@ -196,6 +196,17 @@ weighs far more than in a full frame.
 - With the median on, the post benches accept between one and three ECC
   events per injected error, because every read counts and the number of
   reads of a row word depends on where the row meets the others.
+- `err_campaign_feat_1` fails since the mesh node rows moved into RAM. The
+  left-path cost bound assertion of cnk_sgm fires in the clean job after a
+  watchdog-ended one. No cost input can break that bound, and the mesh change
+  only shifts the timing of every job, so the fault lies in cnk_sgm state and
+  has not been found.
+- `post_features_stall_long_1920` fails since the mesh node RAMs were added
+  (longest run of back-to-back pixels 254, bench minimum 256). Its bench holds
+  no cnk_mesh, but its stall pattern draws on the same `$urandom` stream as the
+  power-up fill of every RAM model in the binary.
+- `safe_ecc_saturate` fails in its generator (`gen_safe.py`), which still
+  assumes six ECC sources.
 - `post_features_ecc_single_bits` fails because its bench places only 9 of
   its 12 single-bit flips in this short job (its own check of placed flips),
   while the map is bit-exact. It is listed in dv/tests/known_failures.txt.
