@@ -469,10 +469,12 @@ Recommended settings
 
 Software should start from these values, with every feature enabled. They
 are the settings of ``make accuracy``, which measures the bad-pixel rate and
-the agreement with the floating-point SGM on the synthetic scene set. Each
-comparison below changes one value, starting from ``P1`` = 8, and gives the
-overall bad-pixel rate of the 18 scenes with noise 8 (``dv/tests/accuracy.py
---only n8 --set name=value``).
+the agreement with the floating-point SGM on the synthetic scene set. We chose
+the cost blend and the P2 table together from 32 settings measured on the 36
+scenes of the target set and confirmed the choice with ``make accuracy``, which
+gives 0.99% over the set and 4.57% on ``planes_n8_warp_192``. Each comparison
+below changes one value and gives the same two figures, the second in
+parentheses (``dv/tests/accuracy.py --set name=value``).
 
 .. list-table::
    :header-rows: 1
@@ -481,28 +483,36 @@ overall bad-pixel rate of the 18 scenes with noise 8 (``dv/tests/accuracy.py
      - value
      - reason
    * - ``WC``, ``WS``, ``SHIFT``
-     - 2, 1, 3
-     - On the scene set a true match costs about 6 to 30 and a wrong one
-       mostly 40 to 60, so the 255 ceiling is not reached. Against 1.40%,
-       ``WC`` 4 gave 1.45%, ``WS`` 2 gave 1.72% and ``SHIFT`` 2 gave 1.73%.
+     - 3, 1, 3
+     - On three scenes of the set a true match costs about 6 to 37 and a
+       wrong one mostly 40 to 100, so the 255 ceiling is not reached.
+       ``WC`` 2 gave 0.99% (4.59%), ``WC`` 4 gave 0.99% (4.61%), ``WS`` 2
+       gave 1.18% (5.16%), ``SHIFT`` 2 gave 1.21% (5.22%) and ``SHIFT`` 4
+       gave 1.15% (4.93%).
    * - ``P1``
      - 12
-     - 5 gave 1.55%, 8 gave 1.40%, 12 gave 1.31% and 16 gave 1.27%. We take
-       12 to keep ``P1`` well below the smallest P2 entry.
+     - 8 gave 1.04% (4.70%) and 16 gave 0.97% (4.55%). We take 12 to keep
+       ``P1`` below every P2 entry.
    * - P2 table, entries 0 to 15
-     - 64 56 48 44 40 36 32 32 28 28 24 24 24 20 20 20
-     - Smaller penalties across strong intensity edges, where depth edges
-       are likely. The table scaled by 1.5 gave 1.60%, scaled by 0.75 it
-       gave 1.41%.
+     - 56 48 42 37 34 31 28 26 24 22 21 20 19 18 17 16
+     - Entry i is 336 / (6 + i) rounded, so the penalty is halved at entry
+       6 and falls across strong intensity steps, where depth edges are
+       likely. The same shape from 64 gave 1.00% (4.58%), from 48 it gave
+       0.99% (4.63%), and a flat table of 56 gave 0.99% (4.60%). The fall
+       gains little here because on the scene set 75% of the path steps use
+       entry 0, 22% entry 1 and 3% entry 2, and no step uses an entry above
+       4. The tail of the table is therefore not measured.
    * - ``UNIQ_RATIO``
      - 1
      - The test rejects a pixel whose second cost is within 1/16 of its best.
-       2 gave 1.56% because it rejected more good pixels than bad ones, and 0
-       disables the test.
+       2 gave 1.08% (4.89%). 0 disables the test and gave 0.90% (4.28%),
+       but it then returns ambiguous matches as valid, while the figure
+       counts every rejected pixel as bad and so cannot show that benefit.
    * - ``LR_THRESH``
      - 1
-     - 0 rejects the many pixels whose right-view winner differs by one, as
-       on a slanted surface (6.95%). 2 gave 1.36%.
+     - 0 gave 5.06% (10.15%), because it rejects the many pixels whose
+       right-view winner differs by one, as on a slanted surface. 2 gave
+       0.97% (4.56%). We keep 1, the tolerance of the bad-pixel test.
    * - ``CONF_SHIFT``
      - 2
      - Codes 0 to 6 then cover margins up to 27, and 7 every larger margin.

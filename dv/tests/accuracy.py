@@ -22,11 +22,11 @@ FLOAT_AGREEMENT = 0.99
 
 # The recommended settings of the specification, with every feature on
 RECOMMENDED = {
-    "weight_census": 2,
+    "weight_census": 3,
     "weight_sad": 1,
     "cost_shift": 3,
     "p1": 12,
-    "p2": [64, 56, 48, 44, 40, 36, 32, 32, 28, 28, 24, 24, 24, 20, 20, 20],
+    "p2": [56, 48, 42, 37, 34, 31, 28, 26, 24, 22, 21, 20, 19, 18, 17, 16],
     "uniq_ratio": 1,
     "lr_thresh": 1,
     "conf_shift": 2,

@@ -141,20 +141,20 @@ algorithm is.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| bad pixels per scene, invalid counted as bad | at most 4% | 0.02% to 3.84% on 35 scenes, 4.63% on `planes_n8_warp_192` | `make accuracy` |
-| bad pixels over the 36 scenes of the target set | | 1.01% | `make accuracy` |
+| bad pixels per scene, invalid counted as bad | at most 4% | 0.01% to 3.77% on 35 scenes, 4.57% on `planes_n8_warp_192` | `make accuracy` |
+| bad pixels over the 36 scenes of the target set | | 0.99% | `make accuracy` |
 | bad pixels, textureless box outside the target set | | 21.29% | `make accuracy` |
-| valid share of non-occluded pixels | | 97.05% to 99.98%, 99.35% overall | `make accuracy` |
-| valid pixels within one disparity of the float SGM | at least 99% | 99.98% to 100.00% per scene | `make accuracy` |
+| valid share of non-occluded pixels | | 96.97% to 99.99%, 99.34% overall | `make accuracy` |
+| valid pixels within one disparity of the float SGM | at least 99% | 99.97% to 100.00% per scene | `make accuracy` |
 | wall time, two processes, 37 scenes | about 20 minutes | 110 s | `make accuracy` |
-| both figures on the engine's own map, 160x32 at 64 levels | at most 4%, at least 99% | 2.54%, 99.95% | `make test` (`top_accuracy_ci`) |
+| both figures on the engine's own map, 160x32 at 64 levels | at most 4%, at least 99% | 2.49%, 100.00% | `make test` (`top_accuracy_ci`) |
 
 `top_accuracy_ci` runs one scene of dv/tests/cases/accuracy_ci.json (a
 background plane and a nearer full-height box, warped meshes, noise 2) through
 the RTL, compares the map with the model bit for bit, then reads the map back
 from the testbench's memory model and checks both figures against the same
-limits. The engine's map is bit-exact with the model's and gives 2.54% bad
-pixels and 99.95% agreement. The box
+limits. The engine's map is bit-exact with the model's and gives 2.49% bad
+pixels and 100.00% agreement. The box
 spans the full height because a horizontal depth edge in a 32-row image
 weighs far more than in a full frame.
 
@@ -213,11 +213,22 @@ weighs far more than in a full frame.
 - The reference model shows 7.6% bad pixels on a slanted plane with a
   textureless quarter (expected failure in its self-check), above the 4%
   figure of the requirements, which applies to textured scenes.
-- `planes_n8_warp_192` misses the bad-pixel limit with 4.63% (limit 4%).
-  Three quarters of its bad pixels lie within 5 pixels of a depth edge of the
-  nearer planes and one eighth in the top three rows, where the downward
-  paths have no history. The model's default P1 of 8 gave 4.76%, and P1 of 12
-  or 16 or a left-right threshold of 2 gave 4.55% to 4.63%.
+- `planes_n8_warp_192` misses the bad-pixel limit with 4.57% (limit 4%) at the
+  recommended settings, 322 bad pixels too many. Three quarters of its bad
+  pixels lie within 5 pixels of a depth edge, 45% in the row of a horizontal
+  depth edge and the four rows below it, and 13% in the top three rows, where
+  the downward paths have no history. Two thirds of them are pixels rejected
+  by the uniqueness test or the left-right check. We searched the cost blend
+  and the P2 table together over 32 settings (census weights 1 to 15, shifts 1
+  to 5, flat tables and tables falling with the intensity step from 24 to 96),
+  and the best gave 4.57% with `WC` 3, `WS` 1, `SHIFT` 3 and the recommended
+  table. Tables that start lower or higher or fall more steeply were worse,
+  and a flat table of 56 gave 4.60%. The table cannot single out the depth
+  edges of these scenes, because the intensity step across them is hardly
+  larger than inside a plane (P2 index 0 for 65% of the steps across a
+  vertical depth edge against 75% overall). `P1` of 8 or 16 or a left-right
+  threshold of 2 gave 4.55% to 4.70%, and switching the uniqueness test off
+  gave 4.28%.
 - The float SGM has no line-cache window, so a mesh that moves the window
   differs from the engine there by more than rounding. No accuracy scene
   does this.
