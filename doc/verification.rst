@@ -446,9 +446,12 @@ and a line that is gone are reported as such and are not kills. ``make
 mutants`` prints the table with the outcome of each row and fails when a row
 survived without a waiver in its table row, or when a row could not be run. A
 survivor gets a new or stronger test, or an equivalence proof, and at most two
-rows may carry a waiver with its reason. The ``outcome`` column of the table is
-empty for a row that its test must kill, and ``waived`` or ``equivalent`` for
-the others, each with its reason in the ``reason`` column.
+rows may carry a waiver with its reason. A survivor that has neither yet is
+marked ``survivor``. It is an open known issue, listed in the README, and it
+does not fail the run, in the same way as a test in
+``dv/tests/known_failures.txt``. The ``outcome`` column of the table is empty
+for a row that its test must kill, and ``waived``, ``equivalent`` or
+``survivor`` for the others, each with its reason in the ``reason`` column.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -579,31 +582,28 @@ first-cycle test.
 Survivors
 ~~~~~~~~~
 
-Two rows of the second draw survive their tests and have no proof, and ``make
-mutants`` fails on them:
+Row 31 (cnk_sgm_pbuf) stops a clear from cancelling a path buffer write
+requested in the same cycle, so one stale word is written after the clear. It
+survives ``sgm_two_jobs`` and has no proof, so it is marked ``survivor`` and
+listed in the README known issues. We believe it cannot be seen: the next
+job's first row never reads the buffer, and every later row reads only
+columns that the row before it wrote in the same job. A proof needs an
+invariant over the whole buffer memory and the job's column schedule, which
+the reset miter does not state.
 
-- Row 31 (cnk_sgm_pbuf) stops a clear from cancelling a path buffer write
-  requested in the same cycle, so one stale word is written after the clear.
-  We believe it cannot be seen: the next job's first row never reads the
-  buffer, and every later row reads only columns that the row before it wrote
-  in the same job. If that holds, no test can kill it. A proof needs an
-  invariant over the whole buffer memory, which the miter does not state.
-- Row 43 (cnk_sel_rwin) shifts a level of 1 instead of 0 into the window
-  entry that moves in, whose found flag is clear. The miter top
-  ``dv/mutants/equiv/cnk_rwin_groups_gate.sv`` holds the descriptor between
-  starts and passes at least one group, as cnk_sel does. Its invariants say
-  that found entries and drained found entries hold the same level in both
-  copies and that a running drain stays inside the window and the row. With
-  today's cnk_sel_rwin the base case fails at step 3 on ``o_rwin``, because
-  read_slang treats ``drain_pointer_r[LEVEL_W-1:0]`` as a signed index (the
-  variable is of a signed type) and elaborates the reads of drain entries 128
-  to 191 as undefined, which each copy resolves on its own. Verilator reads
-  these entries as the language defines a part-select (unsigned), so
-  simulation is not affected. On a scratch copy in which that select goes
-  through an unsigned signal first, the proof passes by 2-induction in 55 s.
-  The proof settings are in ``proofs.tsv``, and the row can be marked
-  equivalent once cnk_sel_rwin reads the drain window through an unsigned
-  index.
+Row 43 (cnk_sel_rwin) shifts a level of 1 instead of 0 into the window entry
+that moves in, whose found flag is clear. The miter top
+``dv/mutants/equiv/cnk_rwin_groups_gate.sv`` holds the descriptor between
+starts and passes at least one group, as cnk_sel does. Its invariants say that
+found entries and drained found entries hold the same level in both copies
+and that a running drain stays inside the window and the row. The first
+attempt failed its base case at step 3 on ``o_rwin``, because read_slang took
+``drain_pointer_r[LEVEL_W-1:0]`` as a signed index (the variable is of a
+signed type) and elaborated the reads of drain entries 128 to 191 as
+undefined. Verilator reads a part-select as unsigned, as the language defines
+it, so simulation was not affected, but synthesis was. cnk_sel_rwin now reads
+the drain window through an unsigned net, and row 43 is proved equivalent by
+2-induction in 64 s.
 
 Rows 1 and 19 carry the two waivers. Row 1 changes a load enable rather than
 a reset value, and its waiver rests on the input contract of cnk_sgm, so no

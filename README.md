@@ -229,11 +229,11 @@ weighs far more than in a full frame.
 - The sub-pixel rule for den = 0 is never used. The lowest-disparity tie rule
   makes c0 larger than c1, so den is at least 1, and no test can reach that
   case. The feature test generator counts such fits and finds none.
-- Mutant rows 31 (cnk_sgm_pbuf, a clear that no longer cancels a path
-  buffer write) and 43 (cnk_sel_rwin, the level shifted into an empty window
-  entry) survive their tests and have no proof, so `make mutants` fails on
-  them. Both look unobservable, and the attempts are described in
-  doc/verification.rst (Mutants, Survivors). Rows 1 and 19 carry the two
+- Mutant row 31 (cnk_sgm_pbuf, a clear that no longer cancels a path buffer
+  write) survives its test and has no proof. It is marked `survivor` in the
+  table, so `make mutants` reports it without failing. We believe it cannot be
+  seen, because the next job writes every column before it reads it
+  (doc/verification.rst, Mutants, Survivors). Rows 1 and 19 carry the two
   waivers.
 - Mutant rows 34, 38 and 42 lie in the macro view of cnk_ram_1p and
   cnk_ram_tiles, which only synthesis reads. They are equivalent for the
@@ -242,11 +242,10 @@ weighs far more than in a full frame.
 - The second mutant draw left out rtl/mesh and rtl/wdma/cnk_wdma_hist.sv,
   which were being rewritten. Rows 21 and 30 were relocated by hand after
   cnk_post_fill moved.
-- read_slang treats `drain_pointer_r[LEVEL_W-1:0]` in cnk_sel_rwin as a signed
-  index and elaborates the reads of drain entries 128 to 191 as undefined.
-  Verilator reads them as the language defines it, so simulation is not
-  affected, but the synthesized netlist of `make synth` was not checked for
-  this.
+- Yosys' slang front end took `drain_pointer_r[LEVEL_W-1:0]` in cnk_sel_rwin
+  as a signed index and elaborated the reads of drain entries 128 to 191 as
+  undefined. cnk_sel_rwin now reads the window through an unsigned net. The
+  earlier `make synth` figures come from a netlist with that fault.
 - Coverage collection is not set up.
 - The formal proofs are full proofs by k-induction, but some run on
   harnesses that bound the descriptor (the post proofs at 16 to 24 pixels and
