@@ -1,4 +1,4 @@
-// Black-box views of the ASAP7 fakeram macros for Yosys, pins as in their liberty files
+// Black-box views of the ASAP7 fakeram and fakeregfile macros for Yosys, pins as in their liberty files
 
 (* blackbox *)
 module fakeram7_2048x39 (
@@ -96,5 +96,50 @@ module fakeram7_64x28 (
     input  logic [ 5:0] addr_in,
     input  logic [27:0] wd_in,
     output logic [27:0] rd_out
+);
+endmodule
+
+// Two-port register files, one read and one write port, pins as in their
+// liberty files
+
+(* blackbox *)
+module fakeregfile_128x64 (
+    input  logic        rclk,
+    input  logic        wclk,
+    input  logic        ren_in,
+    input  logic [ 6:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input  logic        wen_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
+);
+endmodule
+
+(* blackbox *)
+module fakeregfile_64x64 (
+    input  logic        rclk,
+    input  logic        wclk,
+    input  logic        ren_in,
+    input  logic [ 5:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input  logic        wen_in,
+    input  logic [ 5:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
+);
+endmodule
+
+(* blackbox *)
+module fakeregfile_32x46 (
+    input  logic        rclk,
+    input  logic        wclk,
+    input  logic        ren_in,
+    input  logic [ 4:0] raddr_in,
+    output logic [45:0] rdata_out,
+    input  logic        wen_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in
 );
 endmodule

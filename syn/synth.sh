@@ -21,6 +21,7 @@ done
 
 units="sgm dsi cost post sel rect mesh rdma wdma safe csr"
 macros="2048x39 256x256 64x256 128x64 256x32 256x34 64x21 64x25 64x28"
+regfiles="128x64 64x64 32x46"
 
 mkdir -p "$out/lib"
 cd "$root"
@@ -41,9 +42,14 @@ for macro in $macros; do
   [ -s "$lib" ] || { echo "synth: $lib not found" >&2; exit 1; }
   macro_libs="$macro_libs $lib"
 done
+for regfile in $regfiles; do
+  lib=$platform/fakeregfile_$regfile.lib
+  [ -s "$lib" ] || { echo "synth: $lib not found" >&2; exit 1; }
+  macro_libs="$macro_libs $lib"
+done
 
 # Shared leaves come through common.f, the macro tiling and black boxes on top
-extra="rtl/common/cnk_ram_tiles.sv syn/fakeram7_bb.sv"
+extra="rtl/common/cnk_ram_tiles.sv rtl/common/cnk_ram_2p_tiles.sv syn/fakeram7_bb.sv"
 
 export SYNTH_CELL_LIBS=$cell_libs
 export SYNTH_MACRO_LIBS=$macro_libs

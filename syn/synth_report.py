@@ -22,7 +22,7 @@ def read_stat(path):
     if not cells or not area:
         fail(f"no cell count or area in {path}")
     macros = {}
-    for count, macro_area, name in re.findall(r"^\s*(\d+)\s+(\S+)\s+(fakeram7_\w+)$", text, re.M):
+    for count, macro_area, name in re.findall(r"^\s*(\d+)\s+(\S+)\s+((?:fakeram7|fakeregfile)_\w+)$", text, re.M):
         macros[name] = (int(count), float(macro_area))
     units = {name: int(count) for count, name in re.findall(r"^\s*(\d+)\s+-\s+(cnk_\w+)$", text, re.M)}
     return int(cells.group(1)), float(area.group(1)), macros, units

@@ -5,7 +5,9 @@ set out_dir $::env(UNIT_OUT)
 foreach lib [regexp -all -inline {\S+} $::env(UNIT_CELL_LIBS)] {
   read_liberty $lib
 }
-read_liberty $::env(UNIT_RAM_LIB)
+foreach lib [regexp -all -inline {\S+} $::env(UNIT_RAM_LIBS)] {
+  read_liberty $lib
+}
 read_verilog $out_dir/$top.netlist.v
 link_design $top
 read_sdc $::env(UNIT_SDC)

@@ -37,7 +37,7 @@ splitnets -ports
 opt_clean -purge
 
 # The timing view has one cell for every RAM shape
-setparam -unset DEPTH -unset WIDTH -unset ADDR_PINS -unset DATA_PINS t:cnk_ram_1p
+setparam -unset DEPTH -unset WIDTH -unset ADDR_PINS -unset DATA_PINS t:cnk_ram_1p t:cnk_ram_2p
 
 # Results
 tee -o $out_dir/synth_check.txt check -assert

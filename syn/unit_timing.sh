@@ -44,12 +44,13 @@ done
 seq_lib=$(ls "$platform"/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib)
 cell_libs="$cell_libs $seq_lib"
 
-# Common leaves with the RAM wrapper swapped for its black box
+# Common leaves with the RAM wrappers swapped for their black boxes
 sources=""
 while read -r file; do
   [ -z "$file" ] && continue
   case $file in
     */cnk_ram_1p.sv) sources="$sources syn/cnk_ram_1p_bb.sv" ;;
+    */cnk_ram_2p.sv) sources="$sources syn/cnk_ram_2p_bb.sv" ;;
     *) sources="$sources $file" ;;
   esac
 done < rtl/common/common.f
@@ -67,7 +68,7 @@ export UNIT_OUT=$out
 export UNIT_SOURCES=$sources
 export UNIT_CELL_LIBS=$cell_libs
 export UNIT_SEQ_LIB=$seq_lib
-export UNIT_RAM_LIB=$root/syn/cnk_ram_1p_bb.lib
+export UNIT_RAM_LIBS="$root/syn/cnk_ram_1p_bb.lib $root/syn/cnk_ram_2p_bb.lib"
 export UNIT_SDC=$root/syn/unit.sdc
 export TMPDIR=${TMPDIR:-/tmp}
 

@@ -105,12 +105,12 @@ module cnk_wdma
   // Histogram
   logic                                                         hist_count;
   logic                                                         hist_busy;
-  logic            [          HIST_BEAT_W-1:0]                  hist_read_beat;
-  logic            [           AXI_DATA_W-1:0]                  hist_read_data;
+  logic                                                         hist_beat_valid;
+  logic            [           AXI_DATA_W-1:0]                  hist_beat_data;
+  logic                                                         hist_take;
   logic                                                         hist_phase_r;
   logic            [          HIST_LEFT_W-1:0]                  hist_left_r;
   logic            [          BEAT_ADDR_W-1:0]                  hist_addr_r;
-  logic            [          HIST_BEAT_W-1:0]                  hist_index_r;
   logic            [        BURST_BEATS_W-1:0]                  hist_to_boundary;
   logic            [        BURST_BEATS_W-1:0]                  hist_beats;
   logic                                                         map_flushed;
@@ -137,7 +137,6 @@ module cnk_wdma
   logic                                                         w_half_r;
   logic            [          BURST_LEN_W-1:0]                  w_beat_r;
   logic            [          BURST_LEN_W-1:0]                  w_len_r;
-  logic            [          HIST_BEAT_W-1:0]                  w_hist_base_r;
   logic                                                         w_load;
   logic                                                         w_load_last;
   logic                                                         wvalid_r;
@@ -281,15 +280,18 @@ module cnk_wdma
   assign hist_count = pix_fire && !pix.data[CODE_INVALID_BIT];
 
   cnk_wdma_hist u_hist (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_clear    (i_clear),
-      .i_zero     (i_start),
-      .i_valid    (hist_count),
-      .i_bin      (pix.data[DISP_INT_LSB+:HIST_INDEX_W]),
-      .o_busy     (hist_busy),
-      .i_read_beat(hist_read_beat),
-      .o_read_data(hist_read_data)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .i_zero      (i_start),
+      .i_valid     (hist_count),
+      .i_bin       (pix.data[DISP_INT_LSB+:HIST_INDEX_W]),
+      .o_busy      (hist_busy),
+      .i_drain     (hist_phase_r),
+      .o_beat_valid(hist_beat_valid),
+      .o_beat_data (hist_beat_data),
+      .i_beat_take (hist_take),
+      .o_ecc       (o_ecc)
   );
 
   assign map_flushed = active_r && (rows_done_r == ROWCNT_W'(i_desc.height)) &&
@@ -304,15 +306,13 @@ module cnk_wdma
       hist_phase_r <= 1'b0;
       hist_left_r  <= HIST_LEFT_W'(HIST_BEATS);
       hist_addr_r  <= i_desc.hist_base[AXI_ADDR_W-1:BEAT_SHIFT];
-      hist_index_r <= '0;
     end else begin
       if (map_flushed) begin
         hist_phase_r <= 1'b1;
       end
       if (launch_hist) begin
-        hist_left_r  <= hist_left_r - HIST_LEFT_W'(hist_beats);
-        hist_addr_r  <= hist_addr_r + BEAT_ADDR_W'(hist_beats);
-        hist_index_r <= hist_index_r + HIST_BEAT_W'(hist_beats);
+        hist_left_r <= hist_left_r - HIST_LEFT_W'(hist_beats);
+        hist_addr_r <= hist_addr_r + BEAT_ADDR_W'(hist_beats);
       end
     end
   end
@@ -352,10 +352,10 @@ module cnk_wdma
   assign o_awsize = AXI_SIZE_16B;
   assign o_awburst = AXI_BURST_INCR;
 
-  // W sender
-  assign w_load = w_busy_r && (!wvalid_r || i_wready);
+  // W sender, histogram beats come from the queue in beat order
+  assign w_load = w_busy_r && (!wvalid_r || i_wready) && (!w_hist_r || hist_beat_valid);
   assign w_load_last = w_load && (w_beat_r == w_len_r);
-  assign hist_read_beat = w_hist_base_r + HIST_BEAT_W'(w_beat_r);
+  assign hist_take = w_load && w_hist_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -365,7 +365,6 @@ module cnk_wdma
       w_half_r      <= 1'b0;
       w_beat_r      <= '0;
       w_len_r       <= '0;
-      w_hist_base_r <= '0;
     end else if (launch) begin
       w_busy_r      <= 1'b1;
       w_hist_r      <= launch_hist;
@@ -373,7 +372,6 @@ module cnk_wdma
       w_half_r      <= ready_head.half;
       w_beat_r      <= '0;
       w_len_r       <= launch_len;
-      w_hist_base_r <= hist_index_r;
     end else if (w_load) begin
       w_busy_r <= !w_load_last;
       w_beat_r <= w_beat_r + BURST_LEN_W'(1'b1);
@@ -394,7 +392,7 @@ module cnk_wdma
 
   always_ff @(posedge i_clk) begin
     if (w_load) begin
-      wdata_r <= w_hist_r ? hist_read_data : row_read_data[w_assembler_r];
+      wdata_r <= w_hist_r ? hist_beat_data : row_read_data[w_assembler_r];
     end
   end
 
@@ -573,8 +571,5 @@ module cnk_wdma
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_wvalid |-> o_wlast == (check_beats_r == check_len_r[check_rd_r]));
 `endif
-
-  // Bins are still in flops
-  assign o_ecc = '0;
 
 endmodule
