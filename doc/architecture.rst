@@ -90,8 +90,8 @@ Units
        packing
      - 4 disparity rows, SECDED
    * - cnk_wdma
-     - map bursts per row, histogram in flops
-     - burst buffers
+     - map bursts per row, histogram counted by read-modify-write
+     - burst buffers, histogram RAM, SECDED
 
 Unit interfaces
 ---------------
@@ -198,9 +198,12 @@ flagged, never stalled.
 Memories
 --------
 
-Every RAM is single-port, sits behind ``cnk_ram_1p`` and is wrapped in SECDED
-by ``cnk_ecc_ram`` (two-cycle read). Arrays above 4,096 bits map to ASAP7
-fakeram macros, smaller ones are flops. ``cnk_ecc_ram`` can cut a word into
+Every RAM but the histogram is single-port, sits behind ``cnk_ram_1p`` and is
+wrapped in SECDED by ``cnk_ecc_ram`` (two-cycle read). The histogram needs a
+read and a write in every cycle, so it sits behind the two-port
+``cnk_ram_2p`` and ``cnk_ecc_ram_2p``, which keep the same granules and the
+same two-cycle read. Arrays above 4,096 bits map to ASAP7 fakeram macros, or
+fakeregfile macros for the two-port wrapper, and smaller ones are flops. ``cnk_ecc_ram`` can cut a word into
 granules, each with its own Hsiao code, and we size the granules so that a
 code word fills a macro column. For example, a path buffer bank word holds 64
 costs of 9 bits, or 576 bits, which is exactly 18 (39,32) granules and so 18
@@ -208,7 +211,8 @@ fakeram7_2048x39 macros side by side. Eight 80-bit granules of 72 data bits,
 by comparison, would fill only 80 of the 117 bits of three macros each.
 
 With ``CNK_RAM_MACROS`` defined, as ``make synth`` does, ``cnk_ram_1p`` hands
-an array to ``cnk_ram_tiles``, which picks
+an array to ``cnk_ram_tiles`` (``cnk_ram_2p`` to ``cnk_ram_2p_tiles``), which
+picks
 the macro shape with the smallest footprint, counting a 2 um placement halo
 around every macro, and tiles the array in rows and columns of that macro.
 When there is more than one row, the read row is selected with the registered
@@ -252,9 +256,16 @@ the share of the macro bits that hold a code bit, depth and width together.
      - fakeram7_2048x39
      - 2
      - 94%
+   * - wdma histogram, one read and one write port
+     - 64 x 156, four (39,32), words of 4 bins
+     - fakeregfile_64x64
+     - 3
+     - 81%
 
 All together the engine holds 199 fakeram7_2048x39 and 60 fakeram7_256x32
-macros, 259 in all.
+macros and 3 fakeregfile_64x64 macros, 262 in all. The fakeregfile pins are
+taken from their liberty files (separate read and write clocks, enables and
+addresses, and a write mask that we tie high).
 
 The row minimum is the one poor fit. It is read at column x + 1 by the up-right
 path and at column x by the other two, so the three paths cannot share a word,
@@ -269,6 +280,66 @@ single-port RAM can do.
 The path buffer holds one row per upper path. Each cycle reads one group bank
 and writes back a result read L cycles earlier, with L mod 3 = 1, so the read
 and the write always use different banks.
+
+Histogram
+---------
+
+cnk_wdma counts every valid output pixel into one of 256 bins of 32 bits.
+The bins sit in a RAM of 64 words, each holding the four bins of one
+histogram beat as four (39,32) granules, so the read-out at the end of the
+job takes one read per W beat. A count is a read-modify-write of one word at
+one pixel per cycle, which is why this RAM has a read and a write port. Each
+counted pixel goes through four stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - take
+     - The bin is registered. Its word is compared with the words in the
+       next three stages, and the RAM read is issued only if none matches
+       and the word's used flag is set.
+   * - array
+     - The RAM reads the word.
+   * - decode
+     - The wrapper has decoded and registered the word. The base word is
+       the word read, the newest matching word from the pipeline, or zero,
+       and the pixel's bin gets one added.
+   * - write
+     - The new word is written and the word's used flag is set.
+
+A pixel writes its word three cycles after its own read, so the three pixels
+behind it would read a stale copy. Instead of reading, a pixel whose word
+matches one of those stages takes the nearest match (array, then decode,
+then write), because the nearest holds every earlier count. At the decode
+stage that word is in the write register or in one of the two registers that
+keep the words written in the two cycles before. For example, bins 17, 18 and
+17 in three consecutive cycles all use word 4. The second pixel finds the
+first one in the array stage and the third finds the second there, so the
+third starts from a word that already holds both earlier counts. A pixel
+that matches never reads, so the RAM is never asked for the word it writes in
+the same cycle, which the macros leave undefined.
+
+A job start clears the 64 used flags, which are flops, and a word whose flag
+is clear counts as zero without a read. The first write of a word in a job
+writes all four bins, with zeros in those not yet counted, so no sweep of the
+RAM is needed and the RAM contents are never reset.
+
+Once the map is flushed and the count pipeline is empty, the words are read
+in beat order into a four-entry queue. A read is issued only while the queue
+has room for it and for the reads in flight, so with two cycles of read
+latency the queue gives one beat per cycle. The W sender takes histogram
+beats from the queue and waits when it is empty, which AXI allows between
+beats. A read of an unused word is skipped and gives a zero beat.
+
+Every read whose data is used reports its granule errors on source 8. A
+single-bit error found by a count is corrected and written back with the
+update, so it is counted once. A double-bit error leaves a wrong count in
+the word, which is then written back with a valid code. The job's status gets
+``CORRUPT`` and the job completes, and the next job starts from cleared
+flags. Reads still in flight at a clear are dropped without a count, so they
+cannot mark the next job corrupt.
 
 Synthesis and layout
 --------------------

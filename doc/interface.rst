@@ -389,6 +389,17 @@ data in the low 32 bits and the check bits above them.
    * - 5
      - disparity row array (four banks)
      - two (39,32)
+   * - 8
+     - histogram word, bins 4k to 4k + 3 in word k
+     - four (39,32)
+
+A histogram word is read only in a job that has counted a pixel into it.
+Such a word is read by the count of each later pixel in that word and once
+when the histogram is written. A count skips the read when a pixel counted in
+one of the three cycles before has the same word, and takes that pixel's
+result instead. A count writes its word back corrected, so a single-bit error
+in a histogram word is counted once when the word is next read, and not at
+all if an update already in flight rewrites the word first.
 
 ``STATUS.BUSY`` is set from a job's start to its status push. ``STATUS.IDLE``
 is set when no job is running and no AXI transaction is outstanding or
@@ -771,7 +782,10 @@ status entry, so the address always belongs to the job reported with it. The
 error log (``ERR_CAUSE``, ``ERR_ADDR``) holds the first entry with a cause
 other than OK that was pushed since reset or the last ``ERR_CLEAR``, with its
 tag. A double-bit RAM error does not end the job. It sets ``CORRUPT`` in the
-job's status, and the map of such a job must not be used.
+job's status, and the map and histogram of such a job must not be used. For
+a histogram word the wrong count is written back with a valid code and
+counting goes on, so the error is reported at most once. The next job starts
+from cleared bins.
 
 Abort and errors
 ~~~~~~~~~~~~~~~~

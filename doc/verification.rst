@@ -48,8 +48,8 @@ Testbench components
      - APB4 master that runs the C test sequences through DPI-C; the C side
        runs in its own thread and hands each register access to the
        simulator, so the sequences use the driver in sw/ unchanged
-   * - ``cnk_ram_1p``
-     - RAM model with random power-up contents and a ``flip_bit`` task for
+   * - ``cnk_ram_1p``, ``cnk_ram_2p``
+     - RAM models with random power-up contents and a ``flip_bit`` task for
        error injection
    * - ``dv/run_tests.py``
      - runs the test lists in dv/tests, each line a name, a generator
@@ -75,7 +75,8 @@ Test lists
    * - rdma.tests, wdma.tests
      - tb_rdma, tb_wdma
      - burst shapes, credits, ordering, outstanding counts, every byte at its
-       address, error addresses, stop and drain, histogram, reset
+       address, error addresses, stop and drain, histogram, a corrected
+       error in the histogram RAM, reset
    * - rect.tests
      - tb_rect
      - mesh positions, bounds and rectified pixels bit-exact for identity,
