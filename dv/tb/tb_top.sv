@@ -49,7 +49,7 @@ module tb_top;
   // Bits flipped in a stored word, below the narrowest data width (9)
   localparam int FLIP_BIT_SINGLE = 3;
   localparam int FLIP_BIT_SECOND = 6;
-  localparam int FLIP_TARGETS = 6;
+  localparam int FLIP_TARGETS = 9;
 
   localparam logic [2:0] AXI_SIZE_16 = 3'd4;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
@@ -1007,6 +1007,7 @@ module tb_top;
       3: return "row minimum (buffer 2)";
       4: return "post row array (granule 0)";
       5: return "post row array (granule 1)";
+      8: return "histogram bins (granule 0)";
       default: return "unknown";
     endcase
   endfunction
@@ -1016,6 +1017,7 @@ module tb_top;
       0: return ECC_RECT_L;
       1: return ECC_COST;
       2, 3: return ECC_SGM;
+      8: return ECC_HIST;
       default: return ECC_POST;
     endcase
   endfunction
@@ -1048,12 +1050,37 @@ module tb_top;
         we   = u_dut.u_post.u_rows.g_granule[1].u_ram.i_we;
         addr = int'(u_dut.u_post.u_rows.g_granule[1].u_ram.i_addr);
       end
+      8: hist_flip_port(req, we, addr);
       default: begin
         req  = u_dut.u_post.u_rows.g_granule[0].u_ram.i_req;
         we   = u_dut.u_post.u_rows.g_granule[0].u_ram.i_we;
         addr = int'(u_dut.u_post.u_rows.g_granule[0].u_ram.i_addr);
       end
     endcase
+  endfunction
+
+  // Histogram RAM ports
+  // The RAM has a read and a write port, but the monitor takes one access per
+  // cycle. We report the read when it is of a word that holds a flip, else the
+  // write. The RAM never reads the word it writes in the same cycle.
+  function automatic void hist_flip_port(output bit req, output bit we, output int addr);
+    bit read_planned;
+    read_planned = 1'b0;
+    foreach (flips[index]) begin
+      if (flips[index].target == 8 && (flips[index].state == FLIP_SET ||
+          flips[index].state == FLIP_READ) &&
+          flips[index].addr == int'(u_dut.u_wdma.u_hist.u_ram.i_raddr))
+        read_planned = 1'b1;
+    end
+    if (u_dut.u_wdma.u_hist.u_ram.i_re && (read_planned || !u_dut.u_wdma.u_hist.u_ram.i_we)) begin
+      req  = 1'b1;
+      we   = 1'b0;
+      addr = int'(u_dut.u_wdma.u_hist.u_ram.i_raddr);
+    end else begin
+      req  = u_dut.u_wdma.u_hist.u_ram.i_we;
+      we   = 1'b1;
+      addr = int'(u_dut.u_wdma.u_hist.u_ram.i_waddr);
+    end
   endfunction
 
   task automatic flip_stored_bit(input int target, input int addr, input int bit_index);
@@ -1063,6 +1090,7 @@ module tb_top;
       2: u_dut.u_sgm.g_buf[2].u_pbuf.g_bank[0].u_ram.u_ram.flip_bit(addr, bit_index);
       3: u_dut.u_sgm.g_buf[2].u_pbuf.u_min_ram.u_ram.flip_bit(addr, bit_index);
       5: u_dut.u_post.u_rows.g_granule[1].u_ram.u_ram.flip_bit(addr, bit_index);
+      8: u_dut.u_wdma.u_hist.u_ram.u_ram.flip_bit(addr, bit_index);
       default: u_dut.u_post.u_rows.g_granule[0].u_ram.u_ram.flip_bit(addr, bit_index);
     endcase
   endtask

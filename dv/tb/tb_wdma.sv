@@ -66,6 +66,7 @@ module tb_wdma;
   logic idle;
   logic done;
   cnk_axi_err_t err;
+  cnk_ecc_evt_t ecc;
   logic unused_arready;
 
   // Memory side, driven by the bench instead of the DUT in the checker test
@@ -111,6 +112,9 @@ module tb_wdma;
   int unsigned next_row_to_start;
   int unsigned rows_finished;
   int unsigned hist_expected[256];
+  int unsigned ecc_corr_seen;
+  int unsigned ecc_uncorr_seen;
+  bit hist_flip_done;
   logic [7:0] expected[MEM_BYTES];
   burst_t map_bursts[$];
   burst_t hist_bursts[$];
@@ -158,7 +162,8 @@ module tb_wdma;
       .i_bresp     (bresp),
       .o_idle      (idle),
       .o_done      (done),
-      .o_err       (err)
+      .o_err       (err),
+      .o_ecc       (ecc)
   );
 
   cnk_axi_mem #(
@@ -400,6 +405,10 @@ module tb_wdma;
         error_resp = AXI_RESP_DECERR;
       end
       "mem_checks": default_cfg(16, 1);
+      "hist_flip": begin
+        default_cfg(256, 4);
+        cfg.wr_lat_max = 60;
+      end
       "dense": begin
         default_cfg(1920, 4);
         cfg.wr_lat_min  = 200;
@@ -534,6 +543,9 @@ module tb_wdma;
 
   task automatic start_job();
     plan_job();
+    ecc_corr_seen = 0;
+    ecc_uncorr_seen = 0;
+    hist_flip_done = 1'b0;
     for (int unsigned row = 0; row < MAX_ROWS; row++) next_col[row] = 0;
     active_rows.delete();
     next_row_to_start = 0;
@@ -566,9 +578,49 @@ module tb_wdma;
     if (mismatches != 0) $display("wdma test=%s: %0d bytes differ", test_name, mismatches);
   endtask
 
+  // Histogram RAM errors
+  // In the hist_flip test one bit of a used bin is flipped as the read-out
+  // begins, so exactly one corrected error is expected. Every other job must
+  // report none, whatever the power-up contents of the RAM.
+  localparam int unsigned HIST_GRANULE_CODE_W = 39;
+  localparam int unsigned HIST_FLIP_BIT = 3;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      ecc_corr_seen += int'(ecc.corr);
+      ecc_uncorr_seen += int'(ecc.uncorr);
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && test_name == "hist_flip" && !hist_flip_done && u_dut.hist_phase_r) begin
+      for (int unsigned bin = 0; bin < 256; bin++) begin
+        if (hist_expected[bin] != 0 && !hist_flip_done) begin
+          u_dut.u_hist.u_ram.u_ram.flip_bit(bin / 4, (bin % 4) * HIST_GRANULE_CODE_W + HIST_FLIP_BIT);
+          hist_flip_done = 1'b1;
+          $display("wdma test=%s: bit flipped in histogram bin %0d", test_name, bin);
+        end
+      end
+    end
+  end
+
+  function automatic void check_ecc_events();
+    int unsigned expected_corr;
+    expected_corr = (test_name == "hist_flip") ? 1 : 0;
+    if (test_name == "hist_flip" && !hist_flip_done) fail("no histogram bit was flipped");
+    if (ecc_corr_seen != expected_corr || ecc_uncorr_seen != 0)
+      fail($sformatf(
+           "ECC events: %0d corrected and %0d uncorrectable, expected %0d and 0",
+           ecc_corr_seen,
+           ecc_uncorr_seen,
+           expected_corr
+           ));
+  endfunction
+
   task automatic finish_job();
     build_expected();
     while (!done && !failed) @(posedge clk);
+    check_ecc_events();
     producing = 1'b0;
     if (rows_finished != cfg.height) begin
       fail($sformatf("done after %0d of %0d rows", rows_finished, cfg.height));

@@ -27,6 +27,9 @@ FLIP_TARGETS = {"rect": 0, "cost": 1, "pbuf": 2, "rowmin": 3, "post": 4}
 # they stay as they were
 ECC_ONLY_TARGETS = {"post_hi": 5}
 
+# Histogram bins, also outside the campaign draws
+ECC_ONLY_TARGETS["hist"] = 8
+
 # Interrupt and status bits
 IRQ_DONE_ERROR = 0x3
 IRQ_ERROR = 0x2
@@ -433,6 +436,8 @@ def case_ecc(plan, target, skip=None):
     # four rows into the job
     skips = {"rect": 12, "cost": 2, "pbuf": 3 * 128, "rowmin": 3 * 128, "post": 128 // 4,
              "post_hi": 128 // 4}
+    # Counted pixels, one histogram write each
+    skips["hist"] = 4 * 128
     if skip is not None:
         skips[target] = skip
     single = plan.job(0x80, 128, 16, groups=2)
