@@ -1,10 +1,8 @@
-// Per-frame disparity histogram in a SECDED two-port RAM that counts one pixel
-// per cycle. A RAM word holds the four bins of one histogram beat, and each
-// pixel reads its word, adds one to its bin and writes the word back three
-// cycles later. A pixel whose word is still in that pipeline skips the read and
-// takes the newer word from the pipeline instead. A job start clears only the
-// 64 used flags, and a word whose flag is clear reads as zero. After the map,
-// the words are read in order into a small queue for the W beats.
+// Per-frame disparity histogram in a SECDED two-port RAM, counted by a
+// read-modify-write of one four-bin word per pixel at one pixel per cycle. A
+// pixel whose word is still in the pipeline skips the read and takes the
+// newer word from there. A job start clears only the 64 used flags, and a
+// word whose flag is clear counts as zero, so the RAM needs no sweep.
 module cnk_wdma_hist
   import cnk_pkg::*;
   import cnk_wdma_pkg::*;
