@@ -341,6 +341,161 @@ the word, which is then written back with a valid code. The job's status gets
 flags. Reads still in flight at a clear are dropped without a count, so they
 cannot mark the next job corrupt.
 
+Storage arrays
+--------------
+
+The table lists every storage array above 1,024 bits, per copy, largest
+first. The limit is the 4,096 bits above which an array is placed on
+macros. Pipeline registers, such as the cost and path vectors that move down
+the cnk_sgm and cnk_dsi datapaths, and the registered read data of the RAM
+wrappers are not arrays and are left out. The list comes from the flops and
+memories that Yosys elaborates for ``cnk_top``, grouped by signal, and the
+RTL of each candidate was read to tell arrays from pipeline registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit, copies
+     - array
+     - depth x width
+     - bits
+     - storage
+     - reason
+   * - cnk_sgm, 9 (3 banks per upper path)
+     - path buffer bank
+     - 1920 x 702
+     - 1,347,840
+     - RAM, SECDED
+     - above the limit
+   * - cnk_rect, 8 (4 banks per camera)
+     - line cache bank
+     - 1920 x 156
+     - 299,520
+     - RAM, SECDED
+     - above the limit
+   * - cnk_post, 1
+     - disparity rows (4 banks in one array)
+     - 1920 x 78
+     - 149,760
+     - RAM, SECDED
+     - above the limit
+   * - cnk_sgm, 3
+     - row minimum
+     - 1920 x 14
+     - 26,880
+     - RAM, SECDED
+     - above the limit
+   * - cnk_cost, 20 (10 per image)
+     - line buffer slot
+     - 240 x 80
+     - 19,200
+     - RAM, SECDED
+     - above the limit
+   * - cnk_dsi, 2 (one per lane)
+     - right census window
+     - 192 x 62
+     - 11,904
+     - flops
+     - The window moves by one column per pixel and the 64 cost leaves read 64 columns in the same cycle.
+   * - cnk_wdma, 1
+     - histogram bins
+     - 64 x 156
+     - 9,984
+     - RAM, SECDED, one read and one write port
+     - above the limit
+   * - cnk_mesh, 2 (one per camera)
+     - node rows
+     - 4 rows of 61 x 32
+     - 7,808
+     - RAM, SECDED
+     - above the limit
+   * - cnk_dsi, 2 (one per lane)
+     - right SAD column window
+     - 196 x 40
+     - 7,840
+     - flops
+     - as the census window
+   * - cnk_sel, 1
+     - group delay line
+     - 6 x 795
+     - 4,770
+     - flops
+     - a fixed delay, which does not need flops (see below)
+   * - cnk_wdma, 2 (one per row assembler)
+     - burst buffer, two halves of 16 beats
+     - 32 x 128
+     - 4,096
+     - flops
+     - Not above the limit. A pixel writes 16 bits of a beat, which a macro without a write mask cannot do.
+   * - cnk_post, 2 (one per lane)
+     - input queue
+     - 256 x 16
+     - 4,096
+     - flops
+     - not above the limit
+   * - cnk_sel, 2 (one per lane)
+     - right-view winner window (found bit, sum, level)
+     - 192 x 20
+     - 3,840
+     - flops
+     - Every group updates 64 entries along the diagonal in one cycle.
+   * - cnk_sgm, 1
+     - left-path predecessors (2 lanes x 3 groups)
+     - 6 x 576
+     - 3,456
+     - flops
+     - below the limit
+   * - cnk_sgm, 1
+     - up-left column store (2 lanes x 3 groups)
+     - 6 x 576
+     - 3,456
+     - flops
+     - below the limit
+   * - cnk_rect, 2 (one per camera)
+     - line cache fill queue
+     - 24 x 142
+     - 3,408
+     - flops
+     - below the limit
+   * - cnk_cost, 2 (one per lane)
+     - feature queue
+     - 4 x 590
+     - 2,360
+     - flops
+     - below the limit
+   * - cnk_csr, 1
+     - descriptor queue
+     - 4 x 587
+     - 2,348
+     - flops
+     - below the limit
+   * - cnk_post, 2 (one per lane)
+     - left-right pending queue
+     - 256 x 9
+     - 2,304
+     - flops
+     - below the limit
+   * - cnk_post, 2 (one per lane)
+     - left-right ring
+     - 256 x 8
+     - 2,048
+     - flops
+     - below the limit
+   * - cnk_sel, 2 (one per lane)
+     - winner drain window (found bit, level)
+     - 192 x 9
+     - 1,728
+     - flops
+     - below the limit
+
+Three arrays above the limit stay in flops. The two DSI windows shift and
+are read at 64 places in every cycle, which no RAM port allows. The group
+delay line of cnk_sel is the exception. It only delays the path sums and
+their control by six cycles so that they meet the argmin result, and it is
+read at its input and its end. A circular buffer in a two-port RAM would do
+the same, but six words of 795 bits would take 18 fakeregfile_32x46 macros
+for 4,770 bits, which is why it has been left in flops.
+
 Synthesis and layout
 --------------------
 
