@@ -8,7 +8,7 @@ set platform $::env(SYNTH_PLATFORM)
 
 read_lef $platform/lef/asap7_tech_1x_201209.lef
 read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
-foreach lef [glob $platform/lef/fakeram7_*.lef] {
+foreach lef [glob $platform/lef/fakeram7_*.lef $platform/lef/fakeregfile_*.lef] {
   read_lef $lef
 }
 foreach lib [regexp -all -inline {\S+} "$::env(SYNTH_CELL_LIBS) $::env(SYNTH_MACRO_LIBS)"] {
