@@ -90,8 +90,8 @@ Units
        packing
      - 4 disparity rows, SECDED
    * - cnk_wdma
-     - map bursts per row, histogram in flops
-     - burst buffers
+     - map bursts per row, histogram counted by read-modify-write
+     - burst buffers, histogram RAM, SECDED
 
 Unit interfaces
 ---------------
@@ -232,9 +232,12 @@ carries ``CORRUPT``.
 Memories
 --------
 
-Every RAM is single-port, sits behind ``cnk_ram_1p`` and is wrapped in SECDED
-by ``cnk_ecc_ram`` (two-cycle read). Arrays above 4,096 bits map to ASAP7
-fakeram macros, smaller ones are flops. ``cnk_ecc_ram`` can cut a word into
+Every RAM but the histogram is single-port, sits behind ``cnk_ram_1p`` and is
+wrapped in SECDED by ``cnk_ecc_ram`` (two-cycle read). The histogram needs a
+read and a write in every cycle, so it sits behind the two-port
+``cnk_ram_2p`` and ``cnk_ecc_ram_2p``, which keep the same granules and the
+same two-cycle read. Arrays above 4,096 bits map to ASAP7 fakeram macros, or
+fakeregfile macros for the two-port wrapper, and smaller ones are flops. ``cnk_ecc_ram`` can cut a word into
 granules, each with its own Hsiao code, and we size the granules so that a
 code word fills a macro column. For example, a path buffer bank word holds 64
 costs of 9 bits, or 576 bits, which is exactly 18 (39,32) granules and so 18
@@ -242,7 +245,8 @@ fakeram7_2048x39 macros side by side. Eight 80-bit granules of 72 data bits,
 by comparison, would fill only 80 of the 117 bits of three macros each.
 
 With ``CNK_RAM_MACROS`` defined, as ``make synth`` does, ``cnk_ram_1p`` hands
-an array to ``cnk_ram_tiles``, which picks
+an array to ``cnk_ram_tiles`` (``cnk_ram_2p`` to ``cnk_ram_2p_tiles``), which
+picks
 the macro shape with the smallest footprint, counting a 2 um placement halo
 around every macro, and tiles the array in rows and columns of that macro.
 When there is more than one row, the read row is selected with the registered
@@ -291,9 +295,16 @@ the share of the macro bits that hold a code bit, depth and width together.
      - fakeram7_64x28
      - 6 per camera, 12
      - 93%
+   * - wdma histogram, one read and one write port
+     - 64 x 156, four (39,32), words of 4 bins
+     - fakeregfile_64x64
+     - 3
+     - 81%
 
-All together the engine holds 199 fakeram7_2048x39, 60 fakeram7_256x32 and
-12 fakeram7_64x28 macros, 271 in all.
+All together the engine holds 199 fakeram7_2048x39, 60 fakeram7_256x32,
+12 fakeram7_64x28 and 3 fakeregfile_64x64 macros, 274 in all. The
+fakeregfile pins are taken from their liberty files (separate read and write
+clocks, enables and addresses, and a write mask that we tie high).
 
 The row minimum is the one poor fit. It is read at column x + 1 by the up-right
 path and at column x by the other two, so the three paths cannot share a word,
@@ -308,6 +319,221 @@ single-port RAM can do.
 The path buffer holds one row per upper path. Each cycle reads one group bank
 and writes back a result read L cycles earlier, with L mod 3 = 1, so the read
 and the write always use different banks.
+
+Histogram
+---------
+
+cnk_wdma counts every valid output pixel into one of 256 bins of 32 bits.
+The bins sit in a RAM of 64 words, each holding the four bins of one
+histogram beat as four (39,32) granules, so the read-out at the end of the
+job takes one read per W beat. A count is a read-modify-write of one word at
+one pixel per cycle, which is why this RAM has a read and a write port. Each
+counted pixel goes through four stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - take
+     - The bin is registered. Its word is compared with the words in the
+       next three stages, and the RAM read is issued only if none matches
+       and the word's used flag is set.
+   * - array
+     - The RAM reads the word.
+   * - decode
+     - The wrapper has decoded and registered the word. The base word is
+       the word read, the newest matching word from the pipeline, or zero,
+       and the pixel's bin gets one added.
+   * - write
+     - The new word is written and the word's used flag is set.
+
+A pixel writes its word three cycles after its own read, so the three pixels
+behind it would read a stale copy. Instead of reading, a pixel whose word
+matches one of those stages takes the nearest match (array, then decode,
+then write), because the nearest holds every earlier count. At the decode
+stage that word is in the write register or in one of the two registers that
+keep the words written in the two cycles before. For example, bins 17, 18 and
+17 in three consecutive cycles all use word 4. The second pixel finds the
+first one in the array stage and the third finds the second there, so the
+third starts from a word that already holds both earlier counts. A pixel
+that matches never reads, so the RAM is never asked for the word it writes in
+the same cycle, which the macros leave undefined.
+
+A job start clears the 64 used flags, which are flops, and a word whose flag
+is clear counts as zero without a read. The first write of a word in a job
+writes all four bins, with zeros in those not yet counted, so no sweep of the
+RAM is needed and the RAM contents are never reset.
+
+Once the map is flushed and the count pipeline is empty, the words are read
+in beat order into a four-entry queue. A read is issued only while the queue
+has room for it and for the reads in flight, so with two cycles of read
+latency the queue gives one beat per cycle. The W sender takes histogram
+beats from the queue and waits when it is empty, which AXI allows between
+beats. A read of an unused word is skipped and gives a zero beat.
+
+Every read whose data is used reports its granule errors on source 8. A
+single-bit error found by a count is corrected and written back with the
+update, so it is counted once. A double-bit error leaves a wrong count in
+the word, which is then written back with a valid code. The job's status gets
+``CORRUPT`` and the job completes, and the next job starts from cleared
+flags. Reads still in flight at a clear are dropped without a count, so they
+cannot mark the next job corrupt.
+
+Storage arrays
+--------------
+
+The table lists every storage array above 1,024 bits, per copy, largest
+first. The limit is the 4,096 bits above which an array is placed on
+macros. Pipeline registers, such as the cost and path vectors that move down
+the cnk_sgm and cnk_dsi datapaths, and the registered read data of the RAM
+wrappers are not arrays and are left out. The list comes from the flops and
+memories that Yosys elaborates for ``cnk_top``, grouped by signal, and the
+RTL of each candidate was read to tell arrays from pipeline registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit, copies
+     - array
+     - depth x width
+     - bits
+     - storage
+     - reason
+   * - cnk_sgm, 9 (3 banks per upper path)
+     - path buffer bank
+     - 1920 x 702
+     - 1,347,840
+     - RAM, SECDED
+     - above the limit
+   * - cnk_rect, 8 (4 banks per camera)
+     - line cache bank
+     - 1920 x 156
+     - 299,520
+     - RAM, SECDED
+     - above the limit
+   * - cnk_post, 1
+     - disparity rows (4 banks in one array)
+     - 1920 x 78
+     - 149,760
+     - RAM, SECDED
+     - above the limit
+   * - cnk_sgm, 3
+     - row minimum
+     - 1920 x 14
+     - 26,880
+     - RAM, SECDED
+     - above the limit
+   * - cnk_cost, 20 (10 per image)
+     - line buffer slot
+     - 240 x 80
+     - 19,200
+     - RAM, SECDED
+     - above the limit
+   * - cnk_dsi, 2 (one per lane)
+     - right census window
+     - 192 x 62
+     - 11,904
+     - flops
+     - The window moves by one column per pixel and the 64 cost leaves read 64 columns in the same cycle.
+   * - cnk_wdma, 1
+     - histogram bins
+     - 64 x 156
+     - 9,984
+     - RAM, SECDED, one read and one write port
+     - above the limit
+   * - cnk_mesh, 2 (one per camera)
+     - node rows
+     - 4 rows of 61 x 32
+     - 7,808
+     - RAM, SECDED
+     - above the limit
+   * - cnk_dsi, 2 (one per lane)
+     - right SAD column window
+     - 196 x 40
+     - 7,840
+     - flops
+     - as the census window
+   * - cnk_sel, 1
+     - group delay line
+     - 6 x 795
+     - 4,770
+     - flops
+     - a fixed delay, which does not need flops (see below)
+   * - cnk_wdma, 2 (one per row assembler)
+     - burst buffer, two halves of 16 beats
+     - 32 x 128
+     - 4,096
+     - flops
+     - Not above the limit. A pixel writes 16 bits of a beat, which a macro without a write mask cannot do.
+   * - cnk_post, 2 (one per lane)
+     - input queue
+     - 256 x 16
+     - 4,096
+     - flops
+     - not above the limit
+   * - cnk_sel, 2 (one per lane)
+     - right-view winner window (found bit, sum, level)
+     - 192 x 20
+     - 3,840
+     - flops
+     - Every group updates 64 entries along the diagonal in one cycle.
+   * - cnk_sgm, 1
+     - left-path predecessors (2 lanes x 3 groups)
+     - 6 x 576
+     - 3,456
+     - flops
+     - below the limit
+   * - cnk_sgm, 1
+     - up-left column store (2 lanes x 3 groups)
+     - 6 x 576
+     - 3,456
+     - flops
+     - below the limit
+   * - cnk_rect, 2 (one per camera)
+     - line cache fill queue
+     - 24 x 142
+     - 3,408
+     - flops
+     - below the limit
+   * - cnk_cost, 2 (one per lane)
+     - feature queue
+     - 4 x 590
+     - 2,360
+     - flops
+     - below the limit
+   * - cnk_csr, 1
+     - descriptor queue
+     - 4 x 587
+     - 2,348
+     - flops
+     - below the limit
+   * - cnk_post, 2 (one per lane)
+     - left-right pending queue
+     - 256 x 9
+     - 2,304
+     - flops
+     - below the limit
+   * - cnk_post, 2 (one per lane)
+     - left-right ring
+     - 256 x 8
+     - 2,048
+     - flops
+     - below the limit
+   * - cnk_sel, 2 (one per lane)
+     - winner drain window (found bit, level)
+     - 192 x 9
+     - 1,728
+     - flops
+     - below the limit
+
+Three arrays above the limit stay in flops. The two DSI windows shift and
+are read at 64 places in every cycle, which no RAM port allows. The group
+delay line of cnk_sel is the exception. It only delays the path sums and
+their control by six cycles so that they meet the argmin result, and it is
+read at its input and its end. A circular buffer in a two-port RAM would do
+the same, but six words of 795 bits would take 18 fakeregfile_32x46 macros
+for 4,770 bits, which is why it has been left in flops.
 
 Synthesis and layout
 --------------------

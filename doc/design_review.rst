@@ -57,8 +57,9 @@ Findings on the plan
        counting at half a pixel per cycle and fills stalling the sampler
        overrun the spare cycles of a 1920x32 strip.
      - critical
-     - Two samples per cycle, per-row output, histogram in flops, a burst of
-       beats buffered per camera, an itemised budget.
+     - Two samples per cycle, per-row output, a histogram that counts one
+       pixel per cycle (in flops at first, now in a two-port RAM, row 18), a
+       burst of beats buffered per camera, an itemised budget.
      - ``top_perf_1920x32`` and ``top_perf_1920x64`` with
        ``dv/tests/perf.py`` (``make perf``); the measured lines are in the
        README
@@ -181,3 +182,54 @@ Second review of the plan
        up to that cycle applies and wins.
      - ``err_abort_race`` (abort from two cycles before to eight after the
        last write response); passes
+
+Review of the storage changes
+-----------------------------
+
+The mesh node rows and the histogram bins moved from flops into SECDED RAMs.
+These rows come from working the new schedules through the cases in which
+accesses meet on one RAM port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test, status
+   * - 17
+     - The node rows share one single-port RAM between the beat writes of
+       cnk_rdma, which cannot be held back, and the node pair reads of the
+       scan and send walkers. With a read granted whenever it is asked for, a
+       beat that arrives in the same cycle is lost, and with reads served one
+       node at a time per pixel the send walker cannot keep two positions per
+       cycle at 1920 wide.
+     - critical
+     - Beat writes always win the port. A walker reads one top and bottom
+       pair per 32-pixel span as two consecutive reads, keeps up to four
+       spans in flight and counts its pairs against its span queue, so the
+       arbiter never waits on a walker. The rectifier rate is measured at
+       1920 wide.
+     - ``rect_rate_1920`` (1.937 and 1.895 samples per cycle against the
+       specification's 1.8), ``top_perf_1920x32`` and
+       ``top_perf_feat_1920x32``, ``err_ecc_mesh_l`` and ``err_ecc_mesh_r``;
+       pass
+   * - 18
+     - The histogram counts by a read-modify-write of a RAM word with a read
+       that returns two cycles later. Bins 17, 18 and 17 on three consecutive
+       cycles share word 4, so the second and third pixels read the word
+       before the first pixel's write lands and one count is lost. A pixel
+       that reads the word being written in the same cycle gets an undefined
+       value from the macro. A job start that sweeps 256 bins delays the next
+       job.
+     - critical
+     - A two-port RAM, with a bypass from the three stages between read and
+       write that takes the nearest matching word, and no read of a word in
+       flight. A job start clears 64 used flags in flops, and a word whose
+       flag is clear counts as zero. The first write of a word in a job
+       writes all four bins.
+     - ``wdma_same_bin_s1`` and ``wdma_same_bin_s2``, ``wdma_hist_flip_s1``
+       and ``wdma_hist_flip_s2``, ``err_ecc_hist``, ``err_ecc_hist_late``
+       and ``err_ecc_hist_feat``, the perf tests; pass in the unit runs

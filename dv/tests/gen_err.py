@@ -33,6 +33,8 @@ ECC_ONLY_TARGETS = {"post_hi": 5}
 MESH_TARGETS = {"mesh_l": 6, "mesh_r": 7}
 MESH_SKIPS = {"mesh_l": 2, "mesh_r": 2}
 ECC_ONLY_TARGETS.update(MESH_TARGETS)
+# Histogram bins, also outside the campaign draws
+ECC_ONLY_TARGETS["hist"] = 8
 
 # Interrupt and status bits
 IRQ_DONE_ERROR = 0x3
@@ -441,6 +443,8 @@ def case_ecc(plan, target, skip=None):
     skips = {"rect": 12, "cost": 2, "pbuf": 3 * 128, "rowmin": 3 * 128, "post": 128 // 4,
              "post_hi": 128 // 4}
     skips.update(MESH_SKIPS)
+    # Counted pixels, one histogram write each
+    skips["hist"] = 4 * 128
     if skip is not None:
         skips[target] = skip
     single = plan.job(0x80, 128, 16, groups=2)
