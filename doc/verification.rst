@@ -135,6 +135,14 @@ Test lists
        the bad-pixel rate and the agreement with the float SGM of the
        engine's own map against the limits of ``make accuracy``
 
+The post bench draws its gaps, stalls and error positions from a xorshift
+generator of its own, seeded by ``+seed``, because the power-up fill of every
+RAM model in the binary takes from ``$urandom`` and a RAM added to any other
+bench would shift that stream. With ``+min_burst`` the first output stall of a
+job is held until both lanes have run out of credits or pixels, and ready then
+stays high until that many pixels have left on consecutive cycles or the output
+runs dry, so the long drain run is placed rather than left to chance.
+
 Every failing test that is not yet fixed is named in
 ``dv/tests/known_failures.txt`` and in the known-issues list of the README.
 

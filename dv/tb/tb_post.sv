@@ -103,6 +103,11 @@ module tb_post;
   int unsigned burst;
   int unsigned longest_burst;
   int unsigned stall_left;
+  logic [31:0] random_state;
+  bit burst_due;
+  bit burst_stall;
+  bit burst_window;
+  bit credit_blocked[LANES];
   int unsigned corr_seen;
   int unsigned uncorr_seen;
   bit map_trusted;
@@ -155,11 +160,16 @@ module tb_post;
     end
   end
 
+  // Stimulus draws on a xorshift of its own and not on $urandom, because the
+  // power-up fill of every RAM model in the binary takes from that stream.
   function automatic int unsigned random_range(input int unsigned low, input int unsigned high);
+    random_state = random_state ^ (random_state << 13);
+    random_state = random_state ^ (random_state >> 17);
+    random_state = random_state ^ (random_state << 5);
     if (high <= low) begin
       return low;
     end
-    return low + ($urandom % (high - low + 1));
+    return low + (random_state % (high - low + 1));
   endfunction
 
   task automatic fail(input string signal, input longint expected, input longint got);
@@ -212,6 +222,7 @@ module tb_post;
           && !(slot_lane == LANE_B && cycle - job_start < longint'(lane_b_delay))) begin
         if (credits[slot_lane] == 0) begin
           credit_waits++;
+          credit_blocked[slot_lane] = 1'b1;
         end else if (random_range(1, 100) > gap_pct) begin
           slot_busy = 1'b1;
           slot_row  = next_row[slot_lane];
@@ -326,26 +337,59 @@ module tb_post;
     end
   endtask
 
-  // Consumer with random stalls, checking every accepted pixel
+  // Both lanes out of credits or out of pixels
+  function automatic bit input_blocked();
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (!credit_blocked[lane] && next_row[lane] < height) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Consumer with random stalls, checking every accepted pixel. With
+  // +min_burst the first stall of a job is held until the input has run out
+  // of credits, and ready then stays high until that many pixels came out in a
+  // row or the output ran dry. This places the drain run on purpose instead of
+  // leaving it to the odds of a long gap between random stalls.
   task automatic consume();
     int unsigned row;
     int unsigned col;
     if (stall_left > 0) begin
       stall_left--;
       opix_ready = 1'b0;
+    end else if (burst_stall && !input_blocked()) begin
+      opix_ready = 1'b0;
+    end else if (burst_stall || burst_window) begin
+      burst_stall  = 1'b0;
+      burst_window = 1'b1;
+      opix_ready   = 1'b1;
     end else if (random_range(1, 100) <= stall_pct) begin
       stall_left = random_range(1, stall_len) - 1;
       opix_ready = 1'b0;
+      if (burst_due) begin
+        burst_due   = 1'b0;
+        burst_stall = 1'b1;
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          credit_blocked[lane] = 1'b0;
+        end
+      end
     end else begin
       opix_ready = 1'b1;
     end
     if (!opix_valid || !opix_ready) begin
       burst = 0;
+      if (opix_ready) begin
+        burst_window = 1'b0;
+      end
       return;
     end
     burst++;
     if (burst > longest_burst) begin
       longest_burst = burst;
+    end
+    if (burst >= min_burst) begin
+      burst_window = 1'b0;
     end
     row = 32'(opix.row);
     col = 32'(opix.col);
@@ -508,6 +552,9 @@ module tb_post;
     burst = 0;
     longest_burst = 0;
     stall_left = 0;
+    burst_due = min_burst > 0;
+    burst_stall = 1'b0;
+    burst_window = 1'b0;
     corr_seen = 0;
     uncorr_seen = 0;
     flips_done = 0;
@@ -519,13 +566,14 @@ module tb_post;
     // once one shows up every one must follow.
     rwin_due = FEATURES_BUILT[FEAT_LR];
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      next_row[lane]  = lane;
-      next_col[lane]  = 0;
-      sel_row[lane]   = lane;
-      sel_col[lane]   = 0;
+      next_row[lane] = lane;
+      next_col[lane] = 0;
+      sel_row[lane] = lane;
+      sel_col[lane] = 0;
       right_row[lane] = lane;
       right_col[lane] = 0;
-      credits[lane]   = POST_CREDITS;
+      credits[lane] = POST_CREDITS;
+      credit_blocked[lane] = 1'b0;
       issue_cycle[lane].delete();
     end
     for (int unsigned row = 0; row < height; row++) begin
@@ -587,6 +635,7 @@ module tb_post;
       if (!$value$plusargs("min_burst=%d", min_burst)) min_burst = 0;
       if (stall_len == 0) stall_len = 1;
       void'($urandom(seed));
+      random_state = seed ^ 32'h9e37_79b9;
       read_config();
       $readmemh({vectors, "/sum.hex"}, sum_mem, 0, pixels * levels - 1);
       $readmemh({vectors, "/invalid.hex"}, invalid_mem, 0, pixels * groups - 1);
