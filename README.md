@@ -212,10 +212,6 @@ weighs far more than in a full frame.
   watchdog-ended one. No cost input can break that bound, and the mesh change
   only shifts the timing of every job, so the fault lies in cnk_sgm state and
   has not been found.
-- `post_features_stall_long_1920` fails since the mesh node RAMs were added
-  (longest run of back-to-back pixels 254, bench minimum 256). Its bench holds
-  no cnk_mesh, but its stall pattern draws on the same `$urandom` stream as the
-  power-up fill of every RAM model in the binary.
 - The review's case for finding 2 is run (`top_feat_lr_stall`,
   `top_feat_lr_stall_row_end`), but the ports cannot show that both lanes
   waited at a row end together, and no test counts idle slots at row starts.
