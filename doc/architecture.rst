@@ -535,11 +535,6 @@ synthesis.
      - 111,131
      - 20,624
      - 2
-   * - cnk_wdma
-     - 1
-     - 99,286
-     - 12,461
-     - 0
    * - cnk_cost
      - 1
      - 86,943
@@ -547,14 +542,19 @@ synthesis.
      - 60
    * - cnk_mesh
      - 2
-     - 85,163
-     - 8,905
+     - 84,801
+     - 8,882
      - 0
    * - cnk_sel
      - 1
      - 82,044
      - 10,880
      - 0
+   * - cnk_wdma
+     - 1
+     - 56,708
+     - 7,682
+     - 3
    * - cnk_rect
      - 2
      - 35,702
@@ -562,8 +562,8 @@ synthesis.
      - 16
    * - cnk_csr
      - 1
-     - 31,406
-     - 3,645
+     - 31,528
+     - 3,649
      - 0
    * - cnk_rdma
      - 1
@@ -572,13 +572,13 @@ synthesis.
      - 0
    * - cnk_safe
      - 1
-     - 7,195
-     - 908
+     - 7,777
+     - 984
      - 0
 
 The figures are per copy and the area includes the macros. The cell counts and
-areas are those of Yosys, before the resizer. In all the engine has 1,324,901
-standard cells and 259 macros (687,749 um2 of the 848,321 um2 total). The
+areas are those of Yosys, before the resizer. In all the engine has 1,282,303
+standard cells and 262 macros (688,437 um2 of the 843,577 um2 total). The
 worst setup slack is +204 ps, on the chip enable of path buffer macros in
 ``cnk_sgm``. Its register holds the write enable of one bank, and because the
 three upper paths write the same bank in the same cycle, synthesis merges

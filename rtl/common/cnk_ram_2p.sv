@@ -73,16 +73,12 @@ module cnk_ram_2p #(
 
 `ifndef SYNTHESIS
   // Random power-up contents
-  // The fill draws from its own seed instead of $urandom, so that adding this
-  // RAM leaves the random sequence of every bench as it was.
   initial begin
     logic [31:0] random_bits;
-    int fill_seed;
-    fill_seed = int'(DEPTH * WIDTH);
     for (int unsigned word = 0; word < DEPTH; word++) begin
       for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
         if (bit_index % 32 == 0) begin
-          random_bits = $random(fill_seed);
+          random_bits = $urandom;
         end
         mem_r[word][bit_index] = random_bits[bit_index%32];
       end
