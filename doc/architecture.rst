@@ -574,21 +574,26 @@ synthesis.
      - 111,131
      - 20,624
      - 2
-   * - cnk_wdma
-     - 1
-     - 99,286
-     - 12,461
-     - 0
    * - cnk_cost
      - 1
      - 86,943
      - 30,541
      - 60
+   * - cnk_mesh
+     - 2
+     - 84,801
+     - 8,882
+     - 0
    * - cnk_sel
      - 1
      - 82,044
      - 10,880
      - 0
+   * - cnk_wdma
+     - 1
+     - 56,708
+     - 7,682
+     - 3
    * - cnk_rect
      - 2
      - 35,702
@@ -596,8 +601,8 @@ synthesis.
      - 16
    * - cnk_csr
      - 1
-     - 31,406
-     - 3,645
+     - 31,528
+     - 3,649
      - 0
    * - cnk_mesh
      - 2
@@ -611,17 +616,13 @@ synthesis.
      - 0
    * - cnk_safe
      - 1
-     - 7,195
-     - 908
+     - 7,777
+     - 984
      - 0
 
 The figures are per copy and the area includes the macros. The cell counts and
-areas are those of Yosys, before the resizer. The cnk_mesh row comes from its
-own unit step of ``make synth`` (``syn/synth.sh``), run alone after the node
-rows moved into RAM. The other rows and the totals that follow are from the
-last full run, which still had the node rows in flops (85,163 cells and
-8,905 um2 per cnk_mesh). In that run the engine has 1,324,901
-standard cells and 259 macros (687,749 um2 of the 848,321 um2 total). The
+areas are those of Yosys, before the resizer. In all the engine has 1,282,303
+standard cells and 262 macros (688,437 um2 of the 843,577 um2 total). The
 worst setup slack is +204 ps, on the chip enable of path buffer macros in
 ``cnk_sgm``. Its register holds the write enable of one bank, and because the
 three upper paths write the same bank in the same cycle, synthesis merges
