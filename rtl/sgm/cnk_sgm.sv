@@ -270,6 +270,7 @@ module cnk_sgm
     cnk_sgm_path u_path (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
+        .i_clear      (i_clear),
         .i_valid      (ctrl_p.valid),
         .i_has_prev   (ctrl_p.group != '0),
         .i_has_next   (!ctrl_p.last),

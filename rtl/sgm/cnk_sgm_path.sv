@@ -10,6 +10,7 @@ module cnk_sgm_path
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_clear,
 
     // Neighbour stage
     input logic                      i_valid,
@@ -82,7 +83,7 @@ module cnk_sgm_path
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       best_valid_r <= 1'b0;
     end else begin
       best_valid_r <= i_valid;
@@ -111,7 +112,7 @@ module cnk_sgm_path
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       a_valid_r <= 1'b0;
     end else begin
       a_valid_r <= best_valid_r;
@@ -139,7 +140,7 @@ module cnk_sgm_path
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       l_valid_r <= 1'b0;
     end else begin
       l_valid_r <= a_valid_r;
@@ -165,6 +166,13 @@ module cnk_sgm_path
     end
     return 1'b1;
   endfunction
+
+  // A group still in these stages at a clear belongs to the ended job. Once
+  // the control pipeline of cnk_sgm is cleared, its left-path minimum would
+  // be taken from lane 0 whatever its own lane was.
+  a_empty_after_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_clear |=> !best_valid_r && !a_valid_r && !l_valid_r);
 
   a_cost_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) l_valid_r && i_bound_check |-> within_bound(
