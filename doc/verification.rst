@@ -123,7 +123,8 @@ Test lists
      - tb_top
      - error responses, watchdog, abort, drain time-out, ECC injection and
        random event campaigns with and without random feature sets, each
-       followed by a bit-exact job
+       followed by a bit-exact job; watchdog limits one cycle apart, so that
+       the clear meets groups of both lanes in different stages of cnk_sgm
    * - perf.tests
      - tb_top
      - 1920x32 and 1920x64 strips at 192 levels with 200 cycles of latency

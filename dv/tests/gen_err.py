@@ -304,6 +304,38 @@ def case_watchdog(plan):
     plan.script.append(f"r 014 {IRQ_ERROR:08x} {IRQ_ERROR:08x}")
 
 
+def case_watchdog_sweep(plan):
+    """Twelve watchdog limits one cycle apart around half of a three-group
+    job. With no memory latency the drain is short, so the clear moves with
+    the limit and meets groups of both lanes in different stages of
+    cnk_sgm. The clean job of each batch after the first follows three
+    killed ones and is checked against the model."""
+    reference = plan.job(0x40, 128, 16, groups=3)
+    for batch in range(4):
+        clean = reference if batch == 0 else plan.clone(reference, 0x40 + 4 * batch)
+        killed = [plan.clone(reference, 0x41 + 4 * batch + index) for index in range(3)]
+        plan.push(clean)
+        plan.started(clean, model.CAUSE_OK, "ok")
+        plan.script.append(f"status {status_word(clean.tag, model.CAUSE_OK):08x} 00000000")
+        plan.script.append(f"crc {clean.tag}")
+
+        # The limits are taken from the clean job's S_CYCLES while its status
+        # is still at the head of the queue
+        for index, desc in enumerate(killed):
+            for address, value in sorted(model.desc_registers(desc).items()):
+                if address != 0x094:
+                    plan.script.append(f"w {address:03x} {value:08x}")
+            plan.script.append(f"w_cycles 094 1 2 {3 * batch + index}")
+            plan.script.append("w 0a0 00000001")
+        plan.script.append("w 118 00000001")
+        for desc in killed:
+            plan.started(desc, model.CAUSE_WATCHDOG)
+            plan.status(desc, model.CAUSE_WATCHDOG, log=False)
+    log_word = 1 << 31 | 0x41 << 8 | model.CAUSE_WATCHDOG
+    plan.script.append(f"r 020 ffffffff {log_word:08x}")
+    plan.script.append(f"r 014 {IRQ_ERROR:08x} {IRQ_ERROR:08x}")
+
+
 def case_abort(plan):
     """Aborts in the read phase, in the write phase and with a tag that does
     not run, and an abort written while idle."""
@@ -586,6 +618,8 @@ def main():
         case_bus_error(plan, argument)
     elif case == "watchdog":
         case_watchdog(plan)
+    elif case == "watchdog_sweep":
+        case_watchdog_sweep(plan)
     elif case == "abort":
         case_abort(plan)
     elif case == "abort_race":
