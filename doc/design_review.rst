@@ -181,3 +181,18 @@ Second review of the plan
        up to that cycle applies and wins.
      - ``err_abort_race`` (abort from two cycles before to eight after the
        last write response); passes
+   * - 17
+     - A watchdog ends a three-group job while a lane B group is between the
+       penalty and minimum stages of cnk_sgm. The clear empties the control
+       pipeline but not the valid bits inside the path stages, so the group
+       is finished with the left-path minimum of lane A and its cost wraps
+       past 255 + P2. The cost is never stored or sent on, because every
+       consumer is enabled by the cleared control, so no map is wrong, but
+       the bound assertion stops the simulation.
+     - minor
+     - The clear also empties the three path stages, as it does every other
+       pipeline of the unit, and an assertion checks that they are empty in
+       the cycle after it.
+     - ``err_campaign_feat_1`` and ``err_watchdog_sweep`` (twelve watchdog
+       limits one cycle apart, with a job after every third checked against
+       the model); pass

@@ -207,11 +207,6 @@ weighs far more than in a full frame.
 - With the median on, the post benches accept between one and three ECC
   events per injected error, because every read counts and the number of
   reads of a row word depends on where the row meets the others.
-- `err_campaign_feat_1` fails since the mesh node rows moved into RAM. The
-  left-path cost bound assertion of cnk_sgm fires in the clean job after a
-  watchdog-ended one. No cost input can break that bound, and the mesh change
-  only shifts the timing of every job, so the fault lies in cnk_sgm state and
-  has not been found.
 - `post_features_stall_long_1920` fails since the mesh node RAMs were added
   (longest run of back-to-back pixels 254, bench minimum 256). Its bench holds
   no cnk_mesh, but its stall pattern draws on the same `$urandom` stream as the
