@@ -58,7 +58,7 @@ Findings on the plan
        overrun the spare cycles of a 1920x32 strip.
      - critical
      - Two samples per cycle, per-row output, a histogram that counts one
-       pixel per cycle (in flops at first, now in a two-port RAM, row 18), a
+       pixel per cycle (in flops at first, now in a two-port RAM, row 19), a
        burst of beats buffered per camera, an itemised budget.
      - ``top_perf_1920x32`` and ``top_perf_1920x64`` with
        ``dv/tests/perf.py`` (``make perf``); the measured lines are in the
@@ -182,6 +182,21 @@ Second review of the plan
        up to that cycle applies and wins.
      - ``err_abort_race`` (abort from two cycles before to eight after the
        last write response); passes
+   * - 17
+     - A watchdog ends a three-group job while a lane B group is between the
+       penalty and minimum stages of cnk_sgm. The clear empties the control
+       pipeline but not the valid bits inside the path stages, so the group
+       is finished with the left-path minimum of lane A and its cost wraps
+       past 255 + P2. The cost is never stored or sent on, because every
+       consumer is enabled by the cleared control, so no map is wrong, but
+       the bound assertion stops the simulation.
+     - minor
+     - The clear also empties the three path stages, as it does every other
+       pipeline of the unit, and an assertion checks that they are empty in
+       the cycle after it.
+     - ``err_campaign_feat_1`` and ``err_watchdog_sweep`` (twelve watchdog
+       limits one cycle apart, with a job after every third checked against
+       the model); pass
 
 Review of the storage changes
 -----------------------------
@@ -199,7 +214,7 @@ accesses meet on one RAM port.
      - severity
      - fix
      - covering test, status
-   * - 17
+   * - 18
      - The node rows share one single-port RAM between the beat writes of
        cnk_rdma, which cannot be held back, and the node pair reads of the
        scan and send walkers. With a read granted whenever it is asked for, a
@@ -216,7 +231,7 @@ accesses meet on one RAM port.
        specification's 1.8), ``top_perf_1920x32`` and
        ``top_perf_feat_1920x32``, ``err_ecc_mesh_l`` and ``err_ecc_mesh_r``;
        pass
-   * - 18
+   * - 19
      - The histogram counts by a read-modify-write of a RAM word with a read
        that returns two cycles later. Bins 17, 18 and 17 on three consecutive
        cycles share word 4, so the second and third pixels read the word

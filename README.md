@@ -207,14 +207,6 @@ weighs far more than in a full frame.
 - With the median on, the post benches accept between one and three ECC
   events per injected error, because every read counts and the number of
   reads of a row word depends on where the row meets the others.
-- `err_campaign_feat_1` fails on the path-cost bound assertion of cnk_sgm
-  (path 0, P2 81) in its sixth job, a 128x15 job at 128 levels that follows a
-  watchdog abort. It started failing when the histogram moved to RAM, which
-  shifts the job ends by a few cycles and with them the random write
-  latencies. The build before that change fails the same assertion on the
-  same vectors with `+mem_seed=214` (P2 83), so the fault depends on timing
-  and lies outside cnk_wdma. It has not been found yet, and the test is
-  listed in dv/tests/known_failures.txt.
 - The fakeregfile macros of the histogram are connected from the pin names
   of their liberty files, with active-high enables and a write mask tied
   high. The platform's Verilog model of them has other pins, so no
