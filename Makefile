@@ -19,13 +19,13 @@ TB_SRC := $(shell find dv/tb -name '*.sv' -o -name '*.c' -o -name '*.f') \
           $(wildcard sw/*.c sw/*.h)
 SIM := $(BUILD)/sim/Vcnk_tb
 
-VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) \
+VERILATOR_BASE_FLAGS := --binary --timing --assert -j $(JOBS) \
   --top-module cnk_tb -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique \
-  -CFLAGS "-O1 -I$(CURDIR)/sw" -LDFLAGS "-lpthread" \
-  --Mdir $(BUILD)/sim -o Vcnk_tb
+  -CFLAGS "-O1 -I$(CURDIR)/sw" -LDFLAGS "-lpthread"
+VERILATOR_SIM_FLAGS := $(VERILATOR_BASE_FLAGS) --Mdir $(BUILD)/sim -o Vcnk_tb
 
-.PHONY: all lint lint-verilator lint-slang elab sim test \
+.PHONY: all lint lint-verilator lint-slang elab sim test coverage \
         perf accuracy timing synth clean help
 
 all: lint test elab
@@ -34,6 +34,7 @@ help:
 	@echo "make lint   Verilator -Wall and slang on the RTL"
 	@echo "make test   model self-checks, unit benches and top-level tests"
 	@echo "make elab   Yosys elaboration check of the whole design"
+	@echo "make coverage line, branch and cover point coverage of the RTL over the make test list"
 	@echo "make perf   1920x32 and 1920x64 strip jobs and the derived frame rate"
 	@echo "make accuracy bad pixels and float SGM agreement of the model on the scene set"
 	@echo "make timing ASAP7 slow-corner timing of each unit alone (make timing-<unit> for one)"
@@ -66,6 +67,30 @@ $(SIM): $(RTL_SRC) $(TB_SRC)
 
 test: $(SIM)
 	$(PYTHON) dv/run_tests.py --sim $(SIM) --out $(BUILD)/tests --jobs $(JOBS) --pytest dv/model
+
+# Coverage build and run of the make test list, merged and checked. The
+# start-up code is compiled without optimisation, because it runs once.
+COV_BUILD := $(BUILD)/cov
+COV_SIM := $(COV_BUILD)/Vcnk_tb
+COV_SRC := dv/coverage/coverage.vlt dv/coverage/cnk_cover.sv
+VERILATOR_COVERAGE ?= verilator_coverage
+
+$(COV_SIM): $(RTL_SRC) $(TB_SRC) $(COV_SRC)
+	mkdir -p $(COV_BUILD)
+	$(VERILATOR) $(VERILATOR_BASE_FLAGS) --coverage-line --coverage-user \
+	  -MAKEFLAGS "OPT_SLOW=-O0" \
+	  --Mdir $(COV_BUILD) -o Vcnk_tb -f $(RTL_F) -f $(TB_F) $(COV_SRC) $(C_SRC) \
+	  > $(COV_BUILD)/build.log 2>&1 || { tail -50 $(COV_BUILD)/build.log; exit 1; }
+
+coverage: $(COV_SIM)
+	start=$$(date +%s); tests=0; report=0; \
+	$(PYTHON) dv/run_tests.py --sim $(COV_SIM) --out $(COV_BUILD)/tests --jobs $(JOBS) --coverage \
+	  | tee $(COV_BUILD)/tests.log || tests=$$?; \
+	$(PYTHON) dv/coverage/report.py --tests $(COV_BUILD)/tests --merged $(COV_BUILD)/merged.dat \
+	  --annotate $(COV_BUILD)/annotate --verilator-coverage $(VERILATOR_COVERAGE) \
+	  | tee $(COV_BUILD)/report.txt || report=$$?; \
+	echo "coverage: tests and report took $$(( $$(date +%s) - start )) s"; \
+	[ $$tests -eq 0 ] && [ $$report -eq 0 ]
 
 perf: $(SIM)
 	$(PYTHON) dv/run_tests.py --sim $(SIM) --out $(BUILD)/perf --jobs 2 --list dv/tests/perf.tests

@@ -80,12 +80,14 @@ def verdict(code, output):
     return None
 
 
-def run_test(test, sim, out_root, timeout, seed):
+def run_test(test, sim, out_root, timeout, seed, coverage=False):
     out = os.path.join(out_root, test["name"])
     os.makedirs(out, exist_ok=True)
     log = os.path.join(out, "run.log")
-    if os.path.exists(log):
-        os.remove(log)
+    data = os.path.join(out, "coverage.dat")
+    for stale in (log, data):
+        if os.path.exists(stale):
+            os.remove(stale)
     elapsed = 0.0
     if test["gen"] not in ("", "-"):
         command = shlex.split(test["gen"].replace("{out}", out))
@@ -96,6 +98,8 @@ def run_test(test, sim, out_root, timeout, seed):
             return test, f"generator failed: {tail[0]}", elapsed
     plusargs = shlex.split(test["args"].replace("{out}", out))
     command = [sim] + plusargs + [f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+    if coverage:
+        command.append(f"+verilator+coverage+file+{data}")
     code, output, spent = run_step(command, log, timeout)
     elapsed += spent
     problem = verdict(code, output)
@@ -135,6 +139,8 @@ def main():
     parser.add_argument("--list", action="append")
     parser.add_argument("--pytest")
     parser.add_argument("--only")
+    parser.add_argument("--coverage", action="store_true",
+                        help="each test writes coverage.dat into its own folder")
     parser.add_argument("--known", default=os.path.join(REPO, "dv", "tests", "known_failures.txt"))
     args = parser.parse_args()
 
@@ -158,7 +164,8 @@ def main():
     # The simulator seed follows the test name, so adding tests moves no other seed
     seeds = {test["name"]: 1 + zlib.crc32(test["name"].encode()) % ((1 << 30) - 1) for test in tests}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_test, test, sim, out_root, args.timeout, seeds[test["name"]])
+        futures = [pool.submit(run_test, test, sim, out_root, args.timeout, seeds[test["name"]],
+                               args.coverage)
                    for test in tests]
         for future in concurrent.futures.as_completed(futures):
             test, problem, spent = future.result()

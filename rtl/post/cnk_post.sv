@@ -274,4 +274,22 @@ module cnk_post
   end
 `endif
 
+  // Cover points
+`ifndef SYNTHESIS
+  // A lane waits at its row end when the left-right check holds the row's last
+  // pixel for a winner that has not arrived
+  logic [LANES-1:0] cov_row_end_wait;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_cover
+    assign cov_row_end_wait[lane] = i_desc.lr_en
+        && !g_fill[lane].u_fill.u_lr.pend_empty
+        && g_fill[lane].u_fill.u_lr.pend_check
+        && !g_fill[lane].u_fill.u_lr.present
+        && (g_fill[lane].u_fill.u_lr.dec_col_r == i_desc.width - cnk_col_t'(1));
+  end
+
+  c_lr_wait_row_end_both_lanes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) &cov_row_end_wait);
+`endif
+
 endmodule

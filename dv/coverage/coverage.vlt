@@ -1,0 +1,4 @@
+`verilator_config
+
+// Line and branch coverage counts the RTL only
+coverage_off -file "*dv/tb/*"
