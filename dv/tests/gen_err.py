@@ -114,13 +114,16 @@ class Plan:
         self.errors.append((address, model.BEAT_BYTES, resp))
         return address
 
-    def write_error(self, desc, region, resp):
+    def write_error(self, desc, region, resp, row=None):
         """One failing beat on a 256-byte boundary, so the burst that holds it
-        starts there whatever the engine's burst lengths are."""
+        starts there whatever the engine's burst lengths are. The last beat of
+        the histogram is failed by region hist_last instead."""
         if region == "map":
-            row = desc.height // 2
+            row = desc.height // 2 if row is None else row
             low = desc.map_base + row * desc.map_stride
             address = aligned_inside(low, low + 2 * desc.width)
+        elif region == "hist_last":
+            address = desc.hist_base + model.HIST_BYTES - model.BEAT_BYTES
         else:
             address = aligned_inside(desc.hist_base + BOUNDARY // 2, desc.hist_base + model.HIST_BYTES)
         self.errors.append((address, model.BEAT_BYTES, resp))
@@ -426,6 +429,70 @@ def case_stop_reset(plan):
     plan.script.append("reset_engine")
 
 
+def case_phase_bus(plan):
+    """SLVERR and DECERR while reads and writes overlap, and in the frame's
+    last write burst. The jobs are taller than the line cache, so source rows
+    are still read while the first map rows are written."""
+    events = [("left", RESP_SLVERR, 90), ("right", RESP_DECERR, 90),
+              ("map", RESP_SLVERR, 8), ("map", RESP_DECERR, 8),
+              ("hist_last", RESP_SLVERR, None), ("hist_last", RESP_DECERR, None)]
+    for index, (where, resp, row) in enumerate(events):
+        desc = plan.job(0xA0 + index, 128, 96, groups=1, dmin=index)
+        if where in STREAMS:
+            address = plan.read_error(desc, where, resp, row)
+        else:
+            address = plan.write_error(desc, where, resp, row)
+        plan.push(desc)
+        plan.started(desc, CAUSE_OF_RESP[resp])
+        plan.status(desc, CAUSE_OF_RESP[resp], address)
+    clean = plan.job(0xAF, 96, 12, groups=2)
+    plan.push(clean)
+    plan.started(clean, model.CAUSE_OK)
+    plan.status(clean, model.CAUSE_OK, check_crc=True)
+
+
+def case_phase_watchdog(plan):
+    """A tall reference job gives the length, then watchdog limits that expire
+    before the first write, while reads and writes overlap, and in the last
+    write burst. The last write burst lasts at least the write latency, which
+    the test list sets well above the 40 cycles kept before the end."""
+    reference = plan.job(0xB0, 128, 96, groups=1)
+    clones = [
+        (plan.clone(reference, 0xB1), 1, 64, 0),
+        (plan.clone(reference, 0xB2), 1, 4, 0),
+        (plan.clone(reference, 0xB3), 1, 1, -40),
+    ]
+    plan.push(reference)
+    plan.started(reference, model.CAUSE_OK, "ok")
+    plan.script.append(f"status {status_word(reference.tag, model.CAUSE_OK):08x} 00000000")
+    plan.script.append(f"crc {reference.tag}")
+    for desc, numerator, denominator, delta in clones:
+        for address, value in sorted(model.desc_registers(desc).items()):
+            if address != 0x094:
+                plan.script.append(f"w {address:03x} {value:08x}")
+        plan.script.append(f"w_cycles 094 {numerator} {denominator} {delta}")
+        plan.script.append("w 0a0 00000001")
+    plan.script.append("w 118 00000001")
+    for desc, _, _, _ in clones:
+        plan.started(desc, model.CAUSE_WATCHDOG)
+        plan.status(desc, model.CAUSE_WATCHDOG, log=False)
+
+
+def case_phase_abort(plan):
+    """An abort while a map burst and a source row read are both outstanding,
+    in a job taller than the line cache."""
+    victim = plan.job(0xC0, 128, 96, groups=1)
+    after = plan.job(0xC1, 96, 12, groups=2)
+    plan.push(victim)
+    plan.push(after)
+    plan.script.append("wait_job c0 traffic")
+    plan.script.append("w 01c 000000c0")
+    plan.started(victim, model.CAUSE_ABORT)
+    plan.status(victim, model.CAUSE_ABORT, aborted=1)
+    plan.started(after, model.CAUSE_OK)
+    plan.status(after, model.CAUSE_OK, check_crc=True)
+
+
 def case_ecc(plan, target, skip=None):
     """One flipped bit is corrected and counted, two flipped bits mark the
     job corrupt, and a clean job counts nothing."""
@@ -592,6 +659,9 @@ def main():
         case_ecc(plan, argument, args.skip)
     elif case == "campaign":
         case_campaign(plan, args.jobs)
+    elif case == "phase":
+        {"bus": case_phase_bus, "watchdog": case_phase_watchdog,
+         "abort": case_phase_abort}[argument](plan)
     else:
         raise SystemExit(f"unknown case {args.case}")
     plan.follower(0xE0)
