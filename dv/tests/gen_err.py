@@ -116,14 +116,15 @@ class Plan:
 
     def write_error(self, desc, region, resp, row=None):
         """One failing beat on a 256-byte boundary, so the burst that holds it
-        starts there whatever the engine's burst lengths are. The last beat of
-        the histogram is failed by region hist_last instead."""
+        starts there whatever the engine's burst lengths are. Region hist_last
+        fails the first beat of the histogram's last burst."""
         if region == "map":
             row = desc.height // 2 if row is None else row
             low = desc.map_base + row * desc.map_stride
             address = aligned_inside(low, low + 2 * desc.width)
         elif region == "hist_last":
-            address = desc.hist_base + model.HIST_BYTES - model.BEAT_BYTES
+            last = desc.hist_base + model.HIST_BYTES - model.BEAT_BYTES
+            address = max(desc.hist_base, last // BOUNDARY * BOUNDARY)
         else:
             address = aligned_inside(desc.hist_base + BOUNDARY // 2, desc.hist_base + model.HIST_BYTES)
         self.errors.append((address, model.BEAT_BYTES, resp))
