@@ -18,9 +18,20 @@ UNITS = ("common", "csr", "rdma", "mesh", "rect", "cost", "dsi", "sgm", "sel", "
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 
+# Units made of instances and continuous assignments only, which have no
+# line or branch points
+STRUCTURAL_UNITS = ("top",)
+
 # Cover points that must be hit by one named test, not just somewhere
 POINT_TESTS = {
     "c_lr_wait_row_end_both_lanes": "top_feat_lr_stall_row_end",
+}
+
+# Cover points counted only in the runs of one bench. The register bench
+# drives the ECC event inputs of cnk_safe directly, so only the top-level
+# bench, whose events come from flipped RAM bits, counts for them.
+POINT_BENCHES = {
+    "ecc.": "top",
 }
 
 HEADER = "# SystemC::Coverage-3"
@@ -148,10 +159,12 @@ def read_exclusions(path):
                 raise SystemExit(f"{path}:{number}: expected file, where, kind and reason,"
                                  " tab separated")
             pattern, where, kind, reason = (field.strip() for field in fields)
-            if kind not in ("line", "branch", "both"):
-                raise SystemExit(f"{path}:{number}: kind must be line, branch or both")
-            if not (re.fullmatch(r"\d+-\d+", where) or where.startswith("re:")
-                    or where == "block:ifndef SYNTHESIS"):
+            if kind not in ("line", "branch", "both", "cover"):
+                raise SystemExit(f"{path}:{number}: kind must be line, branch, both or cover")
+            if kind == "cover":
+                pass
+            elif not (re.fullmatch(r"\d+-\d+", where) or where.startswith("re:")
+                      or where == "block:ifndef SYNTHESIS"):
                 raise SystemExit(f"{path}:{number}: where must be a line range, re:<regex> or"
                                  " block:ifndef SYNTHESIS")
             rules.append({"number": number, "file": pattern, "where": where, "kind": kind,
@@ -211,7 +224,10 @@ def main():
     lists = args.list or sorted(
         os.path.join(REPO, "dv", "tests", name) for name in os.listdir(os.path.join(REPO, "dv", "tests"))
         if name.endswith(".tests"))
-    tests = [test["name"] for test in run_tests.read_lists(lists)]
+    listed = run_tests.read_lists(lists)
+    tests = [test["name"] for test in listed]
+    benches = {test["name"]: (re.findall(r"\+bench=(\w+)", test["args"]) or [""])[0]
+               for test in listed}
     files = {}
     for name in tests:
         path = os.path.join(args.tests, name, "coverage.dat")
@@ -328,8 +344,10 @@ def main():
     total = [0, 0, 0, 0]
     for unit in UNITS:
         line_hit, line_total, branch_hit, branch_total = table[unit]
-        if line_total == 0 and branch_total == 0:
+        if line_total == 0 and branch_total == 0 and unit not in STRUCTURAL_UNITS:
             problems.append(f"unit {unit} has no coverage points")
+        if (line_total or branch_total) and unit in STRUCTURAL_UNITS:
+            problems.append(f"unit {unit} has coverage points, so it is no longer structural")
         total = [a + b for a, b in zip(total, table[unit])]
         print(f"{unit:8} {line_hit:6}/{line_total:<6} {percent(line_hit, line_total):6.1f}%"
               f" {branch_hit:6}/{branch_total:<6} {percent(branch_hit, branch_total):6.1f}%")
@@ -342,14 +360,6 @@ def main():
     if branch_percent < BRANCH_TARGET:
         problems.append(f"branch coverage {branch_percent:.1f}% is below {BRANCH_TARGET:.0f}%")
 
-    print()
-    print("Exclusions (dv/coverage/exclusions.tsv)")
-    for rule in rules:
-        print(f"  line {rule['number']:3}: {rule['file']} {rule['where']}: removes {rule['lines']}"
-              f" lines, {rule['branches']} branches ({rule['reason']})")
-        if rule["lines"] == 0 and rule["branches"] == 0:
-            problems.append(f"exclusion on line {rule['number']} removes nothing")
-
     # Cover points, counts summed over instances
     print()
     print("Cover points")
@@ -359,8 +369,20 @@ def main():
         points[name] = points.get(name, 0) + count
     if not points:
         problems.append("no cover points in the coverage data")
+    for prefix, bench in POINT_BENCHES.items():
+        for name in points:
+            if name.startswith(prefix):
+                points[name] = sum(hits for test, data in per_test.items() if benches[test] == bench
+                                   for fields, hits in data.values()
+                                   if fields["type"] == "user" and point_name(fields) == name)
+    cover_rules = [rule for rule in rules if rule["kind"] == "cover"]
     for name, count in sorted(points.items()):
         test = next((test for point, test in POINT_TESTS.items() if name.endswith(point)), None)
+        rule = next((rule for rule in cover_rules if rule["file"] == name), None)
+        if rule:
+            rule["matched"] += 1
+            print(f"  {count:9} {'EXCL':6} {name} (exclusions.tsv line {rule['number']})")
+            continue
         if test:
             test_count = sum(hits for fields, hits in per_test.get(test, {}).values()
                              if fields["type"] == "user" and point_name(fields) == name)
@@ -378,6 +400,20 @@ def main():
             problems.append(f"cover point {point} is not in the coverage data")
         if test not in tests:
             problems.append(f"test {test} of cover point {point} is not in the lists")
+
+    print()
+    print("Exclusions (dv/coverage/exclusions.tsv)")
+    for rule in rules:
+        if rule["kind"] == "cover":
+            print(f"  line {rule['number']:3}: cover point {rule['file']}: removes"
+                  f" {rule['matched']} cover points ({rule['reason']})")
+            if rule["matched"] == 0:
+                problems.append(f"exclusion on line {rule['number']} removes nothing")
+            continue
+        print(f"  line {rule['number']:3}: {rule['file']} {rule['where']}: removes {rule['lines']}"
+              f" lines, {rule['branches']} branches ({rule['reason']})")
+        if rule["lines"] == 0 and rule["branches"] == 0:
+            problems.append(f"exclusion on line {rule['number']} removes nothing")
 
     if args.missed:
         print()
