@@ -455,13 +455,17 @@ def case_phase_bus(plan):
 def case_phase_watchdog(plan):
     """A tall reference job gives the length, then watchdog limits that expire
     before the first write, while reads and writes overlap, and in the last
-    write burst. The last write burst lasts at least the write latency, which
-    the test list sets well above the 40 cycles kept before the end."""
+    write burst. The test list sets a read latency close to the time between
+    two source rows, so a read is nearly always outstanding in the middle of
+    the job, and a write latency well above the 40 cycles kept before the
+    end, which the last write burst lasts at least."""
     reference = plan.job(0xB0, 128, 96, groups=1)
     clones = [
         (plan.clone(reference, 0xB1), 1, 64, 0),
         (plan.clone(reference, 0xB2), 1, 4, 0),
-        (plan.clone(reference, 0xB3), 1, 1, -40),
+        (plan.clone(reference, 0xB3), 1, 5, 0),
+        (plan.clone(reference, 0xB4), 1, 6, 0),
+        (plan.clone(reference, 0xB5), 1, 1, -40),
     ]
     plan.push(reference)
     plan.started(reference, model.CAUSE_OK, "ok")
