@@ -119,6 +119,12 @@ Test lists
      - error responses, watchdog, abort, drain time-out, ECC injection and
        random event campaigns with and without random feature sets, each
        followed by a bit-exact job
+   * - phase.tests
+     - tb_top
+     - SLVERR, DECERR, watchdog expiry and abort while reads and writes of a
+       job taller than the line cache overlap, and errors and a watchdog
+       expiry in the frame's last write burst, each followed by a bit-exact
+       job
    * - perf.tests
      - tb_top
      - 1920x32 and 1920x64 strips at 192 levels with 200 cycles of latency
@@ -278,7 +284,270 @@ The last run of ``make mutants`` took 176 s on 8 cores in a clean clone.
 It killed 25 rows, rows 10, 25 and 27 are equivalent by proof, and rows 1 and
 19 carry the two waivers.
 
-Not yet in place
-----------------
+Coverage
+--------
 
-Coverage collection and formal proofs are not set up.
+``make coverage`` measures how much of the RTL the ``make test`` list
+exercises. It builds a second Verilator binary in ``build/cov`` with
+``--coverage-line`` and ``--coverage-user`` and runs every test of the lists
+on it, with the seeds and plusargs of ``make test``. ``dv/run_tests.py
+--coverage`` has each test write its own ``coverage.dat`` into its folder
+(``+verilator+coverage+file+``), ``verilator_coverage --write`` merges them,
+and ``dv/coverage/report.py`` reads the merged file, prints the tables below
+and checks the targets. The configuration file ``dv/coverage/coverage.vlt``
+turns line coverage off for the testbench, so only files under rtl/ are
+counted. The report also adds up the per-test files itself and fails when its
+sums differ from the merged file.
+
+Verilator 5.052 writes one record per coverage point, ``C '<fields>' <count>``,
+where the fields are name and value pairs such as the file (``f``), the line
+(``l``), the lines the point stands for (``S``), the type (``t``), the page
+(``v_line/<module>``) and a comment (``o``). The report parses every record
+itself and stops at any line it cannot parse or any type it does not know.
+
+.. list-table::
+   :header-rows: 1
+
+   * - type
+     - what Verilator writes
+     - how the report counts it
+   * - ``line``
+     - one point per basic block, with the source lines it spans in ``S``
+     - a source line is hit when every line point that spans it is hit
+   * - ``line`` with comment ``if``, ``elsif``, ``else`` or ``case``
+     - one point per arm of an if or case statement
+     - a branch, and its lines count as lines too
+   * - ``branch``
+     - the two operands of a ``?:`` (comments ``cond_then`` and ``cond_else``)
+     - a branch
+   * - ``user``
+     - one point per ``cover property``, with the hierarchy in ``h``
+     - a cover point, counts added over every instance
+   * - ``toggle``
+     - not built (no ``--coverage-toggle``)
+     - parsed and ignored
+
+Note that an ``if`` without an ``else`` has no point for the untaken side, so
+the branch figure counts only the arms that are written out. Verilator also
+adds the counts of every iteration of a generate loop into one point, so a
+cover point that must be counted per value (a range, a threshold, an ECC
+source) sits in a small module with that value as a parameter, which gives
+each value its own point.
+
+Results
+~~~~~~~
+
+The figures below are from ``make coverage`` on the 339 tests of the lists,
+after the exclusions of the next section. The target is 90% of the lines and
+90% of the branches of the whole RTL. The top unit holds only instances and
+continuous assignments, which Verilator does not instrument, so it has no
+points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines hit
+     - share
+     - branches hit
+     - share
+   * - common
+     - 23 of 23
+     - 100.0%
+     - 470 of 475
+     - 98.9%
+   * - csr
+     - 155 of 155
+     - 100.0%
+     - 124 of 124
+     - 100.0%
+   * - rdma
+     - 60 of 60
+     - 100.0%
+     - 38 of 38
+     - 100.0%
+   * - mesh
+     - 85 of 85
+     - 100.0%
+     - 83 of 83
+     - 100.0%
+   * - rect
+     - 194 of 194
+     - 100.0%
+     - 102 of 102
+     - 100.0%
+   * - cost
+     - 191 of 193
+     - 99.0%
+     - 137 of 141
+     - 97.2%
+   * - dsi
+     - 125 of 125
+     - 100.0%
+     - 37 of 37
+     - 100.0%
+   * - sgm
+     - 134 of 134
+     - 100.0%
+     - 81 of 81
+     - 100.0%
+   * - sel
+     - 175 of 175
+     - 100.0%
+     - 87 of 89
+     - 97.8%
+   * - post
+     - 133 of 133
+     - 100.0%
+     - 177 of 178
+     - 99.4%
+   * - wdma
+     - 108 of 108
+     - 100.0%
+     - 102 of 102
+     - 100.0%
+   * - safe
+     - 50 of 50
+     - 100.0%
+     - 75 of 76
+     - 98.7%
+   * - top
+     - 0 of 0
+     - 100.0%
+     - 0 of 0
+     - 100.0%
+   * - total
+     - 1433 of 1435
+     - 99.9%
+     - 1513 of 1526
+     - 99.1%
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a row of ``dv/coverage/exclusions.tsv``: a file pattern, a
+line range, a regular expression or the ``ifndef SYNTHESIS`` blocks, the kind
+(line, branch or both) and the reason. A row of kind cover names a cover
+point instead. The report prints how many lines, branches or cover points
+each row removes and fails on a row that removes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - where
+     - lines removed
+     - branches removed
+     - reason
+   * - ``rtl/*``
+     - block:ifndef SYNTHESIS
+     - 61
+     - 83
+     - assertion and cover code with its helper registers, which synthesis never sees
+   * - ``rtl/common/cnk_crc32_step.sv``
+     - 33-51
+     - 14
+     - 8
+     - build_advance runs only at elaboration, to make the ADVANCE_ROWS constant
+   * - ``rtl/common/cnk_crc32_step.sv``
+     - 56-78
+     - 15
+     - 16
+     - build_rewind_table runs only at elaboration, to make the rewind constant table
+   * - ``rtl/common/cnk_secded_enc.sv``
+     - 15-25
+     - 8
+     - 0
+     - build_row_masks runs only at elaboration, to make the ROW_MASKS constant
+   * - ``rtl/common/cnk_secded_dec.sv``
+     - 20-28
+     - 7
+     - 0
+     - build_columns runs only at elaboration, to make the column constant table
+   * - cover point ``refine.c_den_zero``
+     - whole point
+     - 0
+     - 0
+     - unreachable: with both neighbours of k* valid, the lowest-disparity tie
+       rule makes S(k* - 1) > S(k*) and S(k* + 1) >= S(k*), so den is at
+       least 1
+
+Cover points
+~~~~~~~~~~~~
+
+The test plan's cover points are cover properties. All but one are in
+``dv/coverage/cnk_cover.sv``, which binds small modules into cnk_top, cnk_post,
+cnk_sel_refine, cnk_post_lr, cnk_post_median, cnk_csr_desc_queue and cnk_safe
+for the coverage build only. The wait of both lanes at a row end cannot be
+seen from any port, so that one is written at the end of the assertion
+section of cnk_post. Counts are added over every instance, so a point bound
+into cnk_post counts the post bench and the top-level bench together. The row
+end wait must be hit by ``top_feat_lr_stall_row_end`` itself, and the report
+counts it in that test's own data. ``make coverage`` fails when any point has
+a count of zero.
+
+The job phase of an event is taken at the cycle in which the sequencer sees
+it. A job is in its read-only phase until its first AW is presented. It is in
+the read and write phase once an AW has been presented while a read burst is
+outstanding or presented, and in its last write burst from the AW of the
+burst that ends at the end of the histogram until the cycle after that
+burst's response (a write error reaches the sequencer one cycle after its B
+handshake). A bad descriptor is refused as it is taken, before any phase, so
+it has one point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - where it is written
+     - state
+   * - every output code (valid with a nonzero field, 8, 9, 10, 11) at 64, 128 and 192 levels, 15 points
+     - ``cnk_cover_range`` in cnk_post
+     - all hit
+   * - k* at 63, 64, 127 and 128
+     - ``cnk_cover_refine`` in cnk_sel_refine
+     - all hit
+   * - sub-pixel offsets of -8, 0 and +8
+     - ``cnk_cover_refine``
+     - all hit
+   * - den = 0 with both neighbours valid
+     - ``cnk_cover_refine``
+     - excluded as unreachable (exclusions.tsv)
+   * - uniqueness reject, and pass with a second cost
+     - ``cnk_cover_refine``
+     - both hit
+   * - left-right failure at ``LR_THRESH`` 0, 1, 2 and 3
+     - ``cnk_cover_lr_thresh`` in cnk_post_lr
+     - all hit
+   * - median that changes its centre
+     - ``cnk_cover_median`` in cnk_post_median
+     - hit
+   * - SLVERR, DECERR, watchdog and abort in the read-only phase, the read and
+       write phase and the last write burst, 12 points
+     - ``cnk_cover_top`` in cnk_top
+     - all hit, the read and write phase by the ``err_phase_`` tests of
+       phase.tests
+   * - bad descriptor
+     - ``cnk_cover_top``
+     - hit
+   * - single and double flip of every ECC source, a loop over
+       ``ECC_SOURCES``, counted in top-level runs only
+     - ``cnk_cover_ecc_source`` in cnk_safe
+     - hit for sources 0, 2, 3 and 5, not hit for source 1 (right rectifier)
+       and source 4 (selection), which the top-level testbench has no flip
+       target for
+   * - descriptor push refused by a full queue
+     - ``cnk_cover_queue`` in cnk_csr_desc_queue
+     - hit
+   * - reset with traffic, then an access in the first cycle after it
+     - ``cnk_cover_top``
+     - hit (``top_reset_mid``)
+   * - both lanes wait at a row end for a winner of the left-right check, in
+       ``top_feat_lr_stall_row_end``
+     - ``c_lr_wait_row_end_both_lanes`` at the end of cnk_post
+     - not hit in any test
+   * - a new row waits for one of two busy assemblers (written with the write
+       DMA)
+     - ``c_third_row_waits`` in cnk_wdma
+     - not hit in any test
+

@@ -49,6 +49,7 @@ OpenSTA with the ASAP7 platform of the OpenROAD flow scripts.
 
 ```
 make lint test elab mutants   # the CI command
+make coverage                 # line, branch and cover point coverage of the RTL over the make test list
 make perf                     # strip performance and the derived frame rate
 make accuracy                 # bad pixels and float SGM agreement of the model on the scene set
 make timing                   # every unit alone on ASAP7, slow corner, RAMs as black boxes
@@ -63,6 +64,14 @@ dv/tests/known_failures.txt and do not fail the run. `make mutants` applies
 the 30 deliberate one-line faults of dv/mutants/mutants.tsv, each to a copy of
 the tree, and fails unless every row is killed by its test, proved equivalent
 or one of the two waived rows (doc/verification.rst, Mutants).
+
+`make coverage` builds a second binary in build/cov with Verilator line and
+user coverage, runs the `make test` list on it with the same seeds and
+plusargs, merges the per-test data with verilator_coverage and prints a
+per-unit table of lines and branches and the count of every cover point
+(doc/verification.rst, Coverage). It fails below 90% of the RTL's lines or
+branches, on a cover point that was not hit, and on any line of the coverage
+data that it cannot parse.
 
 ## Measured results
 
@@ -102,6 +111,10 @@ corner their liberty files give.
 | `make test` | every test passes | 336 passed, 1 known failure (`post_features_ecc_single_bits`) | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 25 killed, 3 equivalent by proof, 2 waived | `make mutants` |
 | wall time of `make lint test elab mutants` in a clean clone, 8 cores | about 30 minutes | 516 s (mutants 176 s) | `.ci/run` |
+| RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1433 of 1435) | `make coverage` |
+| RTL branches hit, after the exclusions | at least 90% | 99.1% (1513 of 1526) | `make coverage` |
+| test plan cover points hit | every point | 52 of 59, 1 excluded as unreachable, 6 not hit | `make coverage` |
+| wall time of the coverage tests and report, 4 jobs on a shared machine at a load of about 25 | about 10 minutes with the build, 8 cores | 1191 s, build not timed on a quiet machine | `make coverage` |
 
 ## Accuracy
 
@@ -206,7 +219,20 @@ weighs far more than in a full frame.
   at depth 8, both above module level (doc/verification.rst, Mutants). The
   table has no row in cnk_sel, because it was drawn before cnk_sel was rebuilt,
   and rows 21 and 30 were relocated by hand after cnk_post_fill moved.
-- Coverage collection and the formal target are not set up.
+- The formal target is not set up.
+- `make coverage` fails on six cover points that no test hits. The
+  top-level testbench has no flip target in the right rectifier's or the
+  selection's RAM, so ECC sources 1 and 4 get no single or double flip at the
+  top level. The write DMA's own point `c_third_row_waits` is hit by no test.
+  The wait of both lanes at a row end (`c_lr_wait_row_end_both_lanes` in
+  cnk_post) was not seen in `top_feat_lr_stall_row_end` or any other test.
+- The coverage build and run were timed only on a machine shared with other
+  builds, where the build took close to an hour, so whether `make coverage`
+  fits its 10 minutes on 8 quiet cores is not known.
+- The job phase of an error event in the cover points is taken from the AXI
+  ports, and the read and write phase needs a read burst outstanding or
+  presented in the event's cycle. A job between two source row reads counts
+  as write only.
 - The top-level testbench observes five internal nets of cnk_top (start,
   descriptor, queue pop, status push and status entry), and the ECC tests
   flip bits through fixed instance paths.
