@@ -257,6 +257,7 @@ weighs far more than in a full frame.
 | dv/model | bit-exact reference model, floating-point SGM, scene generator and their self-checks |
 | dv/tests | test lists, generators, the performance and accuracy reports, scene parameters in dv/tests/cases |
 | dv/mutants | mutant table, draw script, runner and the reset miter proofs |
+| dv/coverage | coverage build configuration, cover point bindings, exclusions and the coverage report |
 | doc/ | specification, architecture, verification plan, design review |
 | syn/ | elaboration check, unit timing flow, whole-engine synthesis with macro tiling and its SDC |
 | sw/ | register header and driver |
