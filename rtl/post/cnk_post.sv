@@ -276,8 +276,9 @@ module cnk_post
 
   // Cover points
 `ifndef SYNTHESIS
-  // A lane waits at its row end when the left-right check holds the row's last
-  // pixel for a winner that has not arrived
+  // A lane waits at its row end when the left-right check holds a pixel of the
+  // row's last R columns, whose winner comes only with the row's end, and that
+  // winner has not arrived
   logic [LANES-1:0] cov_row_end_wait;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_cover
@@ -285,7 +286,8 @@ module cnk_post
         && !g_fill[lane].u_fill.u_lr.pend_empty
         && g_fill[lane].u_fill.u_lr.pend_check
         && !g_fill[lane].u_fill.u_lr.present
-        && (g_fill[lane].u_fill.u_lr.dec_col_r == i_desc.width - cnk_col_t'(1));
+        && (32'(g_fill[lane].u_fill.u_lr.dec_col_r) + 32'(i_desc.groups) * GROUP_DISP
+            >= 32'(i_desc.width));
   end
 
   c_lr_wait_row_end_both_lanes :
