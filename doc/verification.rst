@@ -338,7 +338,8 @@ Results
 ~~~~~~~
 
 The figures below are from ``make coverage`` on the 339 tests of the lists,
-after the exclusions of the next section. The target is 90% of the lines and
+after the exclusions of the next section, with ``top_feat_lr_stall_row_end``
+run again after the row-end cover point changed (README, Known issues). The target is 90% of the lines and
 90% of the branches of the whole RTL. The top unit holds only instances and
 continuous assignments, which Verilator does not instrument, so it has no
 points.
@@ -483,8 +484,12 @@ seen from any port, so that one is written at the end of the assertion
 section of cnk_post. Counts are added over every instance, so a point bound
 into cnk_post counts the post bench and the top-level bench together. The row
 end wait must be hit by ``top_feat_lr_stall_row_end`` itself, and the report
-counts it in that test's own data. ``make coverage`` fails when any point has
-a count of zero.
+counts it in that test's own data. A lane counts as waiting at its row end
+when its left-right check holds a pixel of the row's last R columns, whose
+winner only comes as the row ends, and that winner has not arrived. Holding
+the row's last pixel alone was never seen in any test, because cnk_sel
+drains a finished row's winners before that pixel reaches the check.
+``make coverage`` fails when any point has a count of zero.
 
 The job phase of an event is taken at the cycle in which the sequencer sees
 it. A job is in its read-only phase until its first AW is presented. It is in
@@ -545,7 +550,7 @@ it has one point.
    * - both lanes wait at a row end for a winner of the left-right check, in
        ``top_feat_lr_stall_row_end``
      - ``c_lr_wait_row_end_both_lanes`` at the end of cnk_post
-     - not hit in any test
+     - hit 24 times in that test
    * - a new row waits for one of two busy assemblers (written with the write
        DMA)
      - ``c_third_row_waits`` in cnk_wdma
