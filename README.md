@@ -209,8 +209,9 @@ weighs far more than in a full frame.
   its 12 single-bit flips in this short job (its own check of placed flips),
   while the map is bit-exact. It is listed in dv/tests/known_failures.txt.
 - The review's case for finding 2 is run (`top_feat_lr_stall`,
-  `top_feat_lr_stall_row_end`), but the ports cannot show that both lanes
-  waited at a row end together, and no test counts idle slots at row starts.
+  `top_feat_lr_stall_row_end`). The ports cannot show that both lanes waited
+  at a row end together, so a cover point in cnk_post counts it in `make
+  coverage`. No test counts idle slots at row starts.
 - In the feature test scenes (random texture under shifted meshes) the
   uniqueness test at ratio 1 marks most pixels at 192 levels, so the all-feature
   top tests carry only a few hundred valid pixels for sub-pixel, median and
