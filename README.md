@@ -51,8 +51,9 @@ Debian's system Python refuses pip installs into itself, and runs the CI
 command with that environment first on the path.
 
 ```
-make lint test elab mutants formal   # the CI command
+make lint test elab mutants coverage formal   # the CI command
 make formal                   # SymbiYosys proofs of dv/formal and their table
+make coverage                 # line, branch and cover point coverage of the RTL over the make test list
 make perf                     # strip performance and the derived frame rate
 make accuracy                 # bad pixels and float SGM agreement of the model on the scene set
 make timing                   # every unit alone on ASAP7, slow corner, RAMs as black boxes
@@ -71,6 +72,14 @@ runs the SymbiYosys proofs of dv/formal, three at a time (`FORMAL_JOBS`), and
 prints a table of every proof with its mode, depth, result and time. It fails
 when a proof fails, is undecided or runs past its time limit
 (doc/verification.rst, Formal proofs).
+
+`make coverage` builds a second binary in build/cov with Verilator line and
+user coverage, runs the `make test` list on it with the same seeds and
+plusargs, merges the per-test data with verilator_coverage and prints a
+per-unit table of lines and branches and the count of every cover point
+(doc/verification.rst, Coverage). It fails below 90% of the RTL's lines or
+branches, on a cover point that was not hit, and on any line of the coverage
+data that it cannot parse.
 
 ## Measured results
 
@@ -113,6 +122,11 @@ corner their liberty files give.
 | `make formal` | every proof passes | 10 full proofs pass | `make formal` |
 | wall time of `make formal`, 8 cores | | 72 s | `make formal` |
 | wall time of `make lint test elab mutants` in a clean clone, 8 cores | about 30 minutes | 516 s (mutants 176 s), measured with the 30-row mutant table | `.ci/run` |
+| RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1433 of 1435) | `make coverage` |
+| RTL branches hit, after the exclusions | at least 90% | 99.1% (1513 of 1526) | `make coverage` |
+| test plan cover points hit | every point | 53 of 59, 1 excluded as unreachable, 5 not hit | `make coverage` |
+| wall time of the coverage tests and report, 4 jobs on a shared machine at a load of about 25 | about 10 minutes with the build, 8 cores | 1191 s | `make coverage` |
+| wall time of the coverage build, 3 jobs on the same shared machine | | 26 min | `make coverage` |
 
 ## Accuracy
 
@@ -212,8 +226,9 @@ weighs far more than in a full frame.
   high. The platform's Verilog model of them has other pins, so no
   simulation covers that connection.
 - The review's case for finding 2 is run (`top_feat_lr_stall`,
-  `top_feat_lr_stall_row_end`), but the ports cannot show that both lanes
-  waited at a row end together, and no test counts idle slots at row starts.
+  `top_feat_lr_stall_row_end`). The ports cannot show that both lanes waited
+  at a row end together, so a cover point in cnk_post counts it in `make
+  coverage`. No test counts idle slots at row starts.
 - Some of the older all-feature top tests run on random texture where
   uniqueness rejects most pixels (`top_feat_all_r128`,
   `top_feat_lr_stall_row_end`) or every valid pixel has one or two confidence
@@ -241,7 +256,6 @@ weighs far more than in a full frame.
   as a signed index and elaborated the reads of drain entries 128 to 191 as
   undefined. cnk_sel_rwin now reads the window through an unsigned net. The
   earlier `make synth` figures come from a netlist with that fault.
-- Coverage collection is not set up.
 - The formal proofs are full proofs by k-induction, but some run on
   harnesses that bound the descriptor (the post proofs at 16 to 24 pixels and
   at most 12 rows) and that turn the descriptor check, the ECC counters, the
@@ -254,6 +268,22 @@ weighs far more than in a full frame.
 - The stop proof takes the watchdog expiry and the abort where cnk_safe sees
   them, one combinational step after the APB access phase for the abort,
   not at the APB port.
+- `make coverage` fails on five cover points that no test hits. The
+  top-level testbench has no flip target in the right rectifier's or the
+  selection's RAM, so ECC sources 1 and 4 get no single or double flip at the
+  top level. The write DMA's own point `c_third_row_waits` is hit by no test.
+- The figures of `make coverage` come from one full run and a rerun of
+  `top_feat_lr_stall_row_end` on a rebuilt binary, after the row-end wait
+  point in cnk_post was widened from the row's last pixel (never seen in any
+  test) to its last R columns (24 hits in that test). The RTL lines did not
+  change between the two builds.
+- The coverage build and run were timed only on a machine shared with other
+  builds, so whether `make coverage` fits its 10 minutes on 8 quiet cores is
+  not known.
+- The job phase of an error event in the cover points is taken from the AXI
+  ports, and the read and write phase needs a read burst outstanding or
+  presented in the event's cycle. A job between two source row reads counts
+  as write only.
 - The top-level testbench observes five internal nets of cnk_top (start,
   descriptor, queue pop, status push and status entry), and the ECC tests
   flip bits through fixed instance paths.
@@ -289,6 +319,7 @@ weighs far more than in a full frame.
 | dv/model | bit-exact reference model, floating-point SGM, scene generator and their self-checks |
 | dv/tests | test lists, generators, the performance and accuracy reports, scene parameters in dv/tests/cases |
 | dv/mutants | mutant table, draw script, runner, the reset miter proofs and the elaboration check |
+| dv/coverage | coverage build configuration, cover point bindings, exclusions and the coverage report |
 | doc/ | specification, architecture, verification plan, design review |
 | syn/ | elaboration check, unit timing flow, whole-engine synthesis with macro tiling and its SDC |
 | sw/ | register header and driver |
