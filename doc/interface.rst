@@ -354,8 +354,10 @@ only, reads as zero; the write itself is the action, whatever the data).
      - bit 0 set clears every ECC counter
 
 The ECC sources are 0 left line cache, 1 right line cache, 2 cost line
-buffers, 3 path buffer and row minimum, 4 selection storage, 5 disparity
-rows, 6 left mesh node rows, 7 right mesh node rows and 8 histogram bins. The counters count since reset or the last clear, over all jobs.
+buffers, 3 path buffer and row minimum, 4 selection, 5 disparity rows, 6 left
+mesh node rows, 7 right mesh node rows and 8 histogram bins. The selection
+keeps its windows and delay lines in flops and has no RAM, so the counters of
+source 4 always read zero. The counters count since reset or the last clear, over all jobs.
 
 Each RAM word is stored as one or more SECDED granules, each with its own
 Hsiao code. A read counts one corrected error for every granule with a

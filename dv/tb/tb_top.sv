@@ -49,7 +49,7 @@ module tb_top;
   // Bits flipped in a stored word, below the narrowest data width (9)
   localparam int FLIP_BIT_SINGLE = 3;
   localparam int FLIP_BIT_SECOND = 6;
-  localparam int FLIP_TARGETS = 9;
+  localparam int FLIP_TARGETS = 10;
 
   localparam logic [2:0] AXI_SIZE_16 = 3'd4;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
@@ -1010,6 +1010,7 @@ module tb_top;
       6: return "mesh node RAM (left, granule 0)";
       7: return "mesh node RAM (right, granule 0)";
       8: return "histogram bins (granule 0)";
+      9: return "rect line cache (right, bank 0)";
       default: return "unknown";
     endcase
   endfunction
@@ -1022,6 +1023,7 @@ module tb_top;
       6: return ECC_MESH_L;
       7: return ECC_MESH_R;
       8: return ECC_HIST;
+      9: return ECC_RECT_R;
       default: return ECC_POST;
     endcase
   endfunction
@@ -1065,6 +1067,11 @@ module tb_top;
         addr = int'(u_dut.u_mesh_right.u_nodes.u_ram.i_addr);
       end
       8: hist_flip_port(req, we, addr);
+      9: begin
+        req  = u_dut.u_rect_right.u_cache.g_bank[0].u_bank.i_req;
+        we   = u_dut.u_rect_right.u_cache.g_bank[0].u_bank.i_we;
+        addr = int'(u_dut.u_rect_right.u_cache.g_bank[0].u_bank.i_addr);
+      end
       default: begin
         req  = u_dut.u_post.u_rows.g_granule[0].u_ram.i_req;
         we   = u_dut.u_post.u_rows.g_granule[0].u_ram.i_we;
@@ -1107,6 +1114,7 @@ module tb_top;
       6: u_dut.u_mesh_left.u_nodes.u_ram.u_ram.flip_bit(addr, bit_index);
       7: u_dut.u_mesh_right.u_nodes.u_ram.u_ram.flip_bit(addr, bit_index);
       8: u_dut.u_wdma.u_hist.u_ram.u_ram.flip_bit(addr, bit_index);
+      9: u_dut.u_rect_right.u_cache.g_bank[0].u_bank.u_ram.flip_bit(addr, bit_index);
       default: u_dut.u_post.u_rows.g_granule[0].u_ram.u_ram.flip_bit(addr, bit_index);
     endcase
   endtask

@@ -35,6 +35,8 @@ MESH_SKIPS = {"mesh_l": 2, "mesh_r": 2}
 ECC_ONLY_TARGETS.update(MESH_TARGETS)
 # Histogram bins, also outside the campaign draws
 ECC_ONLY_TARGETS["hist"] = 8
+# Right line cache, bank 0, also outside the campaign draws
+ECC_ONLY_TARGETS["rect_r"] = 9
 
 # Interrupt and status bits
 IRQ_DONE_ERROR = 0x3
@@ -549,6 +551,7 @@ def case_ecc(plan, target, skip=None):
     skips.update(MESH_SKIPS)
     # Counted pixels, one histogram write each
     skips["hist"] = 4 * 128
+    skips["rect_r"] = skips["rect"]
     if skip is not None:
         skips[target] = skip
     single = plan.job(0x80, 128, 16, groups=2)
