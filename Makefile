@@ -106,3 +106,32 @@ synth:
 
 clean:
 	rm -rf $(BUILD)
+
+# Place and route of one block on the ORFS flow, outside CI. The run folder
+# build/pnr/<block> holds every ORFS result, log and report.
+BLOCK ?= rect
+PNR_CORES ?= 4
+PNR_DIR := $(abspath $(BUILD))/pnr/$(BLOCK)
+PNR_FLOW = env MAKEFLAGS= MAKELEVEL= $(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk PNR_ROOT=$(CURDIR) PNR_BLOCK=$(BLOCK) \
+  WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-floorplan pnr-check
+
+pnr:
+	test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must point to the OpenROAD flow"; exit 1; }
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)
+	/usr/bin/time -v -o $(PNR_DIR)/time.txt $(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
+	$(MAKE) pnr-check BLOCK=$(BLOCK)
+
+# Pass or fail of a finished run, with its figures
+pnr-check:
+	$(PYTHON) syn/pnr/check.py $(PNR_DIR) $(BLOCK) | tee $(PNR_DIR)/summary.txt
+
+# Synthesis and floorplan only, to catch a configuration error early
+pnr-floorplan:
+	mkdir -p $(PNR_DIR)
+	$(PNR_FLOW) floorplan > $(PNR_DIR)/floorplan.log 2>&1 || { tail -30 $(PNR_DIR)/floorplan.log; exit 1; }
+	tail -5 $(PNR_DIR)/floorplan.log

@@ -5,7 +5,13 @@
 package cnk_pkg;
 
   // Image and search limits
+  // Layout builds define CNK_LAYOUT_MAX_WIDTH to lay the engine out with
+  // smaller RAMs. Every other build keeps the full width.
+`ifdef CNK_LAYOUT_MAX_WIDTH
+  localparam int unsigned MAX_WIDTH = `CNK_LAYOUT_MAX_WIDTH;
+`else
   localparam int unsigned MAX_WIDTH = 1920;
+`endif
   localparam int unsigned MAX_HEIGHT = 1280;
   localparam int unsigned MIN_WIDTH = 16;
   localparam int unsigned COL_W = 11;

@@ -1,0 +1,79 @@
+# Layout constraints of every make pnr block, times in ps
+set clock_period 2353.0
+set clock_uncertainty 50.0
+
+create_clock -name clk -period $clock_period [get_ports i_clk]
+set_clock_uncertainty $clock_uncertainty [get_clocks clk]
+
+# Port budgets
+# A port between two parts of the engine splits what is left of the cycle
+# after the uncertainty evenly, so the neighbour on the other side of the cut
+# keeps exactly the share that this block is given. The AXI4 and APB4 ports
+# face the SoC and get the same 700 ps as in the whole-engine synthesis.
+set unit_share [expr {($clock_period - $clock_uncertainty) / 2.0}]
+set soc_share 700.0
+
+# Minimum delays are the neighbour's fastest clock-to-output for inputs, and
+# no hold requirement beyond the capture flop's own for outputs
+set input_delay_min 50.0
+set output_delay_min 0.0
+
+set soc_names {
+  i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*
+  o_prdata* o_pready o_pslverr o_irq
+  o_arvalid i_arready o_arid* o_araddr* o_arlen* o_arsize* o_arburst*
+  i_rvalid o_rready i_rid* i_rdata* i_rresp* i_rlast
+  o_awvalid i_awready o_awid* o_awaddr* o_awlen* o_awsize* o_awburst*
+  o_wvalid i_wready o_wdata* o_wstrb* o_wlast
+  i_bvalid o_bready i_bid* i_bresp*
+}
+set soc_inputs {}
+set soc_outputs {}
+set soc_port_names [dict create]
+foreach name $soc_names {
+  foreach port [get_ports -quiet $name] {
+    dict set soc_port_names [get_property $port full_name] 1
+    if {[get_property $port direction] eq "input"} {
+      lappend soc_inputs $port
+    } else {
+      lappend soc_outputs $port
+    }
+  }
+}
+
+# The reset is synchronous and comes from the engine's reset flop, so it is
+# timed like any other input between units. The first timing repair that can
+# touch it runs after placement has buffered its tree, and the floorplan
+# repair only sizes cells.
+set unit_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {![dict exists $soc_port_names [get_property $port full_name]]} {
+    lappend unit_inputs $port
+  }
+}
+set unit_outputs {}
+foreach port [all_outputs] {
+  if {![dict exists $soc_port_names [get_property $port full_name]]} {
+    lappend unit_outputs $port
+  }
+}
+
+if {[llength $unit_inputs] > 0} {
+  set_input_delay -max $unit_share -clock clk $unit_inputs
+  set_input_delay -min $input_delay_min -clock clk $unit_inputs
+}
+if {[llength $unit_outputs] > 0} {
+  set_output_delay -max $unit_share -clock clk $unit_outputs
+  set_output_delay -min $output_delay_min -clock clk $unit_outputs
+}
+if {[llength $soc_inputs] > 0} {
+  set_input_delay -max $soc_share -clock clk $soc_inputs
+  set_input_delay -min $input_delay_min -clock clk $soc_inputs
+}
+if {[llength $soc_outputs] > 0} {
+  set_output_delay -max $soc_share -clock clk $soc_outputs
+  set_output_delay -min $output_delay_min -clock clk $soc_outputs
+}
+
+set_input_transition 40.0 [all_inputs -no_clocks]
+set_load 2.0 [all_outputs]
