@@ -27,18 +27,45 @@ set soc_names {
   o_wvalid i_wready o_wdata* o_wstrb* o_wlast
   i_bvalid o_bready i_bid* i_bresp*
 }
-set soc_inputs {}
-set soc_outputs {}
-set soc_port_names [dict create]
-foreach name $soc_names {
-  foreach port [get_ports -quiet $name] {
-    dict set soc_port_names [get_property $port full_name] 1
-    if {[get_property $port direction] eq "input"} {
-      lappend soc_inputs $port
-    } else {
-      lappend soc_outputs $port
+
+# Ports of a block cut out of a unit that face that unit's own flops. An input
+# is driven by a register of the unit, at most a small mux or compare after
+# it, and an output is captured by a register of the unit. Both get 400 ps,
+# which covers the clock-to-output, those few gates and a wire across the unit.
+set local_share 400.0
+set local_names [dict create cnk_sgm_upper {
+  i_wr_req i_wr_bank i_wr_addr i_wr_capture
+  i_min_wr_req i_min_wr_addr i_min_wr_lane
+  i_valid i_has_prev i_has_next i_group i_group_next
+  i_p1 i_first i_cost i_p2 i_min i_bound_check
+  i_sum_valid i_sum_lane i_sum_first_group i_sum_last_group
+  o_min_data
+}]
+
+proc port_classes {names} {
+  set inputs {}
+  set outputs {}
+  foreach name $names {
+    foreach port [get_ports -quiet $name] {
+      if {[get_property $port direction] eq "input"} {
+        lappend inputs $port
+      } else {
+        lappend outputs $port
+      }
     }
   }
+  return [list $inputs $outputs]
+}
+
+lassign [port_classes $soc_names] soc_inputs soc_outputs
+set local_inputs {}
+set local_outputs {}
+if {[dict exists $local_names $::env(DESIGN_NAME)]} {
+  lassign [port_classes [dict get $local_names $::env(DESIGN_NAME)]] local_inputs local_outputs
+}
+set classed_port_names [dict create]
+foreach port [concat $soc_inputs $soc_outputs $local_inputs $local_outputs] {
+  dict set classed_port_names [get_property $port full_name] 1
 }
 
 # The reset is synchronous and comes from the engine's reset flop, so it is
@@ -47,13 +74,13 @@ foreach name $soc_names {
 # repair only sizes cells.
 set unit_inputs {}
 foreach port [all_inputs -no_clocks] {
-  if {![dict exists $soc_port_names [get_property $port full_name]]} {
+  if {![dict exists $classed_port_names [get_property $port full_name]]} {
     lappend unit_inputs $port
   }
 }
 set unit_outputs {}
 foreach port [all_outputs] {
-  if {![dict exists $soc_port_names [get_property $port full_name]]} {
+  if {![dict exists $classed_port_names [get_property $port full_name]]} {
     lappend unit_outputs $port
   }
 }
@@ -65,6 +92,14 @@ if {[llength $unit_inputs] > 0} {
 if {[llength $unit_outputs] > 0} {
   set_output_delay -max $unit_share -clock clk $unit_outputs
   set_output_delay -min $output_delay_min -clock clk $unit_outputs
+}
+if {[llength $local_inputs] > 0} {
+  set_input_delay -max $local_share -clock clk $local_inputs
+  set_input_delay -min $input_delay_min -clock clk $local_inputs
+}
+if {[llength $local_outputs] > 0} {
+  set_output_delay -max $local_share -clock clk $local_outputs
+  set_output_delay -min $output_delay_min -clock clk $local_outputs
 }
 if {[llength $soc_inputs] > 0} {
   set_input_delay -max $soc_share -clock clk $soc_inputs
