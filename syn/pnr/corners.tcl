@@ -11,7 +11,8 @@ foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {[$master isBlock]} {
     incr macros
-  } elseif {![$master isFiller] && [$master getType] ne "CORE_WELLTAP"} {
+  } elseif {![$master isFiller] && ![string match "*WELLTAP*" [$master getType]]
+            && ![string match "ENDCAP*" [$master getType]]} {
     incr cells
   }
 }
