@@ -33,14 +33,14 @@ set soc_names {
 # it, and an output is captured by a register of the unit. Both get 400 ps,
 # which covers the clock-to-output, those few gates and a wire across the unit.
 set local_share 400.0
-set local_names [dict create cnk_sgm_upper {
-  i_wr_req i_wr_bank i_wr_addr i_wr_capture
-  i_min_wr_req i_min_wr_addr i_min_wr_lane
-  i_valid i_has_prev i_has_next i_group i_group_next
-  i_p1 i_first i_cost i_p2 i_min i_bound_check
-  i_sum_valid i_sum_lane i_sum_first_group i_sum_last_group
-  o_min_data
-}]
+set local_names [dict create \
+  cnk_sgm_pbuf {
+    i_wr_req i_wr_bank i_wr_addr i_wr_data
+    i_min_wr_req i_min_wr_addr i_min_wr_data o_min_data
+  } \
+  cnk_sgm_path {
+    i_valid i_has_prev i_has_next i_p1 i_first i_cost i_p2 i_min i_bound_check
+  }]
 
 proc port_classes {names} {
   set inputs {}

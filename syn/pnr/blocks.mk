@@ -6,12 +6,16 @@ rect_LISTS := rtl/common/common.f rtl/rect/rect.f
 rect_MACROS := fakeram7_256x32
 rect_UTILIZATION := 40
 
-# One upper aggregation path with its path buffer (syn/pnr/cnk_sgm_upper.sv)
-sgm_upper_TOP := cnk_sgm_upper
-sgm_upper_LISTS := rtl/common/common.f rtl/sgm/sgm.f
-sgm_upper_EXTRA := syn/pnr/cnk_sgm_upper.sv
-sgm_upper_MACROS := fakeram7_256x256 fakeram7_256x32
-sgm_upper_UTILIZATION := 45
+# Path buffer of one upper aggregation path
+sgm_pbuf_TOP := cnk_sgm_pbuf
+sgm_pbuf_LISTS := rtl/common/common.f rtl/sgm/sgm.f
+sgm_pbuf_MACROS := fakeram7_256x256 fakeram7_256x32
+sgm_pbuf_UTILIZATION := 45
+
+# Recurrence of one aggregation path
+sgm_path_TOP := cnk_sgm_path
+sgm_path_LISTS := rtl/common/common.f rtl/sgm/sgm.f
+sgm_path_UTILIZATION := 55
 
 # Registers and descriptor queue
 csr_TOP := cnk_csr

@@ -16,7 +16,7 @@ export DESIGN_NICKNAME = $(PNR_BLOCK)
 # Sources in file-list order, the macro tiling and its black boxes last
 export VERILOG_FILES = \
   $(foreach list,$($(PNR_BLOCK)_LISTS),$(addprefix $(PNR_ROOT)/,$(shell cat $(PNR_ROOT)/$(list)))) \
-  $(addprefix $(PNR_ROOT)/,rtl/common/cnk_ram_tiles.sv syn/fakeram7_bb.sv $($(PNR_BLOCK)_EXTRA))
+  $(addprefix $(PNR_ROOT)/,rtl/common/cnk_ram_tiles.sv syn/fakeram7_bb.sv)
 export VERILOG_DEFINES = -D CNK_RAM_MACROS -D CNK_LAYOUT_MAX_WIDTH=$(PNR_MAX_WIDTH)
 export SDC_FILE = $(PNR_ROOT)/syn/pnr/block.sdc
 
