@@ -9,14 +9,34 @@ set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 # A port between two parts of the engine splits what is left of the cycle
 # after the uncertainty evenly, so the neighbour on the other side of the cut
 # keeps exactly the share that this block is given. The AXI4 and APB4 ports
-# face the SoC and get the same 700 ps as in the whole-engine synthesis.
+# face the SoC and leave it the same 700 ps as the whole-engine synthesis.
 set unit_share [expr {($clock_period - $clock_uncertainty) / 2.0}]
 set soc_share 700.0
 
-# Minimum delays are the neighbour's fastest clock-to-output for inputs, and
-# no hold requirement beyond the capture flop's own for outputs
-set input_delay_min 50.0
-set output_delay_min 0.0
+# Every neighbour sits on a clock tree like this block's own, but a port
+# delay is counted from the ideal clock edge while the block's flops see the
+# propagated tree. Each input delay is therefore raised and each output delay
+# lowered by the insertion delay that a block's tree has at the slow corner
+# (the first cnk_rect layout measured about 460 ps to its flops). The hold
+# side counts on half of that, about the fast corner's tree, and on the
+# neighbour's fastest clock-to-output of 50 ps.
+set tree_delay_max 400.0
+set tree_delay_min 200.0
+set clock_to_output_min 50.0
+
+proc input_delays {ports share} {
+  if {[llength $ports] > 0} {
+    set_input_delay -max [expr {$share + $::tree_delay_max}] -clock clk $ports
+    set_input_delay -min [expr {$::clock_to_output_min + $::tree_delay_min}] -clock clk $ports
+  }
+}
+
+proc output_delays {ports share} {
+  if {[llength $ports] > 0} {
+    set_output_delay -max [expr {$share - $::tree_delay_max}] -clock clk $ports
+    set_output_delay -min [expr {-$::tree_delay_min}] -clock clk $ports
+  }
+}
 
 set soc_names {
   i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*
@@ -30,8 +50,9 @@ set soc_names {
 
 # Ports of a block cut out of a unit that face that unit's own flops. An input
 # is driven by a register of the unit, at most a small mux or compare after
-# it, and an output is captured by a register of the unit. Both get 400 ps,
-# which covers the clock-to-output, those few gates and a wire across the unit.
+# it, and an output is captured by a register of the unit. The unit's side
+# gets 400 ps, which covers the clock-to-output, those few gates and a wire
+# across the unit.
 set local_share 400.0
 set local_names [dict create \
   cnk_sgm_pbuf {
@@ -85,30 +106,12 @@ foreach port [all_outputs] {
   }
 }
 
-if {[llength $unit_inputs] > 0} {
-  set_input_delay -max $unit_share -clock clk $unit_inputs
-  set_input_delay -min $input_delay_min -clock clk $unit_inputs
-}
-if {[llength $unit_outputs] > 0} {
-  set_output_delay -max $unit_share -clock clk $unit_outputs
-  set_output_delay -min $output_delay_min -clock clk $unit_outputs
-}
-if {[llength $local_inputs] > 0} {
-  set_input_delay -max $local_share -clock clk $local_inputs
-  set_input_delay -min $input_delay_min -clock clk $local_inputs
-}
-if {[llength $local_outputs] > 0} {
-  set_output_delay -max $local_share -clock clk $local_outputs
-  set_output_delay -min $output_delay_min -clock clk $local_outputs
-}
-if {[llength $soc_inputs] > 0} {
-  set_input_delay -max $soc_share -clock clk $soc_inputs
-  set_input_delay -min $input_delay_min -clock clk $soc_inputs
-}
-if {[llength $soc_outputs] > 0} {
-  set_output_delay -max $soc_share -clock clk $soc_outputs
-  set_output_delay -min $output_delay_min -clock clk $soc_outputs
-}
+input_delays $unit_inputs $unit_share
+output_delays $unit_outputs $unit_share
+input_delays $local_inputs $local_share
+output_delays $local_outputs $local_share
+input_delays $soc_inputs $soc_share
+output_delays $soc_outputs $soc_share
 
 set_input_transition 40.0 [all_inputs -no_clocks]
 set_load 2.0 [all_outputs]
