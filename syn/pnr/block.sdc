@@ -1,8 +1,10 @@
 # Layout constraints of every make pnr block, times in ps
-set clock_period 2353.0
+# The flow hands ABC the period it finds on a "set clk_period" line, so the
+# name must stay.
+set clk_period 2353.0
 set clock_uncertainty 50.0
 
-create_clock -name clk -period $clock_period [get_ports i_clk]
+create_clock -name clk -period $clk_period [get_ports i_clk]
 set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 
 # Port budgets
@@ -10,7 +12,7 @@ set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 # after the uncertainty evenly, so the neighbour on the other side of the cut
 # keeps exactly the share that this block is given. The AXI4 and APB4 ports
 # face the SoC and leave it the same 700 ps as the whole-engine synthesis.
-set unit_share [expr {($clock_period - $clock_uncertainty) / 2.0}]
+set unit_share [expr {($clk_period - $clock_uncertainty) / 2.0}]
 set soc_share 700.0
 
 # Every neighbour sits on a clock tree like this block's own, but a port
