@@ -363,17 +363,70 @@ and has no meaning until the clock tree is built.
 With ``SYNTH_JOBS=3`` a ``make synth`` run took 12 min 47 s of wall time on
 an 8-core machine, and its largest process peaked at 3.7 GB.
 
-``make pnr`` will take the engine unit by unit, every block from one config
-and the one SDC. A whole-engine layout is out of reach at 1.3 million cells,
-since 60,000 cells already take 18 GB. A smaller ``MAX_WIDTH`` would shrink
-the RAM depths and little else, because the big units owe their size to the
-64-disparity datapath, the 192-column winner windows and the per-lane post
-buffers, none of which depend on the width. ``cnk_csr``, ``cnk_safe``,
-``cnk_rdma`` and ``cnk_rect`` are below 40,000 cells at full size and go
-whole. ``cnk_dsi``, ``cnk_sgm``, ``cnk_post``, ``cnk_wdma``, ``cnk_cost``,
-``cnk_mesh`` and ``cnk_sel`` are above it and have to be split below the unit
-level. Their submodule sizes have not been measured, and ``cnk_dsi`` may not
-split below 40,000 cells without changes to its RTL.
+``make pnr BLOCK=<name>`` lays out one block with the OpenROAD flow scripts
+on ASAP7, from synthesis to detailed route, in its own run folder under
+``build/pnr``. Every block uses the same ORFS configuration
+(``syn/pnr/config.mk``) and the same constraints (``syn/pnr/block.sdc``), and
+a small table (``syn/pnr/blocks.mk``) gives each block its top module, file
+lists, macros and core utilization. The layout is signed off at both corners
+of the platform, the slow one (SS, 0.63 V, 100 C) for setup and the fast one
+(FF, 0.77 V, 25 C) for hold, with the fakeram macros at their one liberty view
+in both. ``syn/pnr/check.py`` then fails the run on a missing report or
+figure, any unrouted net, any router violation and any negative setup or hold
+slack.
+
+A whole-engine layout is out of reach at 1.3 million cells, since 60,000
+cells already take 18 GB. The layout builds are therefore made at a reduced
+image width. ``MAX_WIDTH`` in ``cnk_pkg`` stays 1920 in every other build, and
+the layout flow sets it to 512 through the define ``CNK_LAYOUT_MAX_WIDTH``. We
+chose 512 because every depth derived from the width is then a power of two
+and tiles exactly onto 256-word macros. The line cache of ``cnk_rect`` becomes
+40 ``fakeram7_256x32`` (four banks of 512 words by 156 bits), and the path
+buffer of one upper path becomes 18 ``fakeram7_256x256`` with two
+``fakeram7_256x32`` for its row minimum. At 640 or 320 the depths are not
+powers of two, the tiling rule picks ``fakeram7_128x64``, and one path buffer
+would need 165 macros. The width changes the RAM depths and a few address
+widths, and almost nothing else, so a smaller width would not make a block
+much smaller. At 512 the lint tools warn that ``cnk_sgm`` and ``cnk_post_fill``
+truncate a column number to a RAM address. This is expected, because a column
+never reaches ``MAX_WIDTH``, and it only concerns the layout builds.
+
+The macros are placed by ``syn/pnr/macro_place.tcl`` in rows along the bottom
+and top edges of the core, 6 um apart so that the pins on each macro's left
+edge can escape, and the standard cells fill the band between the rows. The
+flow's own macro placer ran for more than 15 minutes on the 40 line cache
+macros without a result and was stopped, while the rows take seconds and give
+a predictable floorplan.
+
+Port delays follow where a block sits in the engine. A port between two units
+splits the cycle after the 50 ps uncertainty evenly, 1151.5 ps on each side,
+so the neighbour keeps the same share as the block. The AXI4 and APB4 ports
+leave the SoC 700 ps, as in ``make synth``. A port delay counts from the ideal
+clock edge, while the block's flops see its propagated clock tree, and the
+neighbour's flops see a tree of their own. Each input delay is therefore
+raised, and each output delay lowered, by 400 ps, about the insertion delay
+of a block's tree at the slow corner (the first ``cnk_rect`` layout measured
+about 460 ps). A port between two units then has 1551.5 ps of input delay or
+751.5 ps of output delay. For hold, an input arrives at the earliest 250 ps
+after the edge (50 ps clock-to-output on a tree of 200 ps at the fast
+corner), and an output must not change before 200 ps. The reset is
+synchronous and is timed like any other input, because the first timing
+repair that can touch it runs after placement has buffered its tree.
+
+Units above about 60,000 cells are laid out in parts cut at a submodule
+boundary. One upper path of ``cnk_sgm`` with its path buffer and minimum tree
+came to 61,514 cells in the flow's synthesis at the layout width, so
+``cnk_sgm`` is cut one level lower, into the path buffer (``cnk_sgm_pbuf``,
+block ``sgm_pbuf``) and the recurrence (``cnk_sgm_path``, block
+``sgm_path``). For the ports of these blocks that come from ``cnk_sgm``
+registers, or go to them, the rest of ``cnk_sgm`` keeps 400 ps, which covers
+the clock-to-output, a small mux or compare and a wire across the unit. The ports on the path from the
+buffer's read register through the group mux into the recurrence, and those
+that carry the request from ``cnk_dsi``, get the even split. ``cnk_dsi``,
+``cnk_post``, ``cnk_wdma``, ``cnk_cost``, ``cnk_mesh`` and ``cnk_sel`` have not
+been cut yet, and their submodule sizes have not been measured. ``cnk_dsi``
+may not split below 60,000 cells without changes to its RTL. The results are
+in the README (Layout).
 
 Budget of a 1920x32 job at 192 levels
 -------------------------------------

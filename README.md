@@ -39,7 +39,7 @@ with the test that covers each finding.
 | uniqueness test, parabolic sub-pixel fit through a pipelined divider, confidence codes | built |
 | right-view winners along the diagonal, left-right check, 3x3 median | built |
 | every array above 4,096 bits on ASAP7 fakeram macros, whole-engine synthesis and timing | built (`make synth`) |
-| place and route | not started |
+| place and route of single blocks at a reduced width | built (`make pnr`), see Layout |
 
 ## Running
 
@@ -53,6 +53,7 @@ make perf                     # strip performance and the derived frame rate
 make accuracy                 # bad pixels and float SGM agreement of the model on the scene set
 make timing                   # every unit alone on ASAP7, slow corner, RAMs as black boxes
 make synth                    # the whole engine on ASAP7 with the RAMs on macros (not in CI)
+make pnr BLOCK=rect           # place and route of one block at the layout width (not in CI)
 ```
 
 `make test` builds one Verilator binary that holds the top-level testbench
@@ -102,6 +103,37 @@ corner their liberty files give.
 | `make test` | every test passes | 336 passed, 1 known failure (`post_features_ecc_single_bits`) | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 25 killed, 3 equivalent by proof, 2 waived | `make mutants` |
 | wall time of `make lint test elab mutants` in a clean clone, 8 cores | about 30 minutes | 516 s (mutants 176 s) | `.ci/run` |
+
+### Layout
+
+`make pnr BLOCK=<name>` takes one block through the OpenROAD flow scripts on
+ASAP7, from synthesis to detailed route and the final report, and
+syn/pnr/check.py then reads the reports. The run fails on a missing report or
+figure, an unrouted net, a router violation, or negative setup or hold slack
+at the slow (WC) or fast (BC) corner. The clock is 2353 ps and the port
+delays are described in doc/architecture.rst (Synthesis and layout). The
+blocks are laid out at a width of 512 pixels (`MAX_WIDTH`, set only by the
+layout flow through `CNK_LAYOUT_MAX_WIDTH`), because at 512 every
+width-derived RAM depth is a power of two that tiles onto 256-word macros and
+each block fits one layout run of about 40,000 cells in 24 GB. All other
+builds keep 1920. The flow runs on 4 cores (`PNR_CORES`), and wall time and
+peak memory are those of the whole flow as /usr/bin/time reports them.
+
+| block (`make pnr BLOCK=`) | cells | macros | core area, um2 | utilization | setup slack WC, BC | hold slack WC, BC | router DRC | wall time | peak memory |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `rect` | in progress | 40 | | | | | | | |
+
+Blocks that have not been laid out:
+
+- `sgm_pbuf` (cnk_sgm_pbuf, 28,000 standard cells and 20 macros after
+  synthesis) and `sgm_path` (cnk_sgm_path, 28,215 cells) have passed
+  synthesis and floorplan (`make pnr-floorplan`) but not yet a full layout,
+  because only one layout runs at a time on the build machine.
+- `csr`, `safe` and `rdma` are in the block table and have not been run, for
+  lack of time.
+- cnk_dsi, cnk_post, cnk_wdma, cnk_cost, cnk_mesh and cnk_sel are above one
+  layout run and have not been cut into blocks. Of cnk_sgm, the left path,
+  the sums and the row-minimum selection between the paths are in no block.
 
 ## Accuracy
 
@@ -163,17 +195,27 @@ weighs far more than in a full frame.
 - The path-cost bound assertion in cnk_sgm is switched off for the rest of a
   job once one of its RAM reads is uncorrectable, because the corrupted minimum
   makes the recurrence meaningless. Such a job reports ``CORRUPT``.
-- No place and route has been run. `make synth` times the macros at their
-  only (typical) corner, leaves hold to the clock tree (the worst hold slack
-  before it is -9 ps, from an input port into a cnk_rdma flop) and uses ASAP7
-  cells that the flow's platform configuration excludes. The synthesized
-  netlist has not been simulated. At 1.32 million cells the engine will go
-  through `make pnr` unit by unit from one config and SDC. cnk_csr, cnk_safe,
-  cnk_rdma and cnk_rect are below 40,000 cells. cnk_dsi (419k), cnk_sgm
-  (233k), cnk_post (111k), cnk_wdma (99k), cnk_cost (87k), cnk_mesh (85k) and
-  cnk_sel (82k) are above it at any width and must be split below the unit
-  level, and cnk_dsi may need RTL changes for that (doc/architecture.rst,
+- Place and route covers single blocks at the layout width of 512 (see
+  Layout), and only the blocks in its table have been run. `make synth` times
+  the macros at their only (typical) corner, leaves hold to the clock tree
+  (the worst hold slack before it is -9 ps, from an input port into a cnk_rdma
+  flop) and uses ASAP7 cells that the flow's platform configuration excludes.
+  Neither the synthesized nor a routed netlist has been simulated, so the
+  gate-level test from X is not set up. cnk_dsi (419k cells at full size),
+  cnk_post (111k), cnk_wdma (99k), cnk_cost (87k), cnk_mesh (85k) and cnk_sel
+  (82k) are above the size of one layout run and have not been cut into
+  blocks, and cnk_dsi may need RTL changes for that (doc/architecture.rst,
   Synthesis and layout).
+- The fakeram macros have one liberty view, so the layout times them with
+  their typical figures at both corners. The platform's fast-corner library of
+  simple cells is a later release than its slow-corner one, and OpenSTA warns
+  that some arcs of the half adder, XOR and XNOR cells in the former have no
+  match in the latter (STA-1111). Those arcs may go untimed at the fast
+  corner, which has not been examined further.
+- At the layout width, Verilator and slang warn that cnk_sgm and
+  cnk_post_fill truncate a column number to a RAM address. Columns stay below
+  `MAX_WIDTH`, so the truncation is harmless, and `make lint` runs at the full
+  width only.
 - The unit timing figures of cnk_dsi, cnk_mesh, cnk_rdma, cnk_wdma, cnk_csr
   and cnk_safe come from runs before the RAM granule change and the new
   features. Those units changed little or not at all, and `make synth` times
@@ -232,5 +274,5 @@ weighs far more than in a full frame.
 | dv/tests | test lists, generators, the performance and accuracy reports, scene parameters in dv/tests/cases |
 | dv/mutants | mutant table, draw script, runner and the reset miter proofs |
 | doc/ | specification, architecture, verification plan, design review |
-| syn/ | elaboration check, unit timing flow, whole-engine synthesis with macro tiling and its SDC |
+| syn/ | elaboration check, unit timing flow, whole-engine synthesis with macro tiling and its SDC, and in syn/pnr the layout flow (one ORFS config, one SDC, the block table, the macro rows and the report check) |
 | sw/ | register header and driver |
