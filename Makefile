@@ -38,6 +38,7 @@ help:
 	@echo "make accuracy bad pixels and float SGM agreement of the model on the scene set"
 	@echo "make timing ASAP7 slow-corner timing of each unit alone (make timing-<unit> for one)"
 	@echo "make synth  whole-engine synthesis with the RAMs on macros, and its timing (not in CI)"
+	@echo "make pnr BLOCK=rect  place and route of one block of syn/pnr/blocks.mk at the layout width (not in CI)"
 
 # Lint
 lint: lint-verilator lint-slang
