@@ -1,0 +1,119 @@
+# Layout constraints of every make pnr block, times in ps
+# The flow hands ABC the period it finds on a "set clk_period" line, so the
+# name must stay.
+set clk_period 2353.0
+set clock_uncertainty 50.0
+
+create_clock -name clk -period $clk_period [get_ports i_clk]
+set_clock_uncertainty $clock_uncertainty [get_clocks clk]
+
+# Port budgets
+# A port between two parts of the engine splits what is left of the cycle
+# after the uncertainty evenly, so the neighbour on the other side of the cut
+# keeps exactly the share that this block is given. The AXI4 and APB4 ports
+# face the SoC and leave it the same 700 ps as the whole-engine synthesis.
+set unit_share [expr {($clk_period - $clock_uncertainty) / 2.0}]
+set soc_share 700.0
+
+# Every neighbour sits on a clock tree like this block's own, but a port
+# delay is counted from the ideal clock edge while the block's flops see the
+# propagated tree. Each input delay is therefore raised and each output delay
+# lowered by the insertion delay that a block's tree has at the slow corner
+# (the first cnk_rect layout measured about 460 ps to its flops). The hold
+# side counts on half of that, about the fast corner's tree, and on the
+# neighbour's fastest clock-to-output of 50 ps.
+set tree_delay_max 400.0
+set tree_delay_min 200.0
+set clock_to_output_min 50.0
+
+proc input_delays {ports share} {
+  if {[llength $ports] > 0} {
+    set_input_delay -max [expr {$share + $::tree_delay_max}] -clock clk $ports
+    set_input_delay -min [expr {$::clock_to_output_min + $::tree_delay_min}] -clock clk $ports
+  }
+}
+
+proc output_delays {ports share} {
+  if {[llength $ports] > 0} {
+    set_output_delay -max [expr {$share - $::tree_delay_max}] -clock clk $ports
+    set_output_delay -min [expr {-$::tree_delay_min}] -clock clk $ports
+  }
+}
+
+set soc_names {
+  i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*
+  o_prdata* o_pready o_pslverr o_irq
+  o_arvalid i_arready o_arid* o_araddr* o_arlen* o_arsize* o_arburst*
+  i_rvalid o_rready i_rid* i_rdata* i_rresp* i_rlast
+  o_awvalid i_awready o_awid* o_awaddr* o_awlen* o_awsize* o_awburst*
+  o_wvalid i_wready o_wdata* o_wstrb* o_wlast
+  i_bvalid o_bready i_bid* i_bresp*
+}
+
+# Ports of a block cut out of a unit that face that unit's own flops. An input
+# is driven by a register of the unit, at most a small mux or compare after
+# it, and an output is captured by a register of the unit. The unit's side
+# gets 400 ps, which covers the clock-to-output, those few gates and a wire
+# across the unit.
+set local_share 400.0
+set local_names [dict create \
+  cnk_sgm_pbuf {
+    i_wr_req i_wr_bank i_wr_addr i_wr_data
+    i_min_wr_req i_min_wr_addr i_min_wr_data o_min_data
+  } \
+  cnk_sgm_path {
+    i_valid i_has_prev i_has_next i_p1 i_first i_cost i_p2 i_min i_bound_check
+  }]
+
+proc port_classes {names} {
+  set inputs {}
+  set outputs {}
+  foreach name $names {
+    foreach port [get_ports -quiet $name] {
+      if {[get_property $port direction] eq "input"} {
+        lappend inputs $port
+      } else {
+        lappend outputs $port
+      }
+    }
+  }
+  return [list $inputs $outputs]
+}
+
+lassign [port_classes $soc_names] soc_inputs soc_outputs
+set local_inputs {}
+set local_outputs {}
+if {[dict exists $local_names $::env(DESIGN_NAME)]} {
+  lassign [port_classes [dict get $local_names $::env(DESIGN_NAME)]] local_inputs local_outputs
+}
+set classed_port_names [dict create]
+foreach port [concat $soc_inputs $soc_outputs $local_inputs $local_outputs] {
+  dict set classed_port_names [get_property $port full_name] 1
+}
+
+# The reset is synchronous and comes from the engine's reset flop, so it is
+# timed like any other input between units. The first timing repair that can
+# touch it runs after placement has buffered its tree, and the floorplan
+# repair only sizes cells.
+set unit_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {![dict exists $classed_port_names [get_property $port full_name]]} {
+    lappend unit_inputs $port
+  }
+}
+set unit_outputs {}
+foreach port [all_outputs] {
+  if {![dict exists $classed_port_names [get_property $port full_name]]} {
+    lappend unit_outputs $port
+  }
+}
+
+input_delays $unit_inputs $unit_share
+output_delays $unit_outputs $unit_share
+input_delays $local_inputs $local_share
+output_delays $local_outputs $local_share
+input_delays $soc_inputs $soc_share
+output_delays $soc_outputs $soc_share
+
+set_input_transition 40.0 [all_inputs -no_clocks]
+set_load 2.0 [all_outputs]
