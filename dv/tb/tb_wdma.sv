@@ -21,6 +21,12 @@ module tb_wdma;
     int unsigned invalid_pct;
     bit single_bin;
     int unsigned min_outstanding;
+    bit one_row_at_a_time;
+    int unsigned open_min;
+    int unsigned open_max;
+    int unsigned stall_min;
+    int unsigned stall_max;
+    bit expect_row_pileup;
   } job_cfg_t;
 
   typedef struct {
@@ -131,6 +137,14 @@ module tb_wdma;
   longint unsigned pixels_sent;
   longint unsigned first_pixel_cycle;
   longint unsigned last_pixel_cycle;
+
+  // Map rows completed on the W channel
+  localparam int unsigned PIXELS_PER_BEAT = cnk_wdma_pkg::PIXELS_PER_BEAT;
+  burst_t aw_accepted[$];
+  int unsigned w_bursts_unmatched;
+  int unsigned row_beats_written[MAX_ROWS];
+  int unsigned rows_written;
+  int unsigned held_row_starts;
 
   cnk_wdma #(
       .OUTSTANDING(WRITE_LIMIT)
@@ -349,6 +363,12 @@ module tb_wdma;
     cfg.invalid_pct = 20;
     cfg.single_bin = 1'b0;
     cfg.min_outstanding = 0;
+    cfg.one_row_at_a_time = 1'b0;
+    cfg.open_min = 0;
+    cfg.open_max = 0;
+    cfg.stall_min = 0;
+    cfg.stall_max = 0;
+    cfg.expect_row_pileup = 1'b0;
     error_base = 0;
     error_size = 0;
     error_resp = AXI_RESP_OKAY;
@@ -405,6 +425,17 @@ module tb_wdma;
         error_resp = AXI_RESP_DECERR;
       end
       "mem_checks": default_cfg(16, 1);
+      "row_pileup": begin
+        default_cfg(16, 120);
+        cfg.one_row_at_a_time = 1'b1;
+        cfg.wr_lat_max = 40;
+        cfg.ready_pct = 70;
+        cfg.open_min = 10;
+        cfg.open_max = 60;
+        cfg.stall_min = 40;
+        cfg.stall_max = 300;
+        cfg.expect_row_pileup = 1'b1;
+      end
       "hist_flip": begin
         default_cfg(256, 4);
         cfg.wr_lat_max = 60;
@@ -467,9 +498,9 @@ module tb_wdma;
         end
         if (!opix_valid || opix_ready) begin
           while (active_rows.size() < 2 && next_row_to_start < cfg.height &&
-                 (active_rows.size() == 0 || random_range(
+                 (active_rows.size() == 0 || (!cfg.one_row_at_a_time && random_range(
               1, 100
-          ) <= 10)) begin
+          ) <= 10))) begin
             active_rows.push_back(next_row_to_start);
             next_row_to_start++;
           end
@@ -518,6 +549,37 @@ module tb_wdma;
     end
   end
 
+  // A held pixel of a new row's first beat counts when two rows sent before it
+  // are still incomplete on the W channel. W bursts follow their AW order, so
+  // each completed W burst is matched to the oldest AW not yet matched.
+  always @(posedge clk) begin
+    if (selected && rst_n && producing) begin
+      if (opix_valid && !opix_ready && int'(opix.col) < PIXELS_PER_BEAT &&
+          rows_finished >= rows_written + 2) begin
+        held_row_starts++;
+      end
+
+      if (awvalid && awready) begin
+        aw_accepted.push_back('{addr: longint'(awaddr), beats: int'(awlen) + 1});
+      end
+      if (wvalid && wready && wlast) w_bursts_unmatched++;
+      while (w_bursts_unmatched != 0 && aw_accepted.size() != 0) begin
+        burst_t burst;
+        burst = aw_accepted.pop_front();
+        w_bursts_unmatched--;
+        if (burst.addr >= cfg.map_base &&
+            burst.addr < cfg.map_base + longint'(cfg.height) * cfg.map_stride) begin
+          int unsigned row;
+          row = int'((burst.addr - cfg.map_base) / cfg.map_stride);
+          if (row < MAX_ROWS) begin
+            row_beats_written[row] += burst.beats;
+            if (row_beats_written[row] == cfg.width / PIXELS_PER_BEAT) rows_written++;
+          end
+        end
+      end
+    end
+  end
+
   /* verilator lint_on BLKSEQ */
 
   // Watchdog
@@ -554,9 +616,17 @@ module tb_wdma;
     first_error_addr = '1;
     stop_seen = 1'b0;
     pixels_sent = 0;
+    aw_accepted.delete();
+    w_bursts_unmatched = 0;
+    for (int unsigned row = 0; row < MAX_ROWS; row++) row_beats_written[row] = 0;
+    rows_written = 0;
+    held_row_starts = 0;
     u_mem.clear_errors();
     if (error_size != 0) u_mem.add_error(error_base, error_size, error_resp);
     u_mem.configure(0, 0, cfg.wr_lat_min, cfg.wr_lat_max, cfg.ready_pct, test_seed);
+    if (cfg.stall_max != 0) begin
+      u_mem.configure_write_stalls(cfg.open_min, cfg.open_max, cfg.stall_min, cfg.stall_max);
+    end
     u_mem.clear_statistics();
     set_descriptor();
     pulse_start();
@@ -660,6 +730,16 @@ module tb_wdma;
            ));
     end
     check_memory();
+    if (cfg.expect_row_pileup) begin
+      if (rows_written != cfg.height) begin
+        fail($sformatf("W channel completed %0d of %0d rows", rows_written, cfg.height));
+      end
+      if (held_row_starts == 0) begin
+        fail("no new row was held back behind two rows still being written");
+      end
+      $display("wdma test=%s: %0d cycles with a new row held behind two unwritten rows",
+               test_name, held_row_starts);
+    end
     $display("wdma test=%s: %0d pixels in %0d cycles, %0d bursts, max writes outstanding %0d",
              test_name, pixels_sent, last_pixel_cycle - first_pixel_cycle + 1, u_mem.write_bursts,
              u_mem.max_writes_outstanding);
