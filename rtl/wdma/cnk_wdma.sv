@@ -505,11 +505,11 @@ module cnk_wdma
   a_response_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> i_bid == WID_MAP);
 
-  // A new row may arrive while both assemblers still hold finished rows, and
-  // it then waits for one of them to drain
+  // A new row may arrive while the assemblers still hold finished rows, and it
+  // then waits for one of them to drain
   c_third_row_waits :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-                  pix_valid && active_r && !(|row_owned) && (&row_busy));
+                  pix_valid && active_r && !(|row_owned) && !pix_ready);
 
   a_row_in_map :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

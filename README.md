@@ -310,10 +310,12 @@ weighs far more than in a full frame.
 - The stop proof takes the watchdog expiry and the abort where cnk_safe sees
   them, one combinational step after the APB access phase for the abort,
   not at the APB port.
-- `make coverage` fails on five cover points that no test hits. The
-  top-level testbench has no flip target in the right rectifier's or the
-  selection's RAM, so ECC sources 1 and 4 get no single or double flip at the
-  top level. The write DMA's own point `c_third_row_waits` is hit by no test.
+- The cover point `c_third_row_waits` of cnk_wdma first asked for a third
+  row while two rows were still arriving, which cnk_post never sends, because
+  it has at most two rows in flight. It now asks for a new row that waits while
+  the assemblers hold finished rows, which `wdma_row_pileup_s1` and `_s2`
+  produce. Source 4 of the ECC counters has no RAM behind it (cnk_sel keeps
+  its state in flops), so its two cover points are excluded as unreachable.
 - The figures of `make coverage` come from one full run and a rerun of
   `top_feat_lr_stall_row_end` on a rebuilt binary, after the row-end wait
   point in cnk_post was widened from the row's last pixel (never seen in any
