@@ -607,6 +607,15 @@ columns that the row before it wrote in the same job. A proof needs an
 invariant over the whole buffer memory and the job's column schedule, which
 the reset miter does not state.
 
+Row 38 (cnk_ram_tiles) turns the test for the 256x34 macro shape into its
+negation. It was proved equivalent by comparing the elaborated netlists while
+no RAM of the engine used a shape that comes later in the chain of shape
+tests. The mesh node RAM now tiles onto fakeram7_64x28, and the fault sends it
+to the 256x34 branch, so four modules of the netlist differ. cnk_ram_tiles is
+read only by synthesis, and no simulation test can see the fault. The row is
+marked ``survivor`` until a bench of cnk_ram_tiles with simulation models of
+the macros exists.
+
 Row 43 (cnk_sel_rwin) shifts a level of 1 instead of 0 into the window entry
 that moves in, whose found flag is clear. The miter top
 ``dv/mutants/equiv/cnk_rwin_groups_gate.sv`` holds the descriptor between

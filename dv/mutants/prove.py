@@ -23,7 +23,8 @@ SUFFIX = "_mutant"
 # Views of the engine that only synthesis reads, for rows proved by elaboration:
 # the defines and the sources added to the product's file list
 ELAB_VIEWS = {
-    "macros": (["SYNTHESIS", "CNK_RAM_MACROS"], ["rtl/common/cnk_ram_tiles.sv", "syn/fakeram7_bb.sv"]),
+    "macros": (["SYNTHESIS", "CNK_RAM_MACROS"],
+               ["rtl/common/cnk_ram_tiles.sv", "rtl/common/cnk_ram_2p_tiles.sv", "syn/fakeram7_bb.sv"]),
 }
 elab_lock = threading.Lock()
 elab_original = {}

@@ -281,14 +281,18 @@ weighs far more than in a full frame.
   case. The feature test generator counts such fits and finds none.
 - Mutant row 31 (cnk_sgm_pbuf, a clear that no longer cancels a path buffer
   write) survives its test and has no proof. It is marked `survivor` in the
-  table, so `make mutants` reports it without failing. We believe it cannot be
+  table, so `make mutants` reports it without failing, like row 38 below. We believe it cannot be
   seen, because the next job writes every column before it reads it
   (doc/verification.rst, Mutants, Survivors). Rows 1 and 19 carry the two
   waivers.
 - Mutant rows 34, 38 and 42 lie in the macro view of cnk_ram_1p and
-  cnk_ram_tiles, which only synthesis reads. They are equivalent for the
-  engine's own RAM sizes, shown by comparing the elaborated netlists, and can
-  change a RAM of another size.
+  cnk_ram_tiles, which only synthesis reads. Rows 34 and 42 are equivalent for
+  the engine's own RAM sizes, shown by comparing the elaborated netlists. Row
+  38 was equivalent in the same way until the mesh node RAM started to use
+  fakeram7_64x28 macros. Its fault now sends that RAM to the 256x34 branch,
+  and no simulation test reads cnk_ram_tiles, so it survives and is marked
+  `survivor`. A bench of cnk_ram_tiles with simulation models of the macros
+  would kill it.
 - The second mutant draw left out rtl/mesh and rtl/wdma/cnk_wdma_hist.sv,
   which were being rewritten. Rows 21 and 30 were relocated by hand after
   cnk_post_fill moved.
