@@ -39,7 +39,7 @@ with the test that covers each finding.
 | uniqueness test, parabolic sub-pixel fit through a pipelined divider, confidence codes | built |
 | right-view winners along the diagonal, left-right check, 3x3 median | built |
 | every array above 4,096 bits on ASAP7 fakeram macros, whole-engine synthesis and timing | built (`make synth`) |
-| place and route of single blocks at a reduced width | built (`make pnr`), see Layout |
+| place and route of single blocks at a reduced width | flow built (`make pnr`), no block finished, see Layout |
 
 ## Running
 
@@ -115,16 +115,19 @@ delays are described in doc/architecture.rst (Synthesis and layout). The
 blocks are laid out at a width of 512 pixels (`MAX_WIDTH`, set only by the
 layout flow through `CNK_LAYOUT_MAX_WIDTH`), because at 512 every
 width-derived RAM depth is a power of two that tiles onto 256-word macros and
-each block fits one layout run of about 40,000 cells in 24 GB. All other
-builds keep 1920. The flow runs on 4 cores (`PNR_CORES`), and wall time and
-peak memory are those of the whole flow as /usr/bin/time reports them.
+each block stays near 40,000 cells. All other builds keep 1920. The flow runs
+on 4 cores (`PNR_CORES`), and wall time and peak memory are those of the whole
+flow as /usr/bin/time reports them.
 
-| block (`make pnr BLOCK=`) | cells | macros | core area, um2 | utilization | setup slack WC, BC | hold slack WC, BC | router DRC | wall time | peak memory |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `rect` | in progress | 40 | | | | | | | |
+No block has completed `make pnr` yet, so the table of results (cells,
+macros, core area, utilization, worst setup and hold slack at WC and BC,
+router DRC count, wall time and peak memory, each from `make pnr BLOCK=<name>`)
+has no rows. Blocks that have not been laid out:
 
-Blocks that have not been laid out:
-
+- `rect` (cnk_rect, 40,116 standard cells and 40 fakeram7_256x32 after
+  synthesis, 47,771 um2 of core at 40% utilization). The first run was still
+  in detailed route when this was written, and it used an earlier SDC without
+  the tree delay, so it cannot pass (see Known issues).
 - `sgm_pbuf` (cnk_sgm_pbuf, 28,000 standard cells and 20 macros after
   synthesis) and `sgm_path` (cnk_sgm_path, 28,215 cells) have passed
   synthesis and floorplan (`make pnr-floorplan`) but not yet a full layout,
@@ -212,6 +215,14 @@ weighs far more than in a full frame.
   that some arcs of the half adder, XOR and XNOR cells in the former have no
   match in the latter (STA-1111). Those arcs may go untimed at the fast
   corner, which has not been examined further.
+- The first `make pnr BLOCK=rect` run counted every port delay from the ideal
+  clock edge without the clock tree's insertion delay (about 460 ps at the
+  slow corner). Its outputs lost that time, the o_ecc popcount missed setup by
+  123 ps after global route, and its inputs took about 7,000 hold buffers
+  after clock tree synthesis. The synthesis of that run also gave ABC no clock
+  period. Both are fixed in syn/pnr/block.sdc, and the block has to be run
+  again. The detailed router of that run passed 16 GB of resident memory
+  (17.6 GB at 60% of its first iteration), on a machine with 24 GB.
 - At the layout width, Verilator and slang warn that cnk_sgm and
   cnk_post_fill truncate a column number to a RAM address. Columns stay below
   `MAX_WIDTH`, so the truncation is harmless, and `make lint` runs at the full
