@@ -222,7 +222,8 @@ weighs far more than in a full frame.
   after clock tree synthesis. The synthesis of that run also gave ABC no clock
   period. Both are fixed in syn/pnr/block.sdc, and the block has to be run
   again. The detailed router of that run passed 16 GB of resident memory
-  (17.6 GB at 60% of its first iteration), on a machine with 24 GB.
+  (20.1 GB in its second iteration, with about 10,000 violations left after
+  the first), on a machine with 24 GB.
 - At the layout width, Verilator and slang warn that cnk_sgm and
   cnk_post_fill truncate a column number to a RAM address. Columns stay below
   `MAX_WIDTH`, so the truncation is harmless, and `make lint` runs at the full
