@@ -154,8 +154,8 @@ has no rows. Blocks that have not been laid out:
   earlier SDC that counted port delays from the ideal clock edge and gave ABC
   no clock period. It reached detailed route with a worst setup slack of
   -123 ps after global route (on `o_ecc`) and about 7,000 hold buffers on the
-  inputs, and its router passed 20 GB in the first iteration with about
-  10,000 violations left. It was stopped there, because it could not pass and
+  inputs, and its router passed 20 GB in its second iteration, with about
+  10,000 violations left after the first. It was stopped there, because it could not pass and
   the machine needed the memory. The SDC is fixed, and `make pnr BLOCK=rect`
   with it is the second attempt, not yet run.
 - `sgm_pbuf` (cnk_sgm_pbuf, 28,000 standard cells and 20 macros after
@@ -255,7 +255,7 @@ weighs far more than in a full frame.
   period. Both are fixed in syn/pnr/block.sdc, and the block has to be run
   again. The detailed router of that run passed 16 GB of resident memory
   (20.1 GB in its second iteration, with about 10,000 violations left after
-  the first), on a machine with 24 GB.
+  the first), on a machine with 24 GB, and the run was stopped there.
 - At the layout width, Verilator and slang warn that cnk_sgm and
   cnk_post_fill truncate a column number to a RAM address. Columns stay below
   `MAX_WIDTH`, so the truncation is harmless, and `make lint` runs at the full
