@@ -1028,6 +1028,12 @@ each row removes and fails on a row that removes nothing.
      - unreachable: with both neighbours of k* valid, the lowest-disparity tie
        rule makes S(k* - 1) > S(k*) and S(k* + 1) >= S(k*), so den is at
        least 1
+   * - cover points ``ecc.g_source[4].u_source.c_single`` and ``c_double``
+     - whole points
+     - 0
+     - 0
+     - unreachable: source 4 belongs to cnk_sel, which holds no RAM and ties
+       its ECC events to zero
 
 Cover points
 ~~~~~~~~~~~~
@@ -1094,9 +1100,9 @@ it has one point.
    * - single and double flip of every ECC source, a loop over
        ``ECC_SOURCES``, counted in top-level runs only
      - ``cnk_cover_ecc_source`` in cnk_safe
-     - hit for sources 0, 2, 3 and 5, not hit for source 1 (right rectifier)
-       and source 4 (selection), which the top-level testbench has no flip
-       target for
+     - hit for every source but 4, source 1 by ``err_ecc_rect_r``; the two
+       points of source 4 are excluded as unreachable, because cnk_sel holds
+       no RAM
    * - descriptor push refused by a full queue
      - ``cnk_cover_queue`` in cnk_csr_desc_queue
      - hit
@@ -1107,8 +1113,10 @@ it has one point.
        ``top_feat_lr_stall_row_end``
      - ``c_lr_wait_row_end_both_lanes`` at the end of cnk_post
      - hit 24 times in that test
-   * - a new row waits for one of two busy assemblers (written with the write
-       DMA)
+   * - a new row waits while the assemblers hold finished rows (written with
+       the write DMA)
      - ``c_third_row_waits`` in cnk_wdma
-     - not hit in any test
+     - hit by ``wdma_row_pileup_s1`` and ``wdma_row_pileup_s2``. The point
+       first asked for a third row while two rows were still arriving, which
+       cnk_post never sends
 
