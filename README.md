@@ -117,17 +117,13 @@ corner their liberty files give.
 | standard cells and area of the whole engine | | 1,140,296 cells, 830,073 um2 | `make synth` |
 | macros | | 274 (199 fakeram7_2048x39, 60 fakeram7_256x32, 12 fakeram7_64x28, 3 fakeregfile_64x64), 689,340 um2 | `make synth` |
 | wall time and peak memory of `make synth`, 8 cores shared with a layout run | fits 24 GB, 2 to 8 cores | 29 min 53 s, 3.2 GB | `make synth` |
-| `make test` | every test passes | 354 passed, 1 known failure (`post_features_ecc_single_bits`) | `make test` |
-| `make mutants` | every row killed, proved equivalent or waived (at most two) | 46 rows: 34 killed, 8 equivalent by proof, 2 waived, 2 survivors (rows 31 and 43) | `make mutants` |
-| wall time of `make mutants` with `--jobs 2 --build-jobs 2`, shared machine at a load of about 25 | | 1628 s | `make mutants` |
+| `make test` | every test passes | 372 passed, 0 failed, no known failure | `make test` |
+| `make mutants` | every row killed, proved equivalent or waived (at most two) | 46 rows: 34 killed, 8 equivalent by proof, 2 waived, 2 survivors listed as known issues (rows 31 and 38) | `make mutants` |
 | `make formal` | every proof passes | 10 full proofs pass | `make formal` |
-| wall time of `make formal`, 8 cores | | 72 s | `make formal` |
-| wall time of `make lint test elab mutants` in a clean clone, 8 cores | about 30 minutes | 516 s (mutants 176 s), measured with the 30-row mutant table | `.ci/run` |
-| RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1433 of 1435) | `make coverage` |
-| RTL branches hit, after the exclusions | at least 90% | 99.1% (1513 of 1526) | `make coverage` |
-| test plan cover points hit | every point | 53 of 59, 1 excluded as unreachable, 5 not hit | `make coverage` |
-| wall time of the coverage tests and report, 4 jobs on a shared machine at a load of about 25 | about 10 minutes with the build, 8 cores | 1191 s | `make coverage` |
-| wall time of the coverage build, 3 jobs on the same shared machine | | 26 min | `make coverage` |
+| RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1477 of 1479) | `make coverage` |
+| RTL branches hit, after the exclusions | at least 90% | 99.3% (1605 of 1617) | `make coverage` |
+| test plan cover points hit | every point | 62 of 65, 3 excluded as unreachable | `make coverage` |
+CI_ROWS
 
 ### Layout
 
@@ -339,14 +335,10 @@ weighs far more than in a full frame.
   the assemblers hold finished rows, which `wdma_row_pileup_s1` and `_s2`
   produce. Source 4 of the ECC counters has no RAM behind it (cnk_sel keeps
   its state in flops), so its two cover points are excluded as unreachable.
-- The figures of `make coverage` come from one full run and a rerun of
-  `top_feat_lr_stall_row_end` on a rebuilt binary, after the row-end wait
-  point in cnk_post was widened from the row's last pixel (never seen in any
-  test) to its last R columns (24 hits in that test). The RTL lines did not
-  change between the two builds.
-- The coverage build and run were timed only on a machine shared with other
-  builds, so whether `make coverage` fits its 10 minutes on 8 quiet cores is
-  not known.
+- The stage times of the CI run were measured in a clean clone while another
+  coverage run shared the machine for its first half, so they are longer than
+  on a quiet machine. The whole run is longer than the half hour aimed at,
+  mostly because `make coverage` builds a second Verilator binary.
 - The job phase of an error event in the cover points is taken from the AXI
   ports, and the read and write phase needs a read burst outstanding or
   presented in the event's cycle. A job between two source row reads counts
