@@ -648,8 +648,8 @@ The last ``make mutants`` run, in the clean-clone CI run on 8 cores (four
 rows at once), took 358 s. It killed 34 rows and proved 8 equivalent (rows 10,
 25, 27, 39, 43 and 45 by miter, rows 34 and 42 by elaboration). Rows 1 and 19
 survived with their waivers, and rows 31 and 38 survived as known issues.
-``dv/mutants/results.tsv`` holds an outcome table of an earlier run, written
-by ``run.py``.
+``dv/mutants/results.tsv`` holds the outcome table of that run, written by
+``run.py``.
 
 Formal proofs
 -------------
