@@ -123,7 +123,7 @@ corner their liberty files give.
 | RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1477 of 1479) | `make coverage` |
 | RTL branches hit, after the exclusions | at least 90% | 99.3% (1605 of 1617) | `make coverage` |
 | test plan cover points hit | every point | 62 of 65, 3 excluded as unreachable | `make coverage` |
-CI_ROWS
+| wall time of `.ci/run` (`make lint test elab mutants coverage formal`) in a clean clone with an empty HOME, 8 cores | about 30 minutes | 2230 s, of which mutants 358 s, the coverage tests and report 335 s and formal 38 s | `.ci/run` |
 
 ### Layout
 
@@ -335,10 +335,10 @@ weighs far more than in a full frame.
   the assemblers hold finished rows, which `wdma_row_pileup_s1` and `_s2`
   produce. Source 4 of the ECC counters has no RAM behind it (cnk_sel keeps
   its state in flops), so its two cover points are excluded as unreachable.
-- The stage times of the CI run were measured in a clean clone while another
-  coverage run shared the machine for its first half, so they are longer than
-  on a quiet machine. The whole run is longer than the half hour aimed at,
-  mostly because `make coverage` builds a second Verilator binary.
+- The CI run took 2230 s, longer than the half hour aimed at, mostly because
+  `make coverage` builds a second Verilator binary. Another coverage run
+  shared the machine for the first half of that run, so the figure is higher
+  than on a quiet machine.
 - The job phase of an error event in the cover points is taken from the AXI
   ports, and the read and write phase needs a read burst outstanding or
   presented in the event's cycle. A job between two source row reads counts
