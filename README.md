@@ -147,13 +147,8 @@ has no rows. Blocks that have not been laid out:
 
 - `rect` (cnk_rect, 40,116 standard cells and 40 fakeram7_256x32 after
   synthesis, 47,771 um2 of core at 40% utilization). The first run used an
-  earlier SDC that counted port delays from the ideal clock edge and gave ABC
-  no clock period. It reached detailed route with a worst setup slack of
-  -123 ps after global route (on `o_ecc`) and about 7,000 hold buffers on the
-  inputs, and its router passed 20 GB in its second iteration, with about
-  10,000 violations left after the first. It was stopped there, because it could not pass and
-  the machine needed the memory. The SDC is fixed, and `make pnr BLOCK=rect`
-  with it is the second attempt, not yet run.
+  SDC that has since been fixed, and it was stopped in detailed route (see
+  Known issues). The second attempt with the fixed SDC has not run.
 - `sgm_pbuf` (cnk_sgm_pbuf, 28,000 standard cells and 20 macros after
   synthesis) and `sgm_path` (cnk_sgm_path, 28,215 cells) have passed
   synthesis and floorplan (`make pnr-floorplan`) but not yet a full layout,
