@@ -3,9 +3,16 @@
 # name must stay.
 set clk_period 2353.0
 set clock_uncertainty 50.0
+# A hold check compares two edges of the same clock cycle, so cycle jitter
+# does not enter it; its margin only covers the spread of the propagated
+# tree that the timer does not see. The first cnk_rect layout used the setup
+# figure for hold too and placed about 7,000 hold buffers, mostly between
+# flops on the same clock leaf.
+set hold_uncertainty 20.0
 
 create_clock -name clk -period $clk_period [get_ports i_clk]
-set_clock_uncertainty $clock_uncertainty [get_clocks clk]
+set_clock_uncertainty -setup $clock_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 
 # Port budgets
 # A port between two parts of the engine splits what is left of the cycle
