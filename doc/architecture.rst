@@ -566,8 +566,8 @@ synthesis.
      - 0
    * - cnk_sgm
      - 1
-     - 233,208
-     - 581,363
+     - 233,046
+     - 581,368
      - 165
    * - cnk_post
      - 1
@@ -616,8 +616,8 @@ synthesis.
      - 0
 
 The figures are per copy and the area includes the macros. The cell counts and
-areas are those of Yosys, before the resizer. In all the engine has 1,140,296
-standard cells and 274 macros (689,340 um2 of the 830,073 um2 total). The
+areas are those of Yosys, before the resizer. In all the engine has 1,140,134
+standard cells and 274 macros (689,340 um2 of the 830,078 um2 total). The
 worst setup slack is +204 ps, on the chip enable of path buffer macros in
 ``cnk_sgm``. Its register holds the write enable of one bank, and because the
 three upper paths write the same bank in the same cycle, synthesis merges
@@ -625,11 +625,9 @@ their three copies into one flop with 64 loads. The worst hold slack before
 the clock tree is -9 ps, from an input port straight into a ``cnk_rdma`` flop,
 and has no meaning until the clock tree is built.
 
-With ``SYNTH_JOBS=3`` the last ``make synth`` run took 29 min 53 s of wall
-time on an 8-core machine that was running a layout and several simulations at
-the same time, and its largest process peaked at 3.2 GB. An earlier run on a
-quiet machine took 12 min 47 s. The last run is of the tree before the
-``cnk_sgm`` clear fix, which adds three reset terms to the path stages.
+With ``SYNTH_JOBS=3`` the last ``make synth`` run took 13 min 56 s of wall
+time on an 8-core machine that was running a layout at the same time, and its
+largest process peaked at 3.2 GB.
 
 ``make pnr BLOCK=<name>`` lays out one block with the OpenROAD flow scripts
 on ASAP7, from synthesis to detailed route, in its own run folder under

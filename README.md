@@ -114,9 +114,9 @@ corner their liberty files give.
 | worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +1201 ps, +861 ps | `make timing-rdma`, `make timing-wdma` |
 | worst setup slack, cnk_csr, cnk_safe | 0 or more | +309 ps, +807 ps | `make timing-csr`, `make timing-safe` |
 | worst setup slack of the whole engine, RAMs on macros | 0 or more | +204 ps | `make synth` |
-| standard cells and area of the whole engine | | 1,140,296 cells, 830,073 um2 | `make synth` |
+| standard cells and area of the whole engine | | 1,140,134 cells, 830,078 um2 | `make synth` |
 | macros | | 274 (199 fakeram7_2048x39, 60 fakeram7_256x32, 12 fakeram7_64x28, 3 fakeregfile_64x64), 689,340 um2 | `make synth` |
-| wall time and peak memory of `make synth`, 8 cores shared with a layout run | fits 24 GB, 2 to 8 cores | 29 min 53 s, 3.2 GB | `make synth` |
+| wall time and peak memory of `make synth`, 8 cores shared with a layout run | fits 24 GB, 2 to 8 cores | 13 min 56 s, 3.2 GB | `make synth` |
 | `make test` | every test passes | 372 passed, 0 failed, no known failure | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 46 rows: 34 killed, 8 equivalent by proof, 2 waived, 2 survivors listed as known issues (rows 31 and 38) | `make mutants` |
 | `make formal` | every proof passes | 10 full proofs pass | `make formal` |
@@ -255,9 +255,6 @@ weighs far more than in a full frame.
   and cnk_safe come from runs before the RAM granule change and the new
   features. Those units changed little or not at all, and `make synth` times
   them again as part of the whole engine.
-- The whole-engine `make synth` figures come from a run of the tree before
-  the cnk_sgm clear fix (three stage valid flags that now also clear), which
-  was not synthesized again.
 - cnk_post keeps about 17 kbit of per-lane queues in flops (each array below
   4,096 bits). The pending queue of the left-right check is 256 deep where
   about 200 places are used at 192 levels.
