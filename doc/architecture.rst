@@ -629,6 +629,82 @@ With ``SYNTH_JOBS=3`` the last ``make synth`` run took 13 min 56 s of wall
 time on an 8-core machine that was running a layout at the same time, and its
 largest process peaked at 3.2 GB.
 
+Each unit is also timed alone with ``make timing-<unit>``. The unit is
+synthesized with Yosys onto the same slow-corner cells, every RAM stays a black
+box whose read data arrives 500 ps after the clock, and OpenSTA times the
+netlist at 2353 ps with 500 ps of input and output delay on every port
+(``syn/unit.sdc``). The table gives the figures of the 1.0 tree, each from its
+own ``make timing-<unit>`` run. The cell counts differ a little from those
+above, because here the RAMs are black boxes and are not tiled onto macros.
+Path ends are named by the flop output in the flattened netlist unless they
+are marked as a port, and two start points are flops whose names synthesis
+did not keep. The largest run, ``cnk_dsi``, took 12 minutes on the shared
+8-core machine and peaked at 2.3 GB of memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - standard cells
+     - worst setup slack, ps
+     - worst path starts at
+     - worst path ends at
+   * - cnk_dsi
+     - 419,253
+     - +474.3
+     - port ``i_desc[524]``
+     - ``g_leaf[3].u_pe.blend_r[15]``
+   * - cnk_sgm
+     - 231,249
+     - +566.0
+     - ``ctrl_p[2]``
+     - ``g_path[1].u_path.best_r[441]``
+   * - cnk_post
+     - 111,327
+     - +601.4
+     - a flop without a name
+     - ``g_fill[0].u_fill.u_lr.u_pending.entry_r[102][7]``
+   * - cnk_cost
+     - 86,760
+     - +414.8
+     - port ``i_desc[551]``
+     - ``g_lane[1].u_lane.u_fetch_right.u_queue.entry_r[1][432]``
+   * - cnk_sel
+     - 82,097
+     - +366.2
+     - port ``i_desc[548]``
+     - ``u_second.u_argmin.stage1_r[158]``
+   * - cnk_wdma
+     - 56,597
+     - +860.7
+     - ``g_row[0].u_row.i_map_stride[1]``
+     - ``g_row[0].u_row.product_r[27]``
+   * - cnk_rect
+     - 35,929
+     - +888.3
+     - a flop without a name
+     - ``u_window.need_r[0]``
+   * - cnk_csr
+     - 31,528
+     - +336.4
+     - ``u_desc_queue.check_slot_r[0]``
+     - ``u_desc_queue.u_check.s1_base_end_r[65]``
+   * - cnk_mesh
+     - 13,756
+     - +891.5
+     - ``u_send.node_top_r[18]``
+     - ``u_send.vert_v_r[20]``
+   * - cnk_rdma
+     - 12,705
+     - +1201.0
+     - port ``i_stop_issue``
+     - ``g_stream[1].u_stream.o_burst[16]``
+   * - cnk_safe
+     - 7,777
+     - +748.3
+     - port ``i_abort_tag[0]``
+     - port ``o_stat_entry[128]``
+
 ``make pnr BLOCK=<name>`` lays out one block with the OpenROAD flow scripts
 on ASAP7, from synthesis to detailed route, in its own run folder under
 ``build/pnr``. Every block uses the same ORFS configuration

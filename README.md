@@ -89,7 +89,10 @@ of memory latency and 75% random ready on every channel, counted from the
 first descriptor write to the status push. Unit timing (`make timing-<unit>`)
 is synthesis with Yosys and ASAP7 RVT cells at the slow corner, timed with
 OpenSTA at 2353 ps, before placement, with every RAM as a black box whose
-read data arrives 500 ps after the clock. `make synth` synthesizes every unit
+read data arrives 500 ps after the clock. The cell count and the worst path
+of every unit are listed in Chinook-SGM architecture (Synthesis and layout).
+The figures of `make perf`, `make accuracy` and `make timing` come from runs
+of the 1.0 tree. `make synth` synthesizes every unit
 with its RAMs tiled onto fakeram macros, links the whole engine and times it
 at 2353 ps with separate input and output delays on every port, after the
 platform resizer and before placement. The macros are timed at the one
@@ -106,13 +109,13 @@ corner their liberty files give.
 | read rate per image stream at 850 cycles of latency | 2 B per cycle | 2.20 B per cycle | `make test` (`rdma_bandwidth_s1`) |
 | cycles from an error or abort to its status | at most 4,000 | at most 831 seen | `make test` (`err_` tests) |
 | cycles from an error, watchdog expiry or abort to the last new AR or AW | at most 3 | 3 seen | `make test` (`err_` tests) |
-| worst setup slack, cnk_sgm | 0 or more | +550 ps | `make timing-sgm` |
+| worst setup slack, cnk_sgm | 0 or more | +566 ps | `make timing-sgm` |
 | worst setup slack, cnk_dsi | 0 or more | +474 ps | `make timing-dsi` |
 | worst setup slack, cnk_cost | 0 or more | +415 ps | `make timing-cost` |
-| worst setup slack, cnk_sel, cnk_post | 0 or more | +403 ps, +591 ps | `make timing-sel`, `make timing-post` |
+| worst setup slack, cnk_sel, cnk_post | 0 or more | +366 ps, +601 ps | `make timing-sel`, `make timing-post` |
 | worst setup slack, cnk_rect, cnk_mesh | 0 or more | +888 ps, +892 ps (cnk_mesh 13,756 cells, node RAM as a black box) | `make timing-rect`, `make timing-mesh` |
 | worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +1201 ps, +861 ps | `make timing-rdma`, `make timing-wdma` |
-| worst setup slack, cnk_csr, cnk_safe | 0 or more | +309 ps, +807 ps | `make timing-csr`, `make timing-safe` |
+| worst setup slack, cnk_csr, cnk_safe | 0 or more | +336 ps, +748 ps | `make timing-csr`, `make timing-safe` |
 | worst setup slack of the whole engine, RAMs on macros | 0 or more | +204 ps | `make synth` |
 | standard cells and area of the whole engine | | 1,140,134 cells, 830,078 um2 | `make synth` |
 | macros | | 274 (199 fakeram7_2048x39, 60 fakeram7_256x32, 12 fakeram7_64x28, 3 fakeregfile_64x64), 689,340 um2 | `make synth` |
@@ -204,7 +207,8 @@ algorithm is.
 | bad pixels, textureless box outside the target set | | 21.29% | `make accuracy` |
 | valid share of non-occluded pixels | | 96.97% to 99.99%, 99.34% overall | `make accuracy` |
 | valid pixels within one disparity of the float SGM | at least 99% | 99.97% to 100.00% per scene | `make accuracy` |
-| wall time, two processes, 37 scenes | about 20 minutes | 110 s | `make accuracy` |
+| bad share among valid non-occluded pixels | | 0.00% to 1.59% per scene of the target set, 0.33% over the set | `make accuracy` |
+| wall time, two processes, 37 scenes, 8 cores shared with a layout run and other builds | about 20 minutes | 339 s | `make accuracy` |
 | both figures on the engine's own map, 160x32 at 64 levels | at most 4%, at least 99% | 2.49%, 100.00% | `make test` (`top_accuracy_ci`) |
 
 `top_accuracy_ci` runs one scene of dv/tests/cases/accuracy_ci.json (a
@@ -251,10 +255,6 @@ weighs far more than in a full frame.
   cnk_post_fill truncate a column number to a RAM address. Columns stay below
   `MAX_WIDTH`, so the truncation is harmless, and `make lint` runs at the full
   width only.
-- The unit timing figures of cnk_dsi, cnk_rdma, cnk_csr
-  and cnk_safe come from runs before the RAM granule change and the new
-  features. Those units changed little or not at all, and `make synth` times
-  them again as part of the whole engine.
 - cnk_post keeps about 17 kbit of per-lane queues in flops (each array below
   4,096 bits). The pending queue of the left-right check is 256 deep where
   about 200 places are used at 192 levels.
