@@ -80,8 +80,9 @@ Findings on the plan
      - major
      - The plan states the four-cycle budget.
      - ``sgm_g1_full`` to ``sgm_g3_full`` (one pixel per lane every 6
-       cycles, bit-exact) and ``make timing-sgm`` (the left-path loop has
-       about 1.2 ns of slack before placement); pass
+       cycles, bit-exact) and ``make timing-sgm`` (every register stage of
+       the left-path loop has at least 1.1 ns of slack before placement,
+       read from its netlist with OpenSTA); pass
    * - 7
      - A zooming mesh frees cache rows late, so a read issued 650 cycles
        before the last write response returns in the next job on the same
