@@ -14,10 +14,14 @@ module tb_top;
 
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
   localparam logic [APB_ADDR_W-1:0] REG_FEATURES = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h00C;
   localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h010;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h014;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h018;
   localparam logic [APB_ADDR_W-1:0] REG_ABORT = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_CAUSE = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_CLEAR = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_D_TAG = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_S_ERR_ADDR = 12'h104;
   localparam logic [APB_ADDR_W-1:0] REG_S_CRC_LEFT = 12'h108;
   localparam logic [APB_ADDR_W-1:0] REG_S_CRC_RIGHT = 12'h10C;
@@ -35,6 +39,15 @@ module tb_top;
   localparam logic [APB_DATA_W-1:0] STATUS_IDLE = 32'h0000_0002;
   localparam logic [APB_DATA_W-1:0] S_WORD_VALID = 32'h8000_0000;
   localparam logic [APB_DATA_W-1:0] IRQ_ECC = 32'h0000_0010;
+  localparam logic [APB_DATA_W-1:0] IRQ_ALL = 32'h0000_001F;
+  localparam logic [APB_DATA_W-1:0] IRQ_OVERFLOW = 32'h0000_0008;
+  localparam logic [APB_DATA_W-1:0] IRQ_DONE_ERROR = 32'h0000_0003;
+  localparam logic [APB_DATA_W-1:0] ERR_CAUSE_VALID = 32'h8000_0000;
+
+  // Same-cycle sweeps: delays tried after the STOP release, and the queue depth
+  localparam int unsigned MEET_DELAYS = 16;
+  localparam int unsigned MEET_SETTLE = 64;
+  localparam int unsigned QUEUE_DEPTH = 4;
 
   // Event checks: the longest time from an event to its status, the spec's
   // drain limit, and the spec's bound from an event to the last new AR or AW
@@ -189,6 +202,7 @@ module tb_top;
   logic direct_pwrite;
   logic [APB_ADDR_W-1:0] direct_paddr;
   logic [APB_DATA_W-1:0] direct_pwdata;
+  logic [2:0] direct_pprot;
   logic host_psel;
   logic host_penable;
   logic host_pwrite;
@@ -291,6 +305,13 @@ module tb_top;
   bit quiet_at_access;
   int row_end_stall;
 
+  // Queue pops, status pushes and the last APB access, for the same-cycle sweeps
+  bit meet_armed;
+  longint meet_pops[$];
+  longint meet_pushes[$];
+  longint last_access_cycle;
+  int meet_push_hits;
+
   // Port monitor counters
   int reads_open[READ_IDS];
   int read_bursts_total;
@@ -314,7 +335,7 @@ module tb_top;
   assign apb_paddr = apb_direct ? direct_paddr : host_paddr;
   assign apb_pwdata = apb_direct ? direct_pwdata : host_pwdata;
   assign apb_pstrb = apb_direct ? 4'hF : host_pstrb;
-  assign apb_pprot = apb_direct ? 3'b000 : host_pprot;
+  assign apb_pprot = apb_direct ? direct_pprot : host_pprot;
 
   cnk_top u_dut (
       .i_clk        (clk),
@@ -486,7 +507,12 @@ module tb_top;
     monitor_axi();
     monitor_ecc();
     monitor_jobs();
-    if (apb_psel && apb_penable && apb_pready) quiet_at_access = bus_quiet();
+    if (apb_psel && apb_penable && apb_pready) begin
+      quiet_at_access   = bus_quiet();
+      last_access_cycle = cycle;
+    end
+    if (meet_armed && rst_n && u_dut.head_pop) meet_pops.push_back(cycle);
+    if (meet_armed && rst_n && u_dut.stat_push) meet_pushes.push_back(cycle);
   end
   /* verilator lint_on BLKSEQ */
 
@@ -1671,6 +1697,12 @@ module tb_top;
   //   abort_race <tag> <offset> <crc_left> <crc_right> <crc_map>
   //   w_cycles <addr> <num> <den> <delta>   write S_CYCLES x num / den + delta
   //   ecc_check                       ECC counters against the flips, then clear
+  //   we <addr> <data>                APB write that must get PSLVERR
+  //   rnz <addr> <mask>               APB read that must not be zero under mask
+  //   irq <level>                     o_irq must be at this level two cycles on
+  //   meet <rule> <first tag>         same-cycle sweep, see meet_sweep
+  //   meet_push_full <running tag> <first tag>   see meet_push_full
+  //   meet_push_hits                  at least one of those trials met
   task automatic run_apb_script(string path);
     int fd;
     int fields;
@@ -1794,6 +1826,44 @@ module tb_top;
           fields = 2;
           check_ecc_counters();
         end
+        "we": begin
+          fields = $fscanf(fd, "%h %h", addr, data);
+          if (fields == 2) begin
+            apb_access(1'b1, addr[APB_ADDR_W-1:0], data, read_data, slverr);
+            if (!slverr) fail($sformatf("%s: write of %h to %h got no PSLVERR", path, data, addr));
+          end
+        end
+        "rnz": begin
+          fields = $fscanf(fd, "%h %h", addr, mask);
+          if (fields == 2) begin
+            apb_access(1'b0, addr[APB_ADDR_W-1:0], '0, read_data, slverr);
+            if (slverr) fail($sformatf("%s: read of %h got PSLVERR", path, addr));
+            if ((read_data & mask) == 0)
+              fail($sformatf(
+                   "%s: register %h reads %h, zero under mask %h", path, addr, read_data, mask));
+          end
+        end
+        "irq": begin
+          fields = $fscanf(fd, "%h", data) + 1;
+          // The spec gives o_irq no latency, so two cycles are allowed for it
+          wait_cycles(2);
+          if (fields == 2 && irq !== data[0])
+            fail($sformatf("%s: o_irq %b, expected %b", path, irq, data[0]));
+        end
+        "meet": begin
+          fields = $fscanf(fd, "%s %h", point, data);
+          if (fields == 2) meet_sweep(point, int'(data));
+        end
+        "meet_push_full": begin
+          fields = $fscanf(fd, "%h %h", addr, data);
+          if (fields == 2) meet_push_full(int'(addr), int'(data));
+        end
+        "meet_push_hits": begin
+          fields = 2;
+          $display("[%0d] meet push_full: the end of the job met a write in %0d trials", cycle,
+                   meet_push_hits);
+          if (meet_push_hits == 0) fail("meet push_full: no job ended on a D_PUSH write");
+        end
         default: fields = 0;
       endcase
       if (fields != 2) begin
@@ -1802,6 +1872,213 @@ module tb_top;
       end
     end
     $fclose(fd);
+  endtask
+
+  // Same-cycle rules. Each trial holds descriptors that fail the check (all
+  // staging fields zero but the tag) behind CTRL.STOP, releases STOP and
+  // makes one access a number of cycles later. The outcome must follow from
+  // the order of that access and the queue pops or status pushes seen on the
+  // top-level nets, and the sweep must put the access on such a cycle at
+  // least once.
+  task automatic meet_stage_clear();
+    for (logic [APB_ADDR_W-1:0] addr = REG_STAGE_FIRST; addr <= REG_STAGE_LAST; addr += 4)
+      apb_write(addr, '0);
+  endtask
+
+  task automatic meet_push(input int tag, output logic slverr);
+    logic [APB_DATA_W-1:0] data;
+    job_record job;
+    apb_write(REG_D_TAG, APB_DATA_W'(tag));
+    apb_access(1'b1, REG_D_PUSH, 32'h1, data, slverr);
+    if (!slverr) begin
+      job = job_for_tag(tag);
+      job.expect_status = 1'b1;
+      job.expected_cause = int'(CAUSE_BAD_DESC);
+    end
+  endtask
+
+  task automatic meet_pop(input int tag);
+    poll_status();
+    apb_expect(REG_S_WORD, '1, S_WORD_VALID | (APB_DATA_W'(CAUSE_BAD_DESC) << 8) | APB_DATA_W'(tag),
+               "meet: S_WORD");
+    apb_write(REG_S_POP, 32'h1);
+  endtask
+
+  function automatic int meet_count_before(longint events[$], longint access);
+    int count;
+    count = 0;
+    foreach (events[index]) if (events[index] < access) count++;
+    return count;
+  endfunction
+
+  // Releases STOP, waits delay cycles and makes one access, with the cycle
+  // of its access phase
+  task automatic meet_access(input int delay, input logic [APB_ADDR_W-1:0] addr,
+                             input logic [APB_DATA_W-1:0] value, output logic slverr,
+                             output longint access);
+    logic [APB_DATA_W-1:0] data;
+    meet_pops.delete();
+    meet_pushes.delete();
+    meet_armed = 1'b1;
+    apb_write(REG_CTRL, '0);
+    wait_cycles(delay);
+    apb_access(1'b1, addr, value, data, slverr);
+    access = last_access_cycle;
+    wait_cycles(MEET_SETTLE);
+    meet_armed = 1'b0;
+  endtask
+
+  // D_PUSH into a full queue while a descriptor is taken. A STOP release or
+  // an S_POP lets the take follow in the next cycle, which no APB access can
+  // meet, so the queue is filled behind a running job instead. D_PUSH is then
+  // written every other cycle until one is taken, and the end of the job
+  // meets one of those writes in about half of the trials.
+  task automatic meet_push_full(input int running_tag, input int first_tag);
+    logic slverr;
+    logic [APB_DATA_W-1:0] data;
+    int prior;
+    int writes;
+    int hit;
+    hit = 0;
+    meet_stage_clear();
+    for (int index = 0; index < int'(QUEUE_DEPTH); index++) begin
+      meet_push(first_tag + index, slverr);
+      if (slverr) fail($sformatf("meet push_full: push %0d of %0d refused", index, QUEUE_DEPTH));
+    end
+    apb_write(REG_IRQ_STATUS, IRQ_ALL);
+    apb_write(REG_D_TAG, APB_DATA_W'(first_tag + int'(QUEUE_DEPTH)));
+    meet_pops.delete();
+    meet_armed = 1'b1;
+    writes = 0;
+    do begin
+      apb_access(1'b1, REG_D_PUSH, 32'h1, data, slverr);
+      writes++;
+      prior = meet_count_before(meet_pops, last_access_cycle);
+      if (meet_pops.size() > 0 && meet_pops[0] == last_access_cycle) hit = 1;
+      if (slverr != (prior == 0))
+        fail($sformatf(
+             "meet push_full: D_PUSH at cycle %0d after %0d pops got PSLVERR %b",
+             last_access_cycle,
+             prior,
+             slverr
+             ));
+    end while (slverr && writes < int'(JOB_WAIT_LIMIT / 2));
+    meet_armed = 1'b0;
+    if (!slverr) begin
+      job_record job;
+      job = job_for_tag(first_tag + int'(QUEUE_DEPTH));
+      job.expect_status = 1'b1;
+      job.expected_cause = int'(CAUSE_BAD_DESC);
+    end
+    apb_expect(REG_IRQ_STATUS, IRQ_OVERFLOW, IRQ_OVERFLOW, "meet: OVERFLOW after refused pushes");
+    poll_status();
+    apb_expect(REG_S_WORD, '1, S_WORD_VALID | APB_DATA_W'(running_tag), "meet: S_WORD");
+    apb_write(REG_S_POP, 32'h1);
+    for (int index = 0; index < int'(QUEUE_DEPTH); index++) meet_pop(first_tag + index);
+    if (!slverr) meet_pop(first_tag + int'(QUEUE_DEPTH));
+    apb_write(REG_IRQ_STATUS, IRQ_ALL);
+    apb_write(REG_ERR_CLEAR, 32'h1);
+    meet_push_hits += hit;
+    $display("[%0d] meet push_full: %0d writes, job %0d ended %s", cycle, writes, running_tag,
+             hit ? "on one of them" : "between two of them");
+  endtask
+
+  //   pop_empty  S_POP of an empty queue while a status is pushed
+  //   w1c        IRQ_STATUS write-one-to-clear and a new DONE and ERROR
+  //   err_clear  ERR_CLEAR and a new error entry
+  task automatic meet_sweep(input string rule, input int first_tag);
+    int tag;
+    int hits;
+    int prior;
+    logic slverr;
+    logic expect_refused;
+    longint access;
+    logic [APB_DATA_W-1:0] expected;
+    tag  = first_tag;
+    hits = 0;
+    meet_stage_clear();
+    for (int delay = 0; delay < int'(MEET_DELAYS); delay++) begin
+      apb_write(REG_CTRL, 32'h1);
+      apb_write(REG_IRQ_STATUS, IRQ_ALL);
+      apb_write(REG_ERR_CLEAR, 32'h1);
+      case (rule)
+        "pop_empty": begin
+          meet_push(tag, slverr);
+          meet_access(delay, REG_S_POP, 32'h1, slverr, access);
+          prior = meet_count_before(meet_pushes, access);
+          expect_refused = (prior == 0);
+          if (meet_pushes.size() > 0 && meet_pushes[0] == access) hits++;
+          if (slverr != expect_refused)
+            fail($sformatf(
+                 "meet %s delay %0d: S_POP at cycle %0d after %0d pushes got PSLVERR %b",
+                 rule,
+                 delay,
+                 access,
+                 prior,
+                 slverr
+                 ));
+          apb_expect(REG_IRQ_STATUS, IRQ_OVERFLOW, slverr ? IRQ_OVERFLOW : '0,
+                     "meet: IRQ_STATUS.OVERFLOW after S_POP");
+          if (slverr) meet_pop(tag);
+          apb_expect(REG_S_WORD, '1, '0, "meet: S_WORD after the trial");
+          tag++;
+        end
+        "w1c": begin
+          meet_push(tag, slverr);
+          meet_access(delay, REG_IRQ_STATUS, IRQ_DONE_ERROR, slverr, access);
+          if (meet_pushes.size() != 1)
+            fail($sformatf("meet %s delay %0d: %0d status pushes", rule, delay, meet_pushes.size()
+                 ));
+          else begin
+            if (meet_pushes[0] == access) hits++;
+            expected = (meet_pushes[0] >= access) ? IRQ_DONE_ERROR : '0;
+            apb_expect(
+                REG_IRQ_STATUS, IRQ_DONE_ERROR, expected, $sformatf(
+                "meet %s delay %0d, clear at %0d, push at %0d", rule, delay, access, meet_pushes[0]
+                ));
+          end
+          meet_pop(tag);
+          tag++;
+        end
+        "err_clear": begin
+          meet_push(tag, slverr);
+          meet_push(tag + 1, slverr);
+          meet_access(delay, REG_ERR_CLEAR, 32'h1, slverr, access);
+          if (meet_pushes.size() != 2)
+            fail($sformatf("meet %s delay %0d: %0d status pushes", rule, delay, meet_pushes.size()
+                 ));
+          else begin
+            if (meet_pushes[0] == access || meet_pushes[1] == access) hits++;
+            if (access <= meet_pushes[0]) expected = APB_DATA_W'(tag);
+            else if (access <= meet_pushes[1]) expected = APB_DATA_W'(tag + 1);
+            else expected = '0;
+            if (expected != '0)
+              expected = ERR_CAUSE_VALID | (expected << 8) | APB_DATA_W'(CAUSE_BAD_DESC);
+            apb_expect(REG_ERR_CAUSE, '1, expected, $sformatf(
+                       "meet %s delay %0d, clear at %0d, pushes at %0d and %0d",
+                       rule,
+                       delay,
+                       access,
+                       meet_pushes[0],
+                       meet_pushes[1]
+                       ));
+          end
+          meet_pop(tag);
+          meet_pop(tag + 1);
+          tag += 2;
+        end
+        default: begin
+          fail($sformatf("meet: unknown rule %s", rule));
+          return;
+        end
+      endcase
+    end
+    apb_write(REG_CTRL, '0);
+    apb_write(REG_IRQ_STATUS, IRQ_ALL);
+    apb_write(REG_ERR_CLEAR, 32'h1);
+    $display("[%0d] meet %s: the access met the event in %0d of %0d trials", cycle, rule, hits,
+             MEET_DELAYS);
+    if (hits == 0) fail($sformatf("meet %s: no trial put the access on the event cycle", rule));
   endtask
 
   task automatic wait_for_start();
@@ -2074,6 +2351,7 @@ module tb_top;
     if (!$value$plusargs("wr_open_min=%d", write_open_min)) write_open_min = 0;
     if (!$value$plusargs("wr_open_max=%d", write_open_max)) write_open_max = write_open_min;
     if (!$value$plusargs("wr_stall_row_end=%d", row_end_stall)) row_end_stall = 0;
+    if (!$value$plusargs("apb_pprot=%d", direct_pprot)) direct_pprot = 3'b000;
     apb_log = $test$plusargs("apb_log");
     err_checks = $test$plusargs("err_checks");
     $display(
@@ -2175,6 +2453,10 @@ module tb_top;
       aw_presented = -1;
       quiet_at_access = 1'b0;
       row_end_stall = 0;
+      meet_armed = 1'b0;
+      last_access_cycle = -1;
+      meet_push_hits = 0;
+      direct_pprot = 3'b000;
       rst_n = 1'b0;
       rst_q = 1'b1;
       mem_rst_n = 1'b0;

@@ -680,6 +680,106 @@ def case_campaign(plan, jobs):
     plan.script.append("ecc_check")
 
 
+# Register rules and same-cycle rules of the specification at the top level
+RW_REGISTERS = [0x00C, 0x018] + [address for address in range(0x040, 0x098, 4)]
+STATUS_REGISTERS = range(0x100, 0x118, 4)
+ECC_REGISTERS = range(0x200, 0x248, 4)
+
+
+def case_spec_regs(plan):
+    """Address bits 1:0, reads of write-only registers, a push and a pop with
+    data 0, the status registers of an empty queue, o_irq for DONE, OVERFLOW
+    and ERROR, and every register at its reset value after an engine reset.
+    The testbench drives PPROT 7 on its own accesses in this test."""
+    script = plan.script
+    script += ["w 041 000000a5", "r 040 ffffffff 000000a5", "r 043 ffffffff 000000a5",
+               "w 042 00000000", "r 040 ffffffff 00000000"]
+    for address in (0x01C, 0x028, 0x280):
+        script += [f"w {address:03x} 000000ff", f"r {address:03x} ffffffff 00000000"]
+
+    # A job pushed and popped with data 0, with DONE the only enabled interrupt
+    clean = plan.job(0xA0, 128, 16, groups=2)
+    plan.flip(clean, "rect", 1, 12)
+    script += ["w 014 0000001f", "w 018 00000001", "irq 0"]
+    for address, value in sorted(model.desc_registers(clean).items()):
+        script.append(f"w {address:03x} {value:08x}")
+    script.append("w 0a0 00000000")
+    plan.started(clean, model.CAUSE_OK, "ok")
+    script.append(f"status {status_word(clean.tag, model.CAUSE_OK):08x} 00000000")
+    script += [f"crc {clean.tag}", "rnz 114 ffffffff", "irq 1", "r 014 00000003 00000001",
+               "rnz 200 0000ffff", "w 118 00000000"]
+    script += [f"r {address:03x} ffffffff 00000000" for address in STATUS_REGISTERS]
+    script += ["r 0a0 ffffffff 00000000", "r 118 ffffffff 00000000", "w 014 00000001", "irq 0",
+               "r 020 80000000 00000000"]
+
+    # The staging registers keep their values, so a second push that changes
+    # only the tag and the output bases runs the same job
+    again = plan.clone(clean, 0xA2)
+    for address in (0x040, 0x088, 0x090):
+        script.append(f"w {address:03x} {model.desc_registers(again)[address]:08x}")
+    script.append("w 0a0 00000001")
+    plan.started(again, model.CAUSE_OK, "ok")
+    script.append(f"status {status_word(again.tag, model.CAUSE_OK):08x} 00000000")
+    script += [f"crc {again.tag}", "w 118 00000001"]
+
+    # A pop of the empty queue with only OVERFLOW enabled
+    script += ["w 014 0000001f", "w 018 00000008", "irq 0", "we 118 00000001",
+               "r 014 0000000f 00000008", "irq 1", "w 014 00000008", "irq 0"]
+
+    # A refused descriptor with only ERROR enabled, left in the log
+    refused = clean.copy(tag=0xA1, watchdog=0)
+    plan.descs[refused.tag] = refused
+    script += ["w 018 00000002", "irq 0"]
+    for address, value in sorted(model.desc_registers(refused).items()):
+        script.append(f"w {address:03x} {value:08x}")
+    script.append("w 0a0 00000001")
+    plan.checks.append(("status", refused.tag, model.CAUSE_BAD_DESC))
+    script.append(f"status {status_word(refused.tag, model.CAUSE_BAD_DESC):08x} 00000000")
+    script += ["w 118 00000001", "irq 1", "r 014 00000003 00000003",
+               f"r 020 ffffffff {1 << 31 | refused.tag << 8 | model.CAUSE_BAD_DESC:08x}"]
+
+    # Engine reset by the safe sequence, then every register at its reset value
+    script += ["w 00c 00000001", "w 018 0000001f", "rnz 040 000000ff", "rnz 044 ffffffff",
+               "poll 010 00000002 00000002", "reset_engine", "irq 0"]
+    script += [f"r {address:03x} ffffffff 00000000" for address in RW_REGISTERS]
+    script += ["r 014 ffffffff 00000000", "r 020 ffffffff 00000000", "r 024 ffffffff 00000000",
+               "r 010 ffffffff 00000002"]
+    script += [f"r {address:03x} ffffffff 00000000" for address in STATUS_REGISTERS]
+    script += [f"r {address:03x} ffffffff 00000000" for address in ECC_REGISTERS]
+
+
+MEET_PUSH_TRIALS = 6
+
+
+def case_meet(plan):
+    """Every same-cycle rule that meets a queue pop or a status push. The
+    testbench places the accesses by sweeps, and a full queue waits behind a
+    running job."""
+    for trial in range(MEET_PUSH_TRIALS):
+        running = plan.job(0xB0 + trial, 64, 4 + trial, groups=1)
+        plan.push(running)
+        plan.started(running, model.CAUSE_OK, "ok")
+        plan.script.append(f"meet_push_full {running.tag:02x} {5 * trial:02x}")
+    plan.script.append("meet_push_hits")
+    for rule, first_tag in (("pop_empty", 0x50), ("w1c", 0x60), ("err_clear", 0x70)):
+        plan.script.append(f"meet {rule} {first_tag:02x}")
+
+
+def case_overlap(plan):
+    """Overlapping regions are not detected. The map is then unspecified, but
+    each job ends with one OK status and the next job is bit-exact. The
+    testbench tells map and histogram writes apart by address, so the
+    histogram overlaps an image rather than the map."""
+    over_image = plan.job(0x90, 96, 12, groups=1)
+    over_image.map_base = over_image.left_base
+    over_reads = plan.job(0x91, 64, 8, groups=1)
+    over_reads.hist_base = over_reads.right_base
+    for desc in (over_image, over_reads):
+        plan.push(desc)
+        plan.started(desc, model.CAUSE_OK)
+        plan.status(desc, model.CAUSE_OK)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--case", required=True)
@@ -713,6 +813,12 @@ def main():
         case_ecc(plan, argument, args.skip)
     elif case == "campaign":
         case_campaign(plan, args.jobs)
+    elif case == "spec_regs":
+        case_spec_regs(plan)
+    elif case == "meet":
+        case_meet(plan)
+    elif case == "overlap":
+        case_overlap(plan)
     elif case == "phase":
         {"bus": case_phase_bus, "watchdog": case_phase_watchdog,
          "abort": case_phase_abort}[argument](plan)
