@@ -142,6 +142,13 @@ Test lists
      - one 160x32 scene at 64 levels with every feature on, bit-exact, then
        the bad-pixel rate and the agreement with the float SGM of the
        engine's own map against the limits of ``make accuracy``
+   * - spec.tests
+     - tb_top
+     - register rules at the top (address bits 1:0, PPROT, write-only reads,
+       pushes and pops with data 0, staging kept after a push, the empty
+       status queue, o_irq per interrupt bit, every register after an engine
+       reset), the same-cycle rules that meet a queue pop or a status push,
+       and overlapping regions
 
 The post bench draws its gaps, stalls and error positions from a xorshift
 generator of its own, seeded by ``+seed``, because the power-up fill of every
@@ -153,6 +160,226 @@ runs dry, so the long drain run is placed rather than left to chance.
 
 Every failing test that is not yet fixed is named in
 ``dv/tests/known_failures.txt`` and in the known-issues list of the README.
+
+Specification coverage
+----------------------
+
+The table maps the rules of the interface specification to the tests that
+check them. A test is listed only where it compares the behaviour with the
+reference model or with a value that the specification gives, so that it
+fails when the behaviour is wrong. Every top-level test has the port monitor
+of tb_top, which checks the bus rules, the job and status counts and the
+stop after an event on every job it sees. These tests are called "every top
+test" below. The unit benches of csr.tests and safe.tests run cnk_csr and
+cnk_safe against a stand-in datapath, with expected values from the
+specification. The table was made by reading the test lists, the generators
+and the benches. The ``spec_`` tests were added for the rows that had no test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - tests
+     - notes
+   * - PREADY in every access phase, no wait state
+     - every top test, csr_reset
+     -
+   * - PSLVERR only for a push into a full queue and a pop of an empty one
+     - csr_regmap, csr_queue, spec_regs, spec_meet
+     - csr_regmap checks that no register write or read gets PSLVERR
+   * - unmapped addresses read zero and ignore writes
+     - csr_regmap
+     - twelve addresses, among them 0xFFC and gaps of every block
+   * - writes to read-only registers are ignored
+     - csr_regmap
+     - every read-only register and ECC_CORR_2, not the other counters
+   * - PSTRB on register fields
+     - csr_regmap
+     - seven registers and a W1C write without strobes. Writes to
+       write-only registers with no strobe are made but not checked
+   * - PPROT ignored
+     - spec_regs
+     - the testbench drives PPROT 7 on every access of the test
+   * - PADDR bits 1:0 ignored
+     - spec_regs
+     -
+   * - AXI burst shape, 256-byte boundary, lock, cache, prot and QoS fields
+     - every top test, rdma and wdma tests
+     -
+   * - IDs per stream, order per ID, stable valid and payload, WSTRB, RREADY
+       and BREADY high
+     - every top test
+     -
+   * - at least eight read and eight write bursts outstanding
+     - rdma and wdma tests with a minimum outstanding count
+     - unit level only. No top-level test asserts the count
+   * - AWVALID and WVALID only for a burst whose data is complete
+     - none
+     - gap. The testbench accepts W beats before their AW but does not check
+       that a burst, once started, is presented without a gap
+   * - outputs in reset, first access after reset
+     - every top test (power-up), top_reset_mid, top_reset_idle, csr_reset
+     -
+   * - reset returns every register to its reset value
+     - spec_regs, csr_reset, top_reset_mid
+     - spec_regs reads every register after an engine reset that follows a
+       job, a corrected ECC error, a refused descriptor and set enables
+   * - engine reset alone by the safe sequence
+     - top_reset_idle, err_stop_reset, spec_regs
+     -
+   * - ID, VERSION and FEATURES
+     - csr_regmap, every top test (FEATURES against the enables it uses)
+     -
+   * - RW fields and masks of CTRL, IRQ_ENABLE and the staging registers
+     - csr_regmap
+     - all ones, a pattern and zero
+   * - P2 byte order in D_P2_n
+     - every bit-exact top test
+     - the tables are random and descending, so a wrong order changes the map
+   * - STATUS fields
+     - csr_stop, csr_queue, csr_queue_jobs, csr_drain_timeout,
+       top_reset_idle, err_stop_reset
+     - IDLE is also checked against the outstanding transactions whenever
+       the top testbench polls it
+   * - IRQ_STATUS write-one-to-clear
+     - csr_regmap, spec_regs
+     -
+   * - write-only registers read as zero, and the write is the action
+     - csr_regmap, spec_regs
+     - spec_regs reads ABORT, ERR_CLEAR, ECC_CLEAR, D_PUSH and S_POP after
+       writes, and pushes and pops with data 0
+   * - D_PUSH copies the staging registers, which keep their values
+     - spec_regs
+     - a second push that rewrites only the tag and the output bases is
+       bit-exact
+   * - status registers show the queue head and read zero while it is empty
+     - every top test (S_WORD, S_ERR_ADDR and CRCs of every job), csr_queue,
+       spec_regs
+     - spec_regs reads all six registers after popping a job
+   * - S_CYCLES
+     - every top test
+     - compared with the cycles from the queue pop to the status push with
+       one cycle of tolerance either way, because the specification does
+       not say whether the pop cycle is counted
+   * - error log (ERR_CAUSE, ERR_ADDR, ERR_CLEAR), first entry kept
+     - csr_irq_errlog, csr_queue, every test of err.tests and phase.tests
+     -
+   * - ECC counters, granule and read rules, saturation, source 4 at zero
+     - safe_ecc_burst_1, safe_ecc_burst_2, safe_ecc_saturate, err_ecc_*
+     - the top-level check accepts a count between the flips and the reads
+       of the flipped words
+   * - ECC_CLEAR
+     - safe tests, err_ecc_*, csr_irq_errlog
+     -
+   * - interrupt bits DONE, ERROR, FATAL, OVERFLOW and ECC
+     - csr_queue, csr_irq_errlog, err_drain_timeout, err_ecc_*, every test
+       of err.tests, spec_regs, spec_meet
+     -
+   * - o_irq is the OR of the enabled set bits
+     - csr_irq_errlog, spec_regs, every top test at its end
+     - ERROR and ECC in the unit bench, DONE, OVERFLOW and ERROR in
+       spec_regs. FATAL alone is not enabled in any test
+   * - descriptor limits, both sides of every rule
+     - csr_desc_check, top_bad_desc, err_campaign_feat_*
+     - verdicts from the model. The feature enables cannot fail in this
+       build, because it implements all five
+   * - a refused descriptor has no bus transfer and zero signatures
+     - top_bad_desc, csr_queue
+     -
+   * - overlapping regions still end with one status
+     - spec_overlap
+     - the map over the job's own left image, the histogram inside the map
+   * - memory layout of images, meshes, map and histogram
+     - every bit-exact top test
+     - strides with random gaps and random fill around every region
+   * - rows read once in order, two map rows at most, histogram last
+     - every top test
+     -
+   * - rectification, cost, paths and selection bit-exact
+     - rect, dsi, sgm, sel and post tests, every bit-exact top test
+     -
+   * - codes 8 to 11, their order and the zero field of invalid pixels
+     - sel and post tests, top_feat_* and top_scene_*
+     - the code cover points are hit at every range
+   * - sub-pixel, uniqueness, left-right check, confidence and median
+     - sel and post tests, top_feat_*, top_scene_*
+     - with floors on what each feature does
+   * - map pixel format and histogram
+     - every bit-exact top test
+     -
+   * - CRC signatures
+     - every top test that ends a job with cause OK
+     - zero signatures of refused descriptors in top_bad_desc
+   * - when a descriptor is taken
+     - csr_queue, csr_queue_jobs, csr_stop, csr_drain_timeout
+     -
+   * - one status per job, nothing outstanding at the start and end
+     - every top test, cnk_status_formal
+     -
+   * - causes SLVERR and DECERR with the first failing address
+     - err_rd_*, err_wr_*, err_phase_bus, err_campaign_*
+     -
+   * - cause WATCHDOG and its event cycle
+     - err_watchdog, err_watchdog_sweep, err_phase_watchdog, csr_watchdog
+     - the limits of the sweep are set from a reference job's S_CYCLES, and
+       the outcome at each limit follows from the specification
+   * - causes ABORT, DRAIN_TIMEOUT and NOT_STARTED
+     - err_abort, err_abort_aw_hold, err_drain_timeout, csr_abort,
+       csr_drain_timeout
+     -
+   * - the first event sets the cause, a later abort sets ABORTED
+     - csr_irq_errlog, csr_watchdog, csr_abort, err_abort
+     -
+   * - CORRUPT on a double-bit error, the job goes on
+     - err_ecc_*, csr_irq_errlog
+     -
+   * - an abort with another tag, or while idle, is ignored
+     - err_abort, csr_abort
+     - the abort while idle is checked in the unit bench only
+   * - the drain: no new burst after 3 cycles, every burst completed,
+       status within 4,000 cycles at 850 cycles of latency
+     - every test of err.tests and phase.tests, cnk_stop_formal
+     -
+   * - drain time-out, halt and NOT_STARTED whatever STOP says
+     - err_drain_timeout, csr_drain_timeout
+     -
+   * - same cycle: D_PUSH into a full queue and a descriptor taken
+     - spec_meet
+     -
+   * - same cycle: S_POP of an empty queue and a status push
+     - spec_meet
+     -
+   * - same cycle: IRQ_STATUS clear and a new event on the bit
+     - spec_meet
+     - DONE and ERROR
+   * - same cycle: ERR_CLEAR and a new error entry
+     - spec_meet
+     -
+   * - same cycle: ECC_CLEAR and a new event
+     - safe_ecc_burst_1, safe_ecc_burst_2
+     -
+   * - same cycle: ABORT and the completion
+     - err_abort_race, csr_abort
+     -
+   * - same cycle: ABORT and a descriptor taken with the same tag
+     - csr_abort
+     - unit level only
+   * - same cycle: CTRL.STOP while a job runs
+     - csr_stop
+     -
+   * - at most 3.2 cycles per pixel for 1920x32 at 192 levels
+     - top_perf_1920x32, top_perf_feat_1920x32
+     -
+
+The ``spec_meet`` test places each access on the cycle of a queue pop or a
+status push, and the expected outcome follows from the order of the access and
+the pops and pushes seen on the nets of cnk_top. For the status rules it holds
+descriptors that fail the check behind ``CTRL.STOP``, releases STOP and makes
+the access 0 to 15 cycles later, one trial per delay. A released descriptor
+can be taken in the next cycle, which no APB access can meet, so for a push
+into a full queue the four entries wait behind a running job and ``D_PUSH`` is
+written every other cycle until one is taken. Six jobs give six trials. Each
+rule fails when no trial meets its event.
 
 Feature tests on scenes
 -----------------------
