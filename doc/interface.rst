@@ -157,7 +157,9 @@ Register map
 
 All registers are 32 bits wide. Reserved bits read as zero. Access types are
 RO (read only), RW (read and write), W1C (write one to clear) and WO (write
-only, reads as zero; the write itself is the action, whatever the data).
+only, reads as zero). A write to ``D_PUSH`` or ``S_POP`` is the action
+whatever the data. ``ERR_CLEAR`` and ``ECC_CLEAR`` act only on a write with
+bit 0 set and its byte strobe asserted.
 
 .. list-table::
    :header-rows: 1
