@@ -158,8 +158,9 @@ Register map
 All registers are 32 bits wide. Reserved bits read as zero. Access types are
 RO (read only), RW (read and write), W1C (write one to clear) and WO (write
 only, reads as zero). A write to ``D_PUSH`` or ``S_POP`` is the action
-whatever the data. ``ERR_CLEAR`` and ``ECC_CLEAR`` act only on a write with
-bit 0 set and its byte strobe asserted.
+whatever the data. ``ABORT`` acts on a write with its byte strobe 0
+asserted, and ``ERR_CLEAR`` and ``ECC_CLEAR`` only on a write with bit 0 set
+and that strobe asserted.
 
 .. list-table::
    :header-rows: 1
