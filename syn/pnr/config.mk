@@ -6,8 +6,9 @@ ifeq ($($(PNR_BLOCK)_TOP),)
   $(error PNR_BLOCK '$(PNR_BLOCK)' is not in syn/pnr/blocks.mk)
 endif
 
-# Layout width, also set in the README and the architecture document
-PNR_MAX_WIDTH ?= 512
+# Layout width, also set in the README and the architecture document. A block
+# that does not build at 512 names its own width in blocks.mk.
+PNR_MAX_WIDTH ?= $(or $($(PNR_BLOCK)_MAX_WIDTH),512)
 
 export PLATFORM = asap7
 export DESIGN_NAME = $($(PNR_BLOCK)_TOP)
@@ -16,7 +17,7 @@ export DESIGN_NICKNAME = $(PNR_BLOCK)
 # Sources in file-list order, the macro tiling and its black boxes last
 export VERILOG_FILES = \
   $(foreach list,$($(PNR_BLOCK)_LISTS),$(addprefix $(PNR_ROOT)/,$(shell cat $(PNR_ROOT)/$(list)))) \
-  $(addprefix $(PNR_ROOT)/,rtl/common/cnk_ram_tiles.sv syn/fakeram7_bb.sv)
+  $(addprefix $(PNR_ROOT)/,rtl/common/cnk_ram_tiles.sv rtl/common/cnk_ram_2p_tiles.sv syn/fakeram7_bb.sv)
 export VERILOG_DEFINES = -D CNK_RAM_MACROS -D CNK_LAYOUT_MAX_WIDTH=$(PNR_MAX_WIDTH)
 export SDC_FILE = $(PNR_ROOT)/syn/pnr/block.sdc
 
