@@ -72,6 +72,27 @@ set local_names [dict create \
     i_valid i_has_prev i_has_next i_p1 i_first i_cost i_p2 i_min i_bound_check
   }]
 
+# cnk_sel keeps the group delay line, the winner taps and the merge registers
+# in its own body. The argmin result only passes the merge compare before it
+# is captured, and the winner reaches the second pass through a three-way tap
+# mux.
+dict set local_names cnk_sel_argmin {o_best}
+dict set local_names cnk_sel_second {i_group i_winner}
+dict set local_names cnk_sel_rwin {i_valid i_group}
+
+# The line-buffer phase counter and the ECC event register of cnk_cost, with a
+# six-bit add in front of the latter
+dict set local_names cnk_cost_linebuf {i_phase o_corr o_uncorr}
+
+# The four row-bank trackers, the output skid and the ECC register stay in
+# the body of cnk_post. A lane's claim and row go to the bank registers, and
+# its claim check is the busy flag of one bank picked by that row. The emitter
+# handshake also reaches the other emitter through the lane arbiter, so it
+# keeps the even split.
+dict set local_names cnk_post_fill {o_claim o_row i_claim_ok}
+dict set local_names cnk_post_emit {i_bank_busy i_bank_row i_bank_written o_fetch_row o_opix}
+dict set local_names cnk_post_rows {o_corr o_uncorr}
+
 proc port_classes {names} {
   set inputs {}
   set outputs {}

@@ -47,3 +47,79 @@ wdma_LISTS := rtl/common/common.f rtl/wdma/wdma.f
 wdma_MACROS := fakeregfile_64x64
 wdma_UTILIZATION := 55
 
+# Feature generator of one cnk_cost lane
+cost_lane_TOP := cnk_cost_lane
+cost_lane_LISTS := rtl/common/common.f rtl/cost/cost.f
+cost_lane_UTILIZATION := 55
+
+# Line buffer of one cnk_cost image
+cost_linebuf_TOP := cnk_cost_linebuf
+cost_linebuf_LISTS := rtl/common/common.f rtl/cost/cost.f
+cost_linebuf_MACROS := fakeram7_64x28
+cost_linebuf_UTILIZATION := 40
+
+# Right-view winners of one cnk_sel lane
+sel_rwin_TOP := cnk_sel_rwin
+sel_rwin_LISTS := rtl/common/common.f rtl/sel/sel.f
+sel_rwin_UTILIZATION := 55
+
+# Group argmin tree of cnk_sel
+sel_argmin_TOP := cnk_sel_argmin
+sel_argmin_LISTS := rtl/common/common.f rtl/sel/sel.f
+sel_argmin_UTILIZATION := 55
+
+# Second pass of cnk_sel, second cost and the winner's neighbours
+sel_second_TOP := cnk_sel_second
+sel_second_LISTS := rtl/common/common.f rtl/sel/sel.f
+sel_second_UTILIZATION := 55
+
+# Codes and sub-pixel divider of cnk_sel
+sel_refine_TOP := cnk_sel_refine
+sel_refine_LISTS := rtl/common/common.f rtl/sel/sel.f
+sel_refine_UTILIZATION := 55
+
+# Input buffer, left-right check and word assembly of one cnk_post lane
+post_fill_TOP := cnk_post_fill
+post_fill_LISTS := rtl/common/common.f rtl/post/post.f
+post_fill_UTILIZATION := 55
+
+# Row emitter and median of one cnk_post lane
+post_emit_TOP := cnk_post_emit
+post_emit_LISTS := rtl/common/common.f rtl/post/post.f
+post_emit_UTILIZATION := 55
+
+# Shared row array of cnk_post
+post_rows_TOP := cnk_post_rows
+post_rows_LISTS := rtl/common/common.f rtl/post/post.f
+post_rows_MACROS := fakeram7_128x64
+post_rows_UTILIZATION := 40
+
+# Windows of one cnk_dsi lane, above one layout run as a single module
+dsi_window_TOP := cnk_dsi_window
+dsi_window_LISTS := rtl/common/common.f rtl/dsi/dsi.f
+dsi_window_UTILIZATION := 55
+
+# One of the 64 cost leaves of cnk_dsi
+dsi_pe_TOP := cnk_cost_pe
+dsi_pe_LISTS := rtl/common/common.f rtl/dsi/dsi.f
+dsi_pe_UTILIZATION := 55
+
+# Whole units above one layout run, for their synthesis size at the layout
+# width with make pnr-floorplan. They are cut into the blocks above.
+sel_TOP := cnk_sel
+sel_LISTS := rtl/common/common.f rtl/sel/sel.f
+sel_UTILIZATION := 55
+
+post_TOP := cnk_post
+post_LISTS := rtl/common/common.f rtl/post/post.f
+post_MACROS := fakeram7_128x64
+post_UTILIZATION := 55
+
+cost_TOP := cnk_cost
+cost_LISTS := rtl/common/common.f rtl/cost/cost.f
+cost_MACROS := fakeram7_64x28
+cost_UTILIZATION := 55
+
+dsi_TOP := cnk_dsi
+dsi_LISTS := rtl/common/common.f rtl/dsi/dsi.f
+dsi_UTILIZATION := 55
