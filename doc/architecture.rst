@@ -690,11 +690,83 @@ block ``sgm_pbuf``) and the recurrence (``cnk_sgm_path``, block
 registers, or go to them, the rest of ``cnk_sgm`` keeps 400 ps, which covers
 the clock-to-output, a small mux or compare and a wire across the unit. The ports on the path from the
 buffer's read register through the group mux into the recurrence, and those
-that carry the request from ``cnk_dsi``, get the even split. ``cnk_dsi``,
-``cnk_post``, ``cnk_wdma``, ``cnk_cost``, ``cnk_mesh`` and ``cnk_sel`` have not
-been cut yet, and their submodule sizes have not been measured. ``cnk_dsi``
-may not split below 60,000 cells without changes to its RTL. The results are
-in the README (Layout).
+that carry the request from ``cnk_dsi``, get the even split.
+
+``cnk_cost``, ``cnk_sel`` and ``cnk_post`` are cut at their own submodules.
+In the flow's synthesis at the layout width (``make pnr-floorplan`` of the
+whole unit, stopped after synthesis) ``cnk_sel`` has 87,084 cells and
+``cnk_post`` 122,833 cells and 8 macros. The whole of ``cnk_cost`` was not
+synthesized at that width. The blocks are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - blocks
+   * - ``cnk_cost``
+     - two line buffers (``cnk_cost_linebuf``, block ``cost_linebuf``) and two
+       lane generators (``cnk_cost_lane``, block ``cost_lane``)
+   * - ``cnk_sel``
+     - the group argmin (``cnk_sel_argmin``, ``sel_argmin``), the second pass
+       (``cnk_sel_second``, ``sel_second``), the codes and divider
+       (``cnk_sel_refine``, ``sel_refine``) and two right-view winner arrays
+       (``cnk_sel_rwin``, ``sel_rwin``)
+   * - ``cnk_post``
+     - two lane input buffers with their left-right check (``cnk_post_fill``,
+       ``post_fill``), two emitters with their median (``cnk_post_emit``,
+       ``post_emit``) and the shared row array (``cnk_post_rows``,
+       ``post_rows``)
+
+A block with two copies is laid out once, with its default parameters, which
+are those of lane A or of the left image. What each unit holds in its own
+body is in no block: the row limits, the line-buffer phase and the ECC sum of
+``cnk_cost``, the group delay line, the merge and the winner taps of
+``cnk_sel``, and the four bank trackers, the lane arbiter, the output skid and
+the ECC register of ``cnk_post``.
+
+The port classes follow the rule of the ``cnk_sgm`` cut. A port whose other
+end is a register in the body of its unit, behind at most a small mux,
+compare or add, is local and leaves the body 400 ps. A port that leads to
+another block of the same unit, or out of the unit, keeps the even split.
+For example, the claim and row of a ``cnk_post_fill`` lane go to the bank
+trackers and are local, while its word writes go to ``cnk_post_rows`` and are
+split evenly. The valid and ready of the two emitters stay in the even split
+too, because the lane arbiter turns one emitter's valid into the other's
+ready. Note that a combinational path from an input port straight to an
+output port of a block is charged both budgets. The floorplan timing, before
+any placement or repair, has such a path as the worst one in five blocks:
+from the image height into a read request or a credit (``cost_lane``,
+``post_emit``, ``post_fill``), from the row limit into the pixel ready of
+``cost_linebuf``, and from the reset into ``o_opix_ready`` of ``wdma``. They
+have not been examined further.
+
+``cnk_mesh`` is laid out at the full width of 1920, set by
+``mesh_MAX_WIDTH`` in ``syn/pnr/blocks.mk``. At 512 a node row holds 17
+nodes, which take five RAM words of four nodes, and ``cnk_mesh_nodes`` stops
+the elaboration because its node address joins the slot and the word and so
+needs a power of two. Rounding the word count up to a power of two in
+``cnk_mesh_pkg`` would let it build at 512. At 1920 a row takes 16 words and
+the node RAM tiles onto six ``fakeram7_64x28``. ``cnk_wdma`` came to 60,880
+cells at 512, just above the size of one run, and is kept whole for now. Its
+histogram (``cnk_wdma_hist``) and row assemblers (``cnk_wdma_row``) are the
+submodules to cut at if its layout does not fit.
+
+``cnk_dsi`` cannot be cut below 60,000 cells without changes to its RTL, for
+two reasons. A lane window (``cnk_dsi_window``, block ``dsi_window``) is a
+single module of 67,136 cells, nearly all of it the 20,429 enabled flops of
+the right SAD columns and census words. The group selection, the leaf input
+registers and the side pipeline are written in the body of ``cnk_dsi``, and
+a Yosys synthesis outside the make targets, with the windows and leaves as
+black boxes, counts 75,256 cells there. Only the 64 cost leaves
+(``cnk_cost_pe``, block ``dsi_pe``, 4,643 cells each) fit as they are. Two
+changes would allow the cut. The window can be split into one module for the
+196 SAD columns (7,840 flops) and one for the 192 census words (11,904
+flops). The group selection and the leaf registers can move into a module
+that serves a slice of the leaves, instantiated for each half of the 64,
+because a leaf reads only its own census word and five columns. The whole of
+``cnk_dsi`` was not synthesized by the flow at the layout width, because
+about 420,000 cells would have needed more time and memory than the machine
+had beside a running layout. The results are in the README (Layout).
 
 Budget of a 1920x32 job at 192 levels
 -------------------------------------
