@@ -694,9 +694,9 @@ that carry the request from ``cnk_dsi``, get the even split.
 
 ``cnk_cost``, ``cnk_sel`` and ``cnk_post`` are cut at their own submodules.
 In the flow's synthesis at the layout width (``make pnr-floorplan`` of the
-whole unit, stopped after synthesis) ``cnk_sel`` has 87,084 cells and
-``cnk_post`` 122,833 cells and 8 macros. The whole of ``cnk_cost`` was not
-synthesized at that width. The blocks are:
+whole unit, stopped after synthesis) ``cnk_cost`` has 89,574 cells and 60
+macros, ``cnk_sel`` 87,084 cells and ``cnk_post`` 122,833 cells and 8
+macros. The blocks are:
 
 .. list-table::
    :header-rows: 1

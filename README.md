@@ -143,23 +143,46 @@ flow as /usr/bin/time reports them.
 No block has completed `make pnr` yet, so the table of results (cells,
 macros, core area, utilization, worst setup and hold slack at WC and BC,
 router DRC count, wall time and peak memory, each from `make pnr BLOCK=<name>`)
-has no rows. Blocks that have not been laid out:
+has no rows. The blocks that have not been laid out are listed below with the
+standard cells and macros of the flow's synthesis and the core area at the
+block's utilization, from `make pnr-floorplan BLOCK=<name>`. A block with
+several copies in the engine is laid out once, with the parameters of lane A
+or of the left image.
 
-- `rect` (cnk_rect, 40,116 standard cells and 40 fakeram7_256x32 after
-  synthesis, 47,771 um2 of core at 40% utilization). The first run used an
-  SDC that has since been fixed, and it was stopped in detailed route (see
-  Known issues). The second attempt with the fixed SDC has not run.
-- `sgm_pbuf` (cnk_sgm_pbuf, 28,000 standard cells and 20 macros after
-  synthesis) and `sgm_path` (cnk_sgm_path, 28,215 cells) have passed
-  synthesis and floorplan (`make pnr-floorplan`) but not yet a full layout,
-  because only one layout runs at a time on the build machine.
-- `csr`, `safe` and `rdma` are in the block table and have not been run, for
-  lack of time.
-- cnk_mesh (13,771 cells per copy with its node RAM) and cnk_wdma (56,708
-  cells) now fit one layout run and have no block entry yet. cnk_dsi,
-  cnk_post, cnk_cost and cnk_sel are above one layout run and have not been
-  cut into blocks. Of cnk_sgm, the left path, the sums and the row-minimum
-  selection between the paths are in no block.
+| block | top module | copies | standard cells | macros | core, um2 | floorplan |
+|---|---|---|---|---|---|---|
+| `rect` | cnk_rect | 2 | 40,116 | 40 fakeram7_256x32 | 47,771 at 40% | passed |
+| `sgm_pbuf` | cnk_sgm_pbuf | 3 | 28,000 | 18 fakeram7_256x256, 2 fakeram7_256x32 | not kept | passed |
+| `sgm_path` | cnk_sgm_path | 4 | 28,215 | none | not kept | passed |
+| `mesh` | cnk_mesh | 2 | 15,702 | 6 fakeram7_64x28 | 4,800 at 55% | passed, at a width of 1920 |
+| `wdma` | cnk_wdma | 1 | 60,880 | 3 fakeregfile_64x64 | 16,193 at 55% | passed |
+| `cost_linebuf` | cnk_cost_linebuf | 2 | 18,166 | 30 fakeram7_64x28 | 11,863 at 40% | passed |
+| `cost_lane` | cnk_cost_lane | 2 | 28,215 | none | 7,124 at 55% | passed |
+| `sel_argmin` | cnk_sel_argmin | 1 | 5,292 | none | 1,092 at 55% | passed |
+| `sel_second` | cnk_sel_second | 1 | 8,634 | none | 1,788 at 55% | passed |
+| `sel_refine` | cnk_sel_refine | 1 | 2,608 | none | 694 at 55% | passed |
+| `sel_rwin` | cnk_sel_rwin | 2 | 33,860 | none | 8,289 at 55% | passed |
+| `post_fill` | cnk_post_fill | 2 | 50,145 | none | 12,410 at 55% | passed |
+| `post_emit` | cnk_post_emit | 2 | 8,925 | none | 2,137 at 55% | passed |
+| `post_rows` | cnk_post_rows | 1 | 1,975 | 8 fakeram7_128x64 | 7,819 at 40% | passed |
+| `dsi_pe` | cnk_cost_pe | 64 | 4,643 | none | 1,053 at 55% | passed |
+| `dsi_window` | cnk_dsi_window | 2 | 67,136 | none | 20,819 at 55% | passed, above one layout run |
+
+The first `rect` run used an SDC that has since been fixed, and it was
+stopped in detailed route (see Known issues). The second attempt with the
+fixed SDC has not run. `csr`, `safe` and `rdma` are in the block table and
+have not been run, for lack of time.
+
+cnk_cost (89,574 cells and 60 macros at the layout width), cnk_sel (87,084
+cells) and cnk_post (122,833 cells and 8 macros) are cut into the blocks
+above at their submodules. What
+each unit holds in its own body is in no block, and neither are the left
+path, the sums and the row-minimum selection between the paths of cnk_sgm.
+cnk_mesh does not build at 512 and is laid out at the full width. cnk_wdma is
+just above the size of one layout run and is kept whole for now. cnk_dsi
+cannot be cut below that size without changes to its RTL, and only its cost
+leaves fit as they are. doc/architecture.rst (Synthesis and layout) gives the
+reasons.
 
 ## Accuracy
 
