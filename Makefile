@@ -26,7 +26,7 @@ VERILATOR_BASE_FLAGS := --binary --timing --assert -j $(JOBS) \
 VERILATOR_SIM_FLAGS := $(VERILATOR_BASE_FLAGS) --Mdir $(BUILD)/sim -o Vcnk_tb
 
 .PHONY: all lint lint-verilator lint-slang elab sim test coverage \
-        perf accuracy timing synth formal clean help
+        perf accuracy timing synth gls formal clean help
 
 all: lint test elab
 
@@ -41,6 +41,7 @@ help:
 	@echo "make timing ASAP7 slow-corner timing of each unit alone (make timing-<unit> for one)"
 	@echo "make synth  whole-engine synthesis with the RAMs on macros, and its timing (not in CI)"
 	@echo "make pnr BLOCK=rect  place and route of one block of syn/pnr/blocks.mk at the layout width (not in CI)"
+	@echo "make gls   the make synth netlist from X in Icarus and one job on it (not in CI, SYNTH_DIR=<synth folder>)"
 
 # Lint
 lint: lint-verilator lint-slang
@@ -138,6 +139,17 @@ synth:
 	/usr/bin/time -v -o $(BUILD)/synth/time.txt bash syn/synth.sh $(BUILD) $(SYNTH_JOBS) \
 	  | tee $(BUILD)/synth/report.txt
 	grep -E "Elapsed|Maximum resident" $(BUILD)/synth/time.txt | tee -a $(BUILD)/synth/report.txt
+
+# Gate-level simulation of the make synth netlists, outside CI. Each simulator
+# step runs under a virtual memory cap of GLS_MEM_KB.
+SYNTH_DIR ?= $(BUILD)/synth
+GLS_JOB_SIM ?= icarus
+GLS_MEM_KB ?= 7000000
+
+gls:
+	mkdir -p $(BUILD)/gls
+	GLS_JOB_SIM=$(GLS_JOB_SIM) GLS_MEM_KB=$(GLS_MEM_KB) GLS_JOBS=2 PYTHON=$(PYTHON) \
+	  bash dv/gls/run.sh $(SYNTH_DIR) $(BUILD)/gls | tee $(BUILD)/gls/report.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -312,7 +312,7 @@ def check_floors(desc, counts, floors):
 
 
 def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_kind="mid",
-                  need_effect=False, need_ties=(), floors=None):
+                  need_effect=False, need_ties=(), floors=None, apb_script=False):
     """Run the jobs through the model and write the testbench files into out."""
     os.makedirs(out, exist_ok=True)
     rng = np.random.default_rng(seed)
@@ -372,6 +372,8 @@ def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_ki
         handle.write("\n".join(checks) + "\n")
     with open(os.path.join(out, "jobs.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(job_text) + "\n")
+    if apb_script:
+        write_apb_script(os.path.join(out, "jobs.apb"), job_descs, job_text)
 
     # Jobs started before a reset are pushed directly over APB, then the
     # script cuts them off in one of two ways
@@ -392,6 +394,37 @@ def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_ki
                 handle.write("wait_traffic\n")
                 handle.write("reset_all\n")
     return job_descs
+
+
+def write_apb_script(path, descs, job_text):
+    """Register accesses of the gate-level bench, which has no C driver: push
+    every job, then take each status entry in order and compare it.
+
+    Lines are 'w <addr> <data>', 'poll <addr> <mask> <value>' and
+    'r <addr> <mask> <value>', all in hex."""
+    expected = {}
+    tag = None
+    for line in job_text:
+        name, _, value = line.partition(" ")
+        if name == "tag":
+            tag = int(value)
+        elif name.startswith("expect_"):
+            expected.setdefault(tag, {})[name] = int(value, 0)
+    lines = []
+    for desc in descs:
+        for address, value in sorted(model.desc_registers(desc).items()):
+            lines.append(f"w {address:03x} {value:08x}")
+        lines.append("w 0a0 00000001")
+    status_regs = (("expect_word", 0x100), ("expect_err_addr", 0x104), ("expect_crc_left", 0x108),
+                   ("expect_crc_right", 0x10C), ("expect_crc_map", 0x110))
+    for desc in descs:
+        lines.append("poll 100 80000000 80000000")
+        for name, address in status_regs:
+            lines.append(f"r {address:03x} ffffffff {expected[desc.tag][name]:08x}")
+        lines.append("w 118 00000001")
+    lines.append("poll 010 00000002 00000002")
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines) + "\n")
 
 
 # Cases
@@ -847,6 +880,13 @@ def main():
                 raise SystemExit(f"job {job.tag}: {job.bad} passes the model's descriptor check")
             descs.append(desc)
         write_bad_vectors(args.out, descs, regions, memory)
+        return
+
+    if args.case == "gls":
+        # The smallest job the specification allows, for the gate-level bench
+        job = Job(90, 16, 1, groups=1)
+        write_vectors(args.out, [job], args.seed, model.FEATURES_ALL, apb_script=True)
+        print(f"job {job.tag}: {job.width}x{job.height}, dmin {job.dmin}, {job.groups} groups")
         return
 
     jobs, pre_jobs = case_jobs(args.case, args.height)
