@@ -18,6 +18,9 @@ units="sgm dsi cost post sel rect mesh rdma wdma safe csr"
 xcheck_cycles=64
 max_cycles=20000
 
+# Units that drive the control ports of cnk_top, with those ports
+unit_controls="csr:o_pready,o_pslverr,o_irq rdma:o_arvalid,o_rready wdma:o_awvalid,o_wvalid,o_bready"
+
 fail() {
   echo "gls: $*" >&2
   exit 1
@@ -49,37 +52,28 @@ for model in $macro_models; do
   [ -s "$model" ] || fail "macro model $model not found"
 done
 
-# Every cell and macro of the netlists must have a model
+# Every cell and macro of the linked design must have a model
 mkdir -p "$out"
-cat $netlists | grep -oE '^\s+[A-Za-z][A-Za-z0-9_]* \\?[^ ]+ \(' | awk '{print $1}' | sort | uniq -c \
-  > "$out/cell_types.txt"
+rm -f "$out"/*.time "$out"/*.log
+: > "$out/instances.txt"
+for unit in $units; do
+  copies=$(grep -c -E "^\s+cnk_$unit \S+ \(" "$synth/top/cnk_top.v" || true)
+  [ "$copies" -ge 1 ] || fail "cnk_top has no instance of cnk_$unit"
+  grep -oE '^\s+[A-Za-z][A-Za-z0-9_]* \S+ +\(' "$synth/$unit/cnk_${unit}_repaired.v" \
+    | awk -v copies="$copies" '{count[$1] += copies} END {for (type in count) print type, count[type]}' \
+    >> "$out/instances.txt"
+done
 missing=0
-while read -r count type; do
-  case $type in
-    cnk_*) continue ;;
-  esac
+for type in $(awk '{print $1}' "$out/instances.txt" | sort -u); do
   if ! grep -q -E "^\s*module $type\b" $cell_models "$cells/empty.v" $macro_models; then
-    echo "gls: no model of $type ($count instances)" >&2
+    echo "gls: no model of $type" >&2
     missing=1
   fi
-done < "$out/cell_types.txt"
+done
 [ $missing -eq 0 ] || fail "models missing"
-total_cells=$(awk '$2 !~ /^cnk_/ && $2 !~ /^fake/ {sum += $1} END {print sum}' "$out/cell_types.txt")
-total_macros=$(awk '$2 ~ /^fake/ {sum += $1} END {print sum + 0}' "$out/cell_types.txt")
-echo "gls: $total_cells cell and $total_macros macro instances in the unit netlists"
-
-# Test vectors of the job from the reference model
-"$python" "$root/dv/tests/gen_top.py" --case gls --seed 1 --out "$out/vectors" > "$out/vectors.log" \
-  || fail "the generator failed, see $out/vectors.log"
-
-# Icarus build of the linked netlist and the bench
-free -g | head -2 | tail -1 | awk '{print "gls: " $7 " GB available before the Icarus build"}'
-(
-  ulimit -v "$mem_kb"
-  /usr/bin/time -v -o "$out/icarus_build.time" \
-    iverilog -g2012 -s tb_gls -o "$out/tb_gls.vvp" "$root/dv/gls/tb_gls.sv" $netlists \
-    $macro_models $cell_models "$cells/empty.v"
-) > "$out/icarus_build.log" 2>&1 || fail "Icarus build failed, see $out/icarus_build.log"
+total_cells=$(awk '$1 !~ /^fake/ {sum += $2} END {print sum}' "$out/instances.txt")
+total_macros=$(awk '$1 ~ /^fake/ {sum += $2} END {print sum + 0}' "$out/instances.txt")
+echo "gls: linked design of $total_cells standard cells and $total_macros macros"
 
 report_time() {
   local name=$1 file=$2
@@ -89,51 +83,121 @@ report_time() {
   [ -n "$wall" ] && [ -n "$peak" ] || fail "no time figures in $file"
   echo "gls: $name took $wall, peak $((peak / 1024)) MB"
 }
-report_time "Icarus build" "$out/icarus_build.time"
 
 verdict() {
   local name=$1 log=$2
   if grep -q "TEST FAILED\|ERROR" "$log" || ! grep -q "TEST PASSED" "$log"; then
-    grep -m 12 "ERROR\|TEST FAILED" "$log" >&2 || true
+    grep -m 12 "ERROR\|TEST FAILED" "$log" | sed 's/^/gls:   /' || true
     echo "gls: $name FAILED, see $log"
     return 1
   fi
+  grep -h "TEST PASSED" "$log" | sed 's/^/gls:   /'
   echo "gls: $name passed"
 }
 
-# Reset from X in Icarus
-status=0
-(
-  ulimit -v "$mem_kb"
-  /usr/bin/time -v -o "$out/xcheck.time" \
-    vvp -n "$out/tb_gls.vvp" +reset_cycles=1 +xcheck_cycles=$xcheck_cycles +max_cycles=1000
-) > "$out/xcheck.log" 2>&1 || true
-report_time "reset from X in Icarus" "$out/xcheck.time"
-verdict "reset from X in Icarus" "$out/xcheck.log" || status=1
+available() {
+  free -g | awk '/^Mem:/ {print "gls: " $7 " GB available before " name}' name="$1"
+}
 
-# One job on the netlist
-if [ "$job_sim" = icarus ]; then
+status=0
+
+# Test vectors of the job from the reference model
+"$python" "$root/dv/tests/gen_top.py" --case gls --seed 1 --out "$out/vectors" > "$out/vectors.log" \
+  || fail "the generator failed, see $out/vectors.log"
+
+# Icarus build of the whole linked netlist and the bench
+available "the Icarus build"
+whole=1
+if ! (
+  ulimit -v "$mem_kb"
+  /usr/bin/time -v -o "$out/icarus_build.time" \
+    iverilog -g2012 -s tb_gls -o "$out/tb_gls.vvp" "$root/dv/gls/tb_gls.sv" $netlists \
+    $macro_models $cell_models "$cells/empty.v"
+) > "$out/icarus_build.log" 2>&1; then
+  whole=0
+  status=1
+  grep -v "sorry: ifnone" "$out/icarus_build.log" | tail -3 | sed 's/^/gls:   /'
+  echo "gls: Icarus build of the whole netlist FAILED under a cap of $((mem_kb / 1024)) MB," \
+    "so neither the reset from X nor the job ran on it"
+fi
+report_time "Icarus build of the whole netlist" "$out/icarus_build.time"
+
+# Reset from X of the whole netlist in Icarus
+if [ $whole -eq 1 ]; then
+  available "the reset from X"
   (
     ulimit -v "$mem_kb"
-    /usr/bin/time -v -o "$out/job.time" \
-      vvp -n "$out/tb_gls.vvp" +vectors="$out/vectors" +max_cycles=$max_cycles
-  ) > "$out/job.log" 2>&1 || true
-else
+    /usr/bin/time -v -o "$out/xcheck.time" \
+      vvp -n "$out/tb_gls.vvp" +reset_cycles=1 +xcheck_cycles=$xcheck_cycles +max_cycles=1000
+  ) > "$out/xcheck.log" 2>&1 || true
+  report_time "reset from X in Icarus" "$out/xcheck.time"
+  verdict "reset from X of the whole netlist in Icarus" "$out/xcheck.log" || status=1
+fi
+
+# Reset from X of each unit that drives a control port of cnk_top, alone
+for entry in $unit_controls; do
+  unit=${entry%%:*}
+  controls=${entry#*:}
+  "$python" "$root/dv/gls/unit_bench.py" --netlist "$synth/$unit/cnk_${unit}_repaired.v" \
+    --module "cnk_$unit" --control "$controls" --out "$out/tb_$unit.sv" \
+    || fail "no bench for cnk_$unit"
+  if ! (
+    ulimit -v "$mem_kb"
+    /usr/bin/time -v -o "$out/${unit}_build.time" \
+      iverilog -g2012 -s tb_gls_unit -o "$out/$unit.vvp" "$out/tb_$unit.sv" \
+      "$synth/$unit/cnk_${unit}_repaired.v" $macro_models $cell_models "$cells/empty.v"
+  ) > "$out/${unit}_build.log" 2>&1; then
+    echo "gls: Icarus build of cnk_$unit FAILED, see $out/${unit}_build.log"
+    status=1
+    continue
+  fi
   (
+    ulimit -v "$mem_kb"
+    /usr/bin/time -v -o "$out/${unit}_xcheck.time" \
+      vvp -n "$out/$unit.vvp" +reset_cycles=1 +check_cycles=$xcheck_cycles
+  ) > "$out/${unit}_xcheck.log" 2>&1 || true
+  report_time "cnk_$unit alone, build" "$out/${unit}_build.time"
+  report_time "cnk_$unit alone, reset from X" "$out/${unit}_xcheck.time"
+  verdict "reset from X of cnk_$unit alone in Icarus" "$out/${unit}_xcheck.log" || status=1
+done
+
+# One job on the whole netlist
+if [ "$job_sim" = icarus ]; then
+  if [ $whole -eq 1 ]; then
+    available "the job"
+    (
+      ulimit -v "$mem_kb"
+      /usr/bin/time -v -o "$out/job.time" \
+        vvp -n "$out/tb_gls.vvp" +vectors="$out/vectors" +max_cycles=$max_cycles
+    ) > "$out/job.log" 2>&1 || true
+    report_time "job in Icarus" "$out/job.time"
+    verdict "job 16x1 at 64 levels in Icarus" "$out/job.log" || status=1
+  else
+    echo "gls: job 16x1 at 64 levels FAILED, it needs the Icarus build of the whole netlist"
+  fi
+else
+  available "the Verilator build"
+  if (
     ulimit -v "$mem_kb"
     /usr/bin/time -v -o "$out/verilator_build.time" \
       verilator --binary --timing -j "$jobs" --top-module tb_gls -Wno-fatal -Wno-lint -Wno-style \
       -Wno-SPECIFYIGN -CFLAGS -O1 --Mdir "$out/verilator" -o Vtb_gls \
       "$root/dv/gls/tb_gls.sv" $netlists $macro_models $cell_models "$cells/empty.v"
-  ) > "$out/verilator_build.log" 2>&1 || fail "Verilator build failed, see $out/verilator_build.log"
-  report_time "Verilator build" "$out/verilator_build.time"
-  (
-    ulimit -v "$mem_kb"
-    /usr/bin/time -v -o "$out/job.time" \
-      "$out/verilator/Vtb_gls" +vectors="$out/vectors" +max_cycles=$max_cycles
-  ) > "$out/job.log" 2>&1 || true
+  ) > "$out/verilator_build.log" 2>&1; then
+    report_time "Verilator build" "$out/verilator_build.time"
+    (
+      ulimit -v "$mem_kb"
+      /usr/bin/time -v -o "$out/job.time" \
+        "$out/verilator/Vtb_gls" +vectors="$out/vectors" +max_cycles=$max_cycles
+    ) > "$out/job.log" 2>&1 || true
+    report_time "job in Verilator" "$out/job.time"
+    verdict "job 16x1 at 64 levels in Verilator" "$out/job.log" || status=1
+  else
+    report_time "Verilator build" "$out/verilator_build.time"
+    echo "gls: Verilator build of the whole netlist FAILED under a cap of $((mem_kb / 1024)) MB"
+    status=1
+  fi
 fi
-report_time "job in $job_sim" "$out/job.time"
-verdict "job 16x1 at 64 levels in $job_sim" "$out/job.log" || status=1
-grep -h "TEST PASSED\|cycles per second" "$out/xcheck.log" "$out/job.log" | sed 's/^/gls: /' || true
+
+[ $status -eq 0 ] && echo "gls: passed" || echo "gls: FAILED"
 exit $status
