@@ -1119,3 +1119,114 @@ it has one point.
        first asked for a third row while two rows were still arriving, which
        cnk_post never sends
 
+
+Gate-level simulation
+---------------------
+
+``make gls`` simulates the netlists that ``make synth`` leaves in
+``build/synth`` (``SYNTH_DIR`` points it at another synthesis folder). The
+linked design is ``top/cnk_top.v`` with the eleven resized unit netlists
+``<unit>/cnk_<unit>_repaired.v``, 1,140,134 standard cells and 274 macros once
+cnk_rect and cnk_mesh are counted twice. The netlists use cells of five ASAP7
+RVT libraries (AO, OA, SIMPLE, INVBUF and SEQ, whose only flop in these
+netlists is ``DFFHQx4``), and they are simulated with the platform's Verilog
+models of those libraries and its ``empty.v``. The macros use the models in
+``dv/tb/macros``. The cell models build their flops from UDPs that start at X,
+and Icarus ignores their specify blocks, so the simulation has zero delay. The
+run fails when a netlist, a model or a tool is missing, when a cell type of the
+netlists has no model, or when a step exceeds its memory cap (``GLS_MEM_KB``,
+7,000,000 KB by default), because every simulator step runs under ``ulimit -v``.
+
+The bench ``dv/gls/tb_gls.sv`` has an APB requester and an AXI memory of its
+own (in-order answers, 20 cycles of latency, 80% random ready), because the
+top-level testbench reads internal nets of the RTL and runs its sequences
+through DPI-C, which Icarus cannot run. It makes two checks:
+
+* Reset from X. Every flop starts at X. ``i_rst_n`` is held low for one rising
+  edge, the least that a synchronous reset can need, since the specification
+  gives no minimum length. At the falling edge after it and at every falling
+  edge of the 64 cycles after the release, the control ports must be 0 or 1.
+  At the end of reset, ``o_apb_pready`` and every AXI valid and ready must
+  also be low, as the specification requires. Any port that is X or Z is
+  reported by name with the first cycle and the number of cycles it was
+  unknown.
+* One job. ``dv/tests/gen_top.py --case gls`` makes the smallest job the
+  specification allows (16x1 pixels, 64 levels from 0) with the reference
+  model's map, histogram and status, and writes the register accesses into
+  ``jobs.apb``. The bench pushes the descriptor, polls ``S_WORD``, compares
+  the status word, error address and the three CRCs, and then compares every
+  map and histogram word with the model.
+
+The control ports are the handshakes and the status outputs of the interface
+specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - counted as control
+     - not counted, payload qualified by a valid
+   * - ``o_apb_pready``, ``o_apb_pslverr``, ``o_irq``
+     - ``o_apb_prdata``
+   * - ``o_axi_arvalid``, ``o_axi_rready``
+     - the AR ID, address, length and attribute fields
+   * - ``o_axi_awvalid``, ``o_axi_wvalid``, ``o_axi_bready``
+     - the AW fields, ``o_axi_wdata``, ``o_axi_wstrb``, ``o_axi_wlast``
+
+Icarus 13 cannot build the whole netlist on our 24 GB build machine, so
+``make gls`` fails. Under the default cap the build stops after 64 s at
+6.8 GB with ``std::bad_alloc``. A build by hand of the same netlists, with the
+black boxes of ``syn/fakeram7_bb.sv`` in place of the macro models and a bench
+without a memory, ran for 32 min 43 s under a 13 GB cap and failed in the code
+generator at 12.7 GB. The build of cnk_csr alone takes 384 MB for 31,528 cells,
+about 12 KB per cell, which puts the whole engine near 14 GB before the
+simulator itself starts. The job has therefore not run on the netlist, in
+either simulator. Verilator 5.052 accepts the cell UDPs (a flop and an AOI21
+gave the expected values) and ignores the specify blocks, but verilating
+cnk_csr alone took 72 s and 0.89 GB before any C++ was compiled, which scales
+to about 30 GB for the whole engine, so no Verilator build of the whole netlist
+was attempted.
+
+``make gls`` also resets cnk_csr, cnk_rdma and cnk_wdma from X each on its own,
+because between them they drive every control port of cnk_top.
+``dv/gls/unit_bench.py`` writes a bench for each from the ports of its netlist.
+Every input other than the clock and the reset is X while reset is asserted
+and 0 after it,
+and the unit's control ports must be known in each of the 64 cycles after
+reset. Other outputs that stay unknown are listed as notes (on cnk_csr the
+descriptor at the head of the queue, whose storage is not reset). This check
+assumes that the other units' outputs are known after reset, which only the
+whole-netlist run can show.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step of ``make gls``
+     - result
+     - wall time
+     - peak memory
+   * - Icarus build of the whole netlist
+     - fails, out of memory under the 7 GB cap
+     - 1 min 4 s
+     - 6.8 GB
+   * - reset from X and the job on the whole netlist
+     - not run, they need that build
+     -
+     -
+   * - cnk_csr alone (31,528 cells), build and reset from X
+     - control ports known
+     - 7 s and 6 s
+     - 384 MB and 145 MB
+   * - cnk_rdma alone (12,705 cells), build and reset from X
+     - control ports known
+     - 2 s and 2 s
+     - 171 MB and 64 MB
+   * - cnk_wdma alone (56,708 cells, 3 macros), build and reset from X
+     - control ports known
+     - 41 s and 10 s
+     - 678 MB and 257 MB
+
+The bench itself was run by hand on the RTL in a Verilator build, where the
+job passes in 484 cycles and a changed map byte or CRC in the expected values
+makes it fail. In Icarus, against a ``cnk_top`` whose outputs are undriven, it
+reports all eight control ports as Z. The unit bench reports ``o_irq`` of cnk_csr as unknown when
+reset is never asserted.
