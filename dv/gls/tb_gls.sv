@@ -163,6 +163,9 @@ module tb_gls;
 
   assign control = {irq, bready, wvalid, awvalid, rready, arvalid, pslverr, pready};
 
+  // Ports that the specification holds low in reset, all but pslverr
+  localparam logic [CONTROL_PORTS-1:0] RESET_LOW = 8'b1111_1101;
+
   initial begin
     control_name[0] = "o_apb_pready";
     control_name[1] = "o_apb_pslverr";
@@ -202,8 +205,8 @@ module tb_gls;
     repeat (reset_cycles) @(posedge clk);
     @(negedge clk);
     check_controls();
-    if (unknown_total == 0 && control[6:0] !== 7'b0) begin
-      fail($sformatf("control ports %b in reset, the spec asks for pready and every AXI valid and ready low",
+    if (unknown_total == 0 && (control & RESET_LOW) !== '0) begin
+      fail($sformatf("control ports %b in reset, where pready, every AXI valid and ready and the interrupt are low",
                      control));
     end
     rst_n = 1'b1;
