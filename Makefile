@@ -140,15 +140,18 @@ synth:
 	  | tee $(BUILD)/synth/report.txt
 	grep -E "Elapsed|Maximum resident" $(BUILD)/synth/time.txt | tee -a $(BUILD)/synth/report.txt
 
-# Gate-level simulation of the make synth netlists, outside CI. Each simulator
-# step runs under a virtual memory cap of GLS_MEM_KB.
+# Gate-level simulation of the make synth netlists, outside CI. Each step runs
+# under a virtual memory cap, GLS_MEM_KB for the whole netlist and
+# GLS_SMALL_MEM_KB for the RTL and single units.
 SYNTH_DIR ?= $(BUILD)/synth
 GLS_JOB_SIM ?= icarus
 GLS_MEM_KB ?= 7000000
+GLS_SMALL_MEM_KB ?= 3500000
 
 gls:
 	mkdir -p $(BUILD)/gls
-	GLS_JOB_SIM=$(GLS_JOB_SIM) GLS_MEM_KB=$(GLS_MEM_KB) GLS_JOBS=2 PYTHON=$(PYTHON) \
+	GLS_JOB_SIM=$(GLS_JOB_SIM) GLS_MEM_KB=$(GLS_MEM_KB) GLS_SMALL_MEM_KB=$(GLS_SMALL_MEM_KB) \
+	  GLS_JOBS=2 PYTHON=$(PYTHON) \
 	  bash dv/gls/run.sh $(SYNTH_DIR) $(BUILD)/gls | tee $(BUILD)/gls/report.txt
 
 clean:

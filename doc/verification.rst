@@ -1134,8 +1134,12 @@ models of those libraries and its ``empty.v``. The macros use the models in
 ``dv/tb/macros``. The cell models build their flops from UDPs that start at X,
 and Icarus ignores their specify blocks, so the simulation has zero delay. The
 run fails when a netlist, a model or a tool is missing, when a cell type of the
-netlists has no model, or when a step exceeds its memory cap (``GLS_MEM_KB``,
-7,000,000 KB by default), because every simulator step runs under ``ulimit -v``.
+netlists has no model, or when a step exceeds its memory cap. Every simulator
+step runs under ``ulimit -v``, with a cap of ``GLS_MEM_KB`` (7,000,000 KB by
+default) for the whole netlist and ``GLS_SMALL_MEM_KB`` (3,500,000 KB) for the
+RTL and single units. A step whose cap is larger than the memory the machine
+has available is not started and counts as failed, so that ``make gls`` never
+pushes a layout run on the same machine out of memory.
 
 The bench ``dv/gls/tb_gls.sv`` has an APB requester and an AXI memory of its
 own (in-order answers, 20 cycles of latency, 80% random ready), because the
@@ -1146,8 +1150,8 @@ through DPI-C, which Icarus cannot run. It makes two checks:
   edge, the least that a synchronous reset can need, since the specification
   gives no minimum length. At the falling edge after it and at every falling
   edge of the 64 cycles after the release, the control ports must be 0 or 1.
-  At the end of reset, ``o_apb_pready`` and every AXI valid and ready must
-  also be low, as the specification requires. Any port that is X or Z is
+  At the end of reset, ``o_apb_pready``, every AXI valid and ready and
+  ``o_irq`` must also be low, as the specification requires. Any port that is X or Z is
   reported by name with the first cycle and the number of cycles it was
   unknown.
 * One job. ``dv/tests/gen_top.py --case gls`` makes the smallest job the
@@ -1156,6 +1160,10 @@ through DPI-C, which Icarus cannot run. It makes two checks:
   ``jobs.apb``. The bench pushes the descriptor, polls ``S_WORD``, compares
   the status word, error address and the three CRCs, and then compares every
   map and histogram word with the model.
+
+Before the netlist runs, the same bench and vectors run on the RTL in a
+Verilator build, so that a failure on the netlist cannot come from the bench
+or the generator. The job passes there in 484 cycles.
 
 The control ports are the handshakes and the status outputs of the interface
 specification.
@@ -1180,22 +1188,32 @@ without a memory, ran for 32 min 43 s under a 13 GB cap and failed in the code
 generator at 12.7 GB. The build of cnk_csr alone takes 384 MB for 31,528 cells,
 about 12 KB per cell, which puts the whole engine near 14 GB before the
 simulator itself starts. The job has therefore not run on the netlist, in
-either simulator. Verilator 5.052 accepts the cell UDPs (a flop and an AOI21
-gave the expected values) and ignores the specify blocks, but verilating
-cnk_csr alone took 72 s and 0.89 GB before any C++ was compiled, which scales
-to about 30 GB for the whole engine, so no Verilator build of the whole netlist
-was attempted.
+either simulator. Verilator 5.052 accepts the cell UDPs and ignores the
+specify blocks, and a chain of flops and an AOI21 gave the expected values.
+Verilating cnk_csr alone took 72 s and 0.89 GB before any C++ was compiled,
+which scales to about 30 GB for the whole engine, so no Verilator build of the
+whole netlist was attempted. Verilator also disagrees with Icarus on the
+cnk_csr netlist. In a small bench run by hand in both simulators, which writes
+the staging registers and pushes a descriptor, Icarus raises ``o_head_valid``
+two cycles after the push and Verilator never does. Dropped by hand into the
+RTL engine in place of the RTL cnk_csr, the Verilator-simulated netlist keeps
+the job in the queue (``STATUS`` stays 0x12). The cause has not been found, and
+Verilator is not used on netlists here.
 
 ``make gls`` also resets cnk_csr, cnk_rdma and cnk_wdma from X each on its own,
 because between them they drive every control port of cnk_top.
 ``dv/gls/unit_bench.py`` writes a bench for each from the ports of its netlist.
 Every input other than the clock and the reset is X while reset is asserted
-and 0 after it,
-and the unit's control ports must be known in each of the 64 cycles after
-reset. Other outputs that stay unknown are listed as notes (on cnk_csr the
+and 0 after it, and the unit's control ports must be known in each of the 64
+cycles after reset. Other outputs that stay unknown are listed as notes (on cnk_csr the
 descriptor at the head of the queue, whose storage is not reset). This check
 assumes that the other units' outputs are known after reset, which only the
 whole-netlist run can show.
+
+The figures below come from two runs of ``make gls``. The Icarus build of the
+whole netlist ran on a quiet machine with the default caps. The other steps
+ran while a layout used most of the memory, with that build turned away by the
+memory check.
 
 .. list-table::
    :header-rows: 1
@@ -1204,6 +1222,10 @@ whole-netlist run can show.
      - result
      - wall time
      - peak memory
+   * - RTL build in Verilator and the job on it
+     - job passes
+     - 2 min 23 s
+     - 1.9 GB
    * - Icarus build of the whole netlist
      - fails, out of memory under the 7 GB cap
      - 1 min 4 s
@@ -1225,8 +1247,8 @@ whole-netlist run can show.
      - 41 s and 10 s
      - 678 MB and 257 MB
 
-The bench itself was run by hand on the RTL in a Verilator build, where the
-job passes in 484 cycles and a changed map byte or CRC in the expected values
-makes it fail. In Icarus, against a ``cnk_top`` whose outputs are undriven, it
-reports all eight control ports as Z. The unit bench reports ``o_irq`` of cnk_csr as unknown when
-reset is never asserted.
+Both benches can fail. On the RTL, a changed map byte or CRC in the expected
+values makes ``tb_gls`` fail, and in Icarus, against a ``cnk_top`` whose
+outputs are undriven, it reports all eight control ports as Z. The unit bench
+reports ``o_irq`` of cnk_csr as unknown when reset is never asserted. These
+three runs were made by hand.

@@ -1,13 +1,15 @@
 #!/bin/bash
 # Gate-level simulation of the netlists of make synth: reset from X and one job
 # usage: dv/gls/run.sh <synth folder> <output folder>
-# GLS_MEM_KB caps the virtual memory of each simulator step, GLS_JOB_SIM picks
-# the simulator of the job (icarus or verilator).
+# GLS_MEM_KB caps the virtual memory of each whole-netlist step and
+# GLS_SMALL_MEM_KB that of the RTL and single-unit steps. GLS_JOB_SIM picks the
+# simulator of the job (icarus or verilator).
 set -euo pipefail
 
 synth=${1:?usage: run.sh <synth folder> <output folder>}
 out=${2:?usage: run.sh <synth folder> <output folder>}
 mem_kb=${GLS_MEM_KB:-7000000}
+small_kb=${GLS_SMALL_MEM_KB:-3500000}
 job_sim=${GLS_JOB_SIM:-icarus}
 jobs=${GLS_JOBS:-2}
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -95,8 +97,16 @@ verdict() {
   echo "gls: $name passed"
 }
 
-available() {
-  free -g | awk '/^Mem:/ {print "gls: " $7 " GB available before " name}' name="$1"
+# A step runs only when its cap fits in the memory that is free, so that it
+# never pushes a layout run on the same machine out of memory
+fits() {
+  local name=$1 cap=$2 free_kb
+  free_kb=$(awk '/^MemAvailable:/ {print $2}' /proc/meminfo)
+  if [ "$free_kb" -lt "$cap" ]; then
+    echo "gls: $name FAILED, not run: $((free_kb / 1024)) MB available, its cap is $((cap / 1024)) MB"
+    return 1
+  fi
+  echo "gls: $((free_kb / 1024)) MB available before $name"
 }
 
 status=0
@@ -105,26 +115,56 @@ status=0
 "$python" "$root/dv/tests/gen_top.py" --case gls --seed 1 --out "$out/vectors" > "$out/vectors.log" \
   || fail "the generator failed, see $out/vectors.log"
 
+# The bench and the vectors on the RTL, in Verilator
+rtl_files=$(
+  expand() {
+    while read -r line; do
+      case $line in
+        "-f "*) expand < "$root/${line#-f }" ;;
+        "") ;;
+        *) echo "$root/$line" ;;
+      esac
+    done
+  }
+  expand < "$root/rtl/cnk_top.f"
+)
+if fits "the RTL build" "$small_kb" && (
+  ulimit -v "$small_kb"
+  command -v verilator > /dev/null || { echo "verilator not found"; exit 1; }
+  /usr/bin/time -v -o "$out/rtl_build.time" \
+    verilator --binary --timing -j "$jobs" --top-module tb_gls -Wno-fatal -Wno-lint -Wno-style \
+    -CFLAGS -O1 --Mdir "$out/rtl" -o Vtb_gls $rtl_files "$root/dv/gls/tb_gls.sv"
+) > "$out/rtl_build.log" 2>&1; then
+  report_time "RTL build in Verilator" "$out/rtl_build.time"
+  "$out/rtl/Vtb_gls" +vectors="$out/vectors" +max_cycles=$max_cycles > "$out/rtl_job.log" 2>&1 || true
+  verdict "job 16x1 at 64 levels on the RTL in Verilator" "$out/rtl_job.log" || status=1
+else
+  echo "gls: RTL build in Verilator FAILED, see $out/rtl_build.log"
+  status=1
+fi
+
 # Icarus build of the whole linked netlist and the bench
-available "the Icarus build"
-whole=1
-if ! (
+whole=0
+if ! fits "the Icarus build of the whole netlist" "$mem_kb"; then
+  status=1
+elif ! (
   ulimit -v "$mem_kb"
   /usr/bin/time -v -o "$out/icarus_build.time" \
     iverilog -g2012 -s tb_gls -o "$out/tb_gls.vvp" "$root/dv/gls/tb_gls.sv" $netlists \
     $macro_models $cell_models "$cells/empty.v"
 ) > "$out/icarus_build.log" 2>&1; then
-  whole=0
   status=1
   grep -v "sorry: ifnone" "$out/icarus_build.log" | tail -3 | sed 's/^/gls:   /'
   echo "gls: Icarus build of the whole netlist FAILED under a cap of $((mem_kb / 1024)) MB," \
     "so neither the reset from X nor the job ran on it"
+  report_time "Icarus build of the whole netlist" "$out/icarus_build.time"
+else
+  whole=1
+  report_time "Icarus build of the whole netlist" "$out/icarus_build.time"
 fi
-report_time "Icarus build of the whole netlist" "$out/icarus_build.time"
 
 # Reset from X of the whole netlist in Icarus
-if [ $whole -eq 1 ]; then
-  available "the reset from X"
+if [ $whole -eq 1 ] && fits "the reset from X" "$mem_kb"; then
   (
     ulimit -v "$mem_kb"
     /usr/bin/time -v -o "$out/xcheck.time" \
@@ -132,6 +172,8 @@ if [ $whole -eq 1 ]; then
   ) > "$out/xcheck.log" 2>&1 || true
   report_time "reset from X in Icarus" "$out/xcheck.time"
   verdict "reset from X of the whole netlist in Icarus" "$out/xcheck.log" || status=1
+elif [ $whole -eq 1 ]; then
+  status=1
 fi
 
 # Reset from X of each unit that drives a control port of cnk_top, alone
@@ -141,8 +183,12 @@ for entry in $unit_controls; do
   "$python" "$root/dv/gls/unit_bench.py" --netlist "$synth/$unit/cnk_${unit}_repaired.v" \
     --module "cnk_$unit" --control "$controls" --out "$out/tb_$unit.sv" \
     || fail "no bench for cnk_$unit"
+  if ! fits "the build of cnk_$unit" "$small_kb"; then
+    status=1
+    continue
+  fi
   if ! (
-    ulimit -v "$mem_kb"
+    ulimit -v "$small_kb"
     /usr/bin/time -v -o "$out/${unit}_build.time" \
       iverilog -g2012 -s tb_gls_unit -o "$out/$unit.vvp" "$out/tb_$unit.sv" \
       "$synth/$unit/cnk_${unit}_repaired.v" $macro_models $cell_models "$cells/empty.v"
@@ -152,7 +198,7 @@ for entry in $unit_controls; do
     continue
   fi
   (
-    ulimit -v "$mem_kb"
+    ulimit -v "$small_kb"
     /usr/bin/time -v -o "$out/${unit}_xcheck.time" \
       vvp -n "$out/$unit.vvp" +reset_cycles=1 +check_cycles=$xcheck_cycles
   ) > "$out/${unit}_xcheck.log" 2>&1 || true
@@ -163,8 +209,7 @@ done
 
 # One job on the whole netlist
 if [ "$job_sim" = icarus ]; then
-  if [ $whole -eq 1 ]; then
-    available "the job"
+  if [ $whole -eq 1 ] && fits "the job" "$mem_kb"; then
     (
       ulimit -v "$mem_kb"
       /usr/bin/time -v -o "$out/job.time" \
@@ -174,9 +219,11 @@ if [ "$job_sim" = icarus ]; then
     verdict "job 16x1 at 64 levels in Icarus" "$out/job.log" || status=1
   else
     echo "gls: job 16x1 at 64 levels FAILED, it needs the Icarus build of the whole netlist"
+    status=1
   fi
+elif ! fits "the Verilator build of the whole netlist" "$mem_kb"; then
+  status=1
 else
-  available "the Verilator build"
   if (
     ulimit -v "$mem_kb"
     /usr/bin/time -v -o "$out/verilator_build.time" \
