@@ -1211,9 +1211,9 @@ assumes that the other units' outputs are known after reset, which only the
 whole-netlist run can show.
 
 The figures below come from two runs of ``make gls``. The Icarus build of the
-whole netlist ran on a quiet machine with the default caps. The other steps
-ran while a layout used most of the memory, with that build turned away by the
-memory check.
+whole netlist ran with the default caps before a layout started on the
+machine. The other steps ran while the layout held most of the memory, and
+the memory check turned that build away.
 
 .. list-table::
    :header-rows: 1
@@ -1236,15 +1236,15 @@ memory check.
      -
    * - cnk_csr alone (31,528 cells), build and reset from X
      - control ports known
-     - 7 s and 6 s
+     - 6 s and 5 s
      - 384 MB and 145 MB
    * - cnk_rdma alone (12,705 cells), build and reset from X
      - control ports known
      - 2 s and 2 s
-     - 171 MB and 64 MB
+     - 172 MB and 64 MB
    * - cnk_wdma alone (56,708 cells, 3 macros), build and reset from X
      - control ports known
-     - 41 s and 10 s
+     - 37 s and 8 s
      - 678 MB and 257 MB
 
 Both benches can fail. On the RTL, a changed map byte or CRC in the expected
