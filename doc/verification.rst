@@ -1188,17 +1188,23 @@ without a memory, ran for 32 min 43 s under a 13 GB cap and failed in the code
 generator at 12.7 GB. The build of cnk_csr alone takes 384 MB for 31,528 cells,
 about 12 KB per cell, which puts the whole engine near 14 GB before the
 simulator itself starts. The job has therefore not run on the netlist, in
-either simulator. Verilator 5.052 accepts the cell UDPs and ignores the
-specify blocks, and a chain of flops and an AOI21 gave the expected values.
-Verilating cnk_csr alone took 72 s and 0.89 GB before any C++ was compiled,
-which scales to about 30 GB for the whole engine, so no Verilator build of the
-whole netlist was attempted. Verilator also disagrees with Icarus on the
-cnk_csr netlist. In a small bench run by hand in both simulators, which writes
-the staging registers and pushes a descriptor, Icarus raises ``o_head_valid``
-two cycles after the push and Verilator never does. Dropped by hand into the
-RTL engine in place of the RTL cnk_csr, the Verilator-simulated netlist keeps
-the job in the queue (``STATUS`` stays 0x12). The cause has not been found, and
-Verilator is not used on netlists here.
+either simulator.
+
+Verilator 5.052 accepts the cell UDPs and ignores the specify blocks, but it
+cannot stand in for Icarus on these netlists, for two reasons found by hand:
+
+* It simulates the flop model with a race. Three ``DFFHQx4`` in a chain,
+  instantiated last to first, all take the new input on the first clock edge
+  in Verilator, where Icarus moves it one flop per edge. Instantiated first to
+  last, the chain works in both. The 77 combinational cell types of the
+  netlists give the same outputs in both simulators for every input value.
+  The race shows on the cnk_csr netlist: after a descriptor push Icarus raises
+  ``o_head_valid`` two cycles later and Verilator never does, and in the RTL
+  engine with this netlist in place of the RTL cnk_csr the job stays in the
+  queue (``STATUS`` stays 0x12).
+* Verilating cnk_csr alone took 72 s and 0.89 GB before any C++ was compiled,
+  which scales to about 30 GB for the whole engine, so no Verilator build of
+  the whole netlist was attempted.
 
 ``make gls`` also resets cnk_csr, cnk_rdma and cnk_wdma from X each on its own,
 because between them they drive every control port of cnk_top.

@@ -238,9 +238,10 @@ weighs far more than in a full frame.
   the build stops with `std::bad_alloc` after 64 s, and a build by hand under
   a 13 GB cap failed after 33 minutes. So the reset from X and the 16x1 job
   have not run on the whole netlist. A Verilator build of it would need
-  about 30 GB, and Verilator 5.052 simulates the cnk_csr netlist differently
-  from Icarus (after a descriptor push `o_head_valid` never rises), for a
-  reason not yet found. Only cnk_csr, cnk_rdma and cnk_wdma have been reset from X on
+  about 30 GB, and Verilator 5.052 simulates the ASAP7 flop model with a race
+  (a chain of three flops instantiated last to first passes a new value
+  through all three on one edge), so on the cnk_csr netlist `o_head_valid`
+  never rises after a descriptor push. Only cnk_csr, cnk_rdma and cnk_wdma have been reset from X on
   their own, each with its inputs unknown during reset and idle after it
   (doc/verification.rst, Gate-level simulation). The specification gives no
   minimum reset length, and `make gls` holds reset for one clock edge.
