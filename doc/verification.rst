@@ -1198,8 +1198,9 @@ cannot stand in for Icarus on these netlists, for two reasons found by hand:
   in Verilator, where Icarus moves it one flop per edge. Instantiated first to
   last, the chain works in both. The 77 combinational cell types of the
   netlists give the same outputs in both simulators for every input value.
-  The race shows on the cnk_csr netlist: after a descriptor push Icarus raises
-  ``o_head_valid`` two cycles later and Verilator never does, and in the RTL
+  The race is the likely cause of a disagreement on the cnk_csr netlist:
+  after a descriptor push Icarus raises ``o_head_valid`` two cycles later and
+  Verilator never does, and in the RTL
   engine with this netlist in place of the RTL cnk_csr the job stays in the
   queue (``STATUS`` stays 0x12).
 * Verilating cnk_csr alone took 72 s and 0.89 GB before any C++ was compiled,

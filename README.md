@@ -240,8 +240,8 @@ weighs far more than in a full frame.
   have not run on the whole netlist. A Verilator build of it would need
   about 30 GB, and Verilator 5.052 simulates the ASAP7 flop model with a race
   (a chain of three flops instantiated last to first passes a new value
-  through all three on one edge), so on the cnk_csr netlist `o_head_valid`
-  never rises after a descriptor push. Only cnk_csr, cnk_rdma and cnk_wdma have been reset from X on
+  through all three on one edge), the likely reason why `o_head_valid` of the
+  cnk_csr netlist never rises after a descriptor push in Verilator. Only cnk_csr, cnk_rdma and cnk_wdma have been reset from X on
   their own, each with its inputs unknown during reset and idle after it
   (doc/verification.rst, Gate-level simulation). The specification gives no
   minimum reset length, and `make gls` holds reset for one clock edge.
