@@ -228,23 +228,24 @@ weighs far more than in a full frame.
   (the worst hold slack before it is -9 ps, from an input port into a cnk_rdma
   flop) and uses ASAP7 cells that the flow's platform configuration excludes.
   The synthesized netlist has not been simulated as a whole (see the next
-  item), and no routed netlist has been simulated. cnk_dsi (419k cells at full size),
-  cnk_post (111k), cnk_cost (87k) and cnk_sel (82k) are above the size of one
+  item), and no routed netlist has been simulated. cnk_dsi (419k cells at
+  full size), cnk_post (111k), cnk_cost (87k) and cnk_sel (82k) are above the size of one
   layout run and have not been cut into blocks, cnk_wdma (57k) is close to it
   and has not been laid out, and cnk_dsi may need RTL changes to be cut
   (doc/architecture.rst, Synthesis and layout).
 - `make gls` fails. Icarus 13 cannot build the whole synthesized netlist
-  (1,140,134 cells, about 12 KB of build memory per cell): under the 7 GB cap
+  (1,140,134 cells, about 12 KB of build memory per cell). Under the 7 GB cap
   the build stops with `std::bad_alloc` after 64 s, and a build by hand under
   a 13 GB cap failed after 33 minutes. So the reset from X and the 16x1 job
-  have not run on the whole netlist. A Verilator build of it would need
-  about 30 GB, and Verilator 5.052 simulates the ASAP7 flop model with a race
-  (a chain of three flops instantiated last to first passes a new value
-  through all three on one edge), the likely reason why `o_head_valid` of the
-  cnk_csr netlist never rises after a descriptor push in Verilator. Only cnk_csr, cnk_rdma and cnk_wdma have been reset from X on
-  their own, each with its inputs unknown during reset and idle after it
-  (doc/verification.rst, Gate-level simulation). The specification gives no
-  minimum reset length, and `make gls` holds reset for one clock edge.
+  have not run on the whole netlist. A Verilator build of it would need about
+  30 GB, and Verilator 5.052 simulates the ASAP7 flop model with a race (a
+  chain of three flops instantiated last to first passes a new value through
+  all three on one edge), the likely reason why `o_head_valid` of the cnk_csr
+  netlist never rises after a descriptor push in Verilator. Only cnk_csr,
+  cnk_rdma and cnk_wdma have been reset from X, each on its own with its
+  inputs unknown during reset and idle after it (doc/verification.rst,
+  Gate-level simulation). The specification gives no minimum reset length,
+  and `make gls` holds reset for one clock edge.
 - The fakeram macros have one liberty view, so the layout times them with
   their typical figures at both corners. The platform's fast-corner library of
   simple cells is a later release than its slow-corner one, and OpenSTA warns
