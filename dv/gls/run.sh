@@ -20,8 +20,16 @@ units="sgm dsi cost post sel rect mesh rdma wdma safe csr"
 xcheck_cycles=64
 max_cycles=20000
 
-# Units that drive the control ports of cnk_top, with those ports
-unit_controls="csr:o_pready,o_pslverr,o_irq rdma:o_arvalid,o_rready wdma:o_awvalid,o_wvalid,o_bready"
+# Units reset from X on their own, with the outputs that count as control:
+# first the three that drive the control ports of cnk_top, then the others.
+# A valid inside a bundle is its top bit (o_sgm[794]), and cnk_dsi needs the
+# whole-netlist cap.
+unit_controls="csr:o_pready,o_pslverr,o_irq rdma:o_arvalid,o_rready wdma:o_awvalid,o_wvalid,o_bready
+  safe:o_busy,o_clear,o_halted,o_head_pop,o_idle,o_start,o_stat_push,o_stop_issue,o_ecc_event
+  mesh:o_bounds_valid,o_pos_valid rect:o_bounds_ready,o_pix_valid,o_pos_ready
+  cost:o_left_ready,o_right_ready,o_feat_valid post:o_opix_valid,o_credit
+  sel:o_disp[47],o_rwin[63],o_rwin[31] sgm:o_sgm[794],o_wb[47],o_wb[23] dsi:o_dsi[618],o_feat_ready"
+large_units="dsi"
 
 fail() {
   echo "gls: $*" >&2
@@ -177,18 +185,23 @@ elif [ $whole -eq 1 ]; then
 fi
 
 # Reset from X of each unit that drives a control port of cnk_top, alone
+set -f
 for entry in $unit_controls; do
   unit=${entry%%:*}
   controls=${entry#*:}
+  cap=$small_kb
+  case " $large_units " in
+    *" $unit "*) cap=$mem_kb ;;
+  esac
   "$python" "$root/dv/gls/unit_bench.py" --netlist "$synth/$unit/cnk_${unit}_repaired.v" \
     --module "cnk_$unit" --control "$controls" --out "$out/tb_$unit.sv" \
     || fail "no bench for cnk_$unit"
-  if ! fits "the build of cnk_$unit" "$small_kb"; then
+  if ! fits "the build of cnk_$unit" "$cap"; then
     status=1
     continue
   fi
   if ! (
-    ulimit -v "$small_kb"
+    ulimit -v "$cap"
     /usr/bin/time -v -o "$out/${unit}_build.time" \
       iverilog -g2012 -s tb_gls_unit -o "$out/$unit.vvp" "$out/tb_$unit.sv" \
       "$synth/$unit/cnk_${unit}_repaired.v" $macro_models $cell_models "$cells/empty.v"
@@ -198,7 +211,7 @@ for entry in $unit_controls; do
     continue
   fi
   (
-    ulimit -v "$small_kb"
+    ulimit -v "$cap"
     /usr/bin/time -v -o "$out/${unit}_xcheck.time" \
       vvp -n "$out/$unit.vvp" +reset_cycles=1 +check_cycles=$xcheck_cycles
   ) > "$out/${unit}_xcheck.log" 2>&1 || true
@@ -206,6 +219,7 @@ for entry in $unit_controls; do
   report_time "cnk_$unit alone, reset from X" "$out/${unit}_xcheck.time"
   verdict "reset from X of cnk_$unit alone in Icarus" "$out/${unit}_xcheck.log" || status=1
 done
+set +f
 
 # One job on the whole netlist
 if [ "$job_sim" = icarus ]; then

@@ -85,16 +85,25 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--module", required=True)
-    parser.add_argument("--control", required=True, help="comma-separated control outputs")
+    parser.add_argument("--control", required=True,
+                        help="comma-separated control outputs, a bit of a bundle as name[bit]")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
     found = ports(args.netlist, args.module)
-    names = {name for _, _, name in found}
-    control = args.control.split(",")
-    for name in control + ["i_clk", "i_rst_n"]:
-        if name not in names:
+    widths = {name: width for direction, width, name in found if direction == "output"}
+    for name in ("i_clk", "i_rst_n"):
+        if name not in {port for _, _, port in found}:
             raise SystemExit(f"{args.module} has no port {name}")
+    control = []
+    for entry in args.control.split(","):
+        match = re.fullmatch(r"(\w+)(?:\[(\d+)\])?", entry)
+        if not match or match.group(1) not in widths:
+            raise SystemExit(f"{args.module} has no output {entry}")
+        if match.group(2) is not None and int(match.group(2)) >= widths[match.group(1)]:
+            raise SystemExit(f"{entry} is outside the {widths[match.group(1)]} bits of its port")
+        control.append((entry, match.group(1), match.group(2)))
+    controlled = {name for _, name, _ in control}
 
     declarations, connections, counters, checks, report = [], [], [], [], []
     for direction, width, name in found:
@@ -110,16 +119,20 @@ def main():
         if direction == "input":
             declarations.append(f"  assign {name} = inputs_unknown ? 'x : '0;")
             continue
+        if name in controlled:
+            continue
         counters.append(f"  int unknown_{name} = 0;")
         checks.append(f"    if ((^{name}) === 1'bx) unknown_{name}++;")
-        if name in control:
-            report.append(f"    if (unknown_{name} != 0) begin\n"
-                          f"      failures++;\n"
-                          f"      $display(\"ERROR control output {name} unknown in %0d cycles\", unknown_{name});\n"
-                          f"    end")
-        else:
-            report.append(f"    if (unknown_{name} != 0) "
-                          f"$display(\"note: output {name} unknown in %0d cycles\", unknown_{name});")
+        report.append(f"    if (unknown_{name} != 0) "
+                      f"$display(\"note: output {name} unknown in %0d cycles\", unknown_{name});")
+    for number, (entry, name, bit) in enumerate(control):
+        signal = name if bit is None else f"{name}[{bit}]"
+        counters.append(f"  int unknown_control_{number} = 0;")
+        checks.append(f"    if ((^{signal}) === 1'bx) unknown_control_{number}++;")
+        report.append(f"    if (unknown_control_{number} != 0) begin\n"
+                      f"      failures++;\n"
+                      f"      $display(\"ERROR control output {entry} unknown in %0d cycles\", unknown_control_{number});\n"
+                      f"    end")
 
     text = BENCH.format(module=args.module, declarations="\n".join(declarations),
                         connections=",\n".join(connections), counters="\n".join(counters),
