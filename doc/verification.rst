@@ -1207,52 +1207,116 @@ cannot stand in for Icarus on these netlists, for two reasons found by hand:
   which scales to about 30 GB for the whole engine, so no Verilator build of
   the whole netlist was attempted.
 
-``make gls`` also resets cnk_csr, cnk_rdma and cnk_wdma from X each on its own,
-because between them they drive every control port of cnk_top.
-``dv/gls/unit_bench.py`` writes a bench for each from the ports of its netlist.
-Every input other than the clock and the reset is X while reset is asserted
-and 0 after it, and the unit's control ports must be known in each of the 64
-cycles after reset. Other outputs that stay unknown are listed as notes (on cnk_csr the
-descriptor at the head of the queue, whose storage is not reset). This check
-assumes that the other units' outputs are known after reset, which only the
-whole-netlist run can show.
+``make gls`` also resets every unit netlist from X on its own in Icarus, with
+the macro models. ``dv/gls/unit_bench.py`` writes a bench for each from the
+ports of its netlist. Every input other than the clock and the reset is X
+while reset is asserted and 0 after it, and the unit's control outputs must be
+known in each of the 64 cycles after reset. Other outputs that stay unknown
+are listed as notes, for example the descriptor at the head of the cnk_csr
+queue, whose storage is not reset. A valid inside a bundle is the top bit of
+its packed struct. This check assumes that the other units' outputs are known
+after reset, which only the whole-netlist run can show, and it does not reach
+control that depends on data from a RAM.
 
-The figures below come from two runs of ``make gls``. The Icarus build of the
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - outputs checked as control
+   * - cnk_csr
+     - ``o_pready``, ``o_pslverr``, ``o_irq``
+   * - cnk_rdma
+     - ``o_arvalid``, ``o_rready``
+   * - cnk_wdma
+     - ``o_awvalid``, ``o_wvalid``, ``o_bready``
+   * - cnk_safe
+     - ``o_busy``, ``o_clear``, ``o_halted``, ``o_head_pop``, ``o_idle``,
+       ``o_start``, ``o_stat_push``, ``o_stop_issue``, ``o_ecc_event``
+   * - cnk_mesh
+     - ``o_bounds_valid``, ``o_pos_valid``
+   * - cnk_rect
+     - ``o_bounds_ready``, ``o_pix_valid``, ``o_pos_ready``
+   * - cnk_cost
+     - ``o_left_ready``, ``o_right_ready``, ``o_feat_valid``
+   * - cnk_dsi
+     - the valid of ``o_dsi``, ``o_feat_ready``
+   * - cnk_sgm
+     - the valids of ``o_sgm`` and of both lanes of ``o_wb``
+   * - cnk_sel
+     - the valids of ``o_disp`` and of both lanes of ``o_rwin``
+   * - cnk_post
+     - ``o_opix_valid``, ``o_credit``
+
+The first three drive every control port of cnk_top between them. cnk_dsi
+(419,253 cells) runs under the whole-netlist cap, the others under the small
+one.
+
+The figures below come from runs of ``make gls``. The Icarus build of the
 whole netlist ran with the default caps before a layout started on the
-machine. The other steps ran while the layout held most of the memory, and
-the memory check turned that build away.
+machine. The other steps ran while the layout held most of the memory, so the
+memory check turned away the builds of the whole netlist and of cnk_dsi. The
+RTL figures are those of a build from scratch (Verilator skips a build whose
+inputs have not changed). The whole run took 7 minutes.
 
 .. list-table::
    :header-rows: 1
 
    * - step of ``make gls``
      - result
-     - wall time
-     - peak memory
-   * - RTL build in Verilator and the job on it
-     - job passes
-     - 2 min 23 s
-     - 1.9 GB
-   * - Icarus build of the whole netlist
-     - fails, out of memory under the 7 GB cap
-     - 1 min 4 s
-     - 6.8 GB
-   * - reset from X and the job on the whole netlist
-     - not run, they need that build
+     - build, wall time and peak memory
+     - run, wall time and peak memory
+   * - the job on the RTL in Verilator
+     - passes in 484 cycles
+     - 2 min 23 s, 1.9 GB
+     - under 1 s
+   * - the whole netlist in Icarus
+     - build fails, out of memory under the 7 GB cap
+     - 1 min 4 s, 6.8 GB
+     - not run
+   * - cnk_csr alone (31,528 cells)
+     - control outputs known
+     - 6 s, 384 MB
+     - 5 s, 145 MB
+   * - cnk_rdma alone (12,705 cells)
+     - control outputs known
+     - 2 s, 172 MB
+     - 2 s, 64 MB
+   * - cnk_wdma alone (56,708 cells, 3 macros)
+     - control outputs known
+     - 42 s, 678 MB
+     - 10 s, 258 MB
+   * - cnk_safe alone (7,777 cells)
+     - control outputs known
+     - 1 s, 110 MB
+     - 1 s, 40 MB
+   * - cnk_mesh alone (13,771 cells, 6 macros)
+     - control outputs known
+     - 3 s, 184 MB
+     - 2 s, 68 MB
+   * - cnk_rect alone (35,702 cells, 16 macros)
+     - control outputs known
+     - 6 s, 442 MB
+     - 5 s, 168 MB
+   * - cnk_cost alone (86,943 cells, 60 macros)
+     - control outputs known
+     - 17 s, 1.1 GB
+     - 11 s, 402 MB
+   * - cnk_post alone (111,131 cells, 2 macros)
+     - control outputs known
+     - 17 s, 1.3 GB
+     - 19 s, 505 MB
+   * - cnk_sel alone (82,097 cells)
+     - control outputs known
+     - 55 s, 1.0 GB
+     - 14 s, 378 MB
+   * - cnk_sgm alone (233,046 cells, 165 macros)
+     - control outputs known
+     - 2 min 16 s, 2.9 GB
+     - 42 s, 1.1 GB
+   * - cnk_dsi alone (419,253 cells)
+     - not run, less memory available than its 7 GB cap
      -
      -
-   * - cnk_csr alone (31,528 cells), build and reset from X
-     - control ports known
-     - 6 s and 5 s
-     - 384 MB and 145 MB
-   * - cnk_rdma alone (12,705 cells), build and reset from X
-     - control ports known
-     - 2 s and 2 s
-     - 172 MB and 64 MB
-   * - cnk_wdma alone (56,708 cells, 3 macros), build and reset from X
-     - control ports known
-     - 37 s and 8 s
-     - 678 MB and 257 MB
 
 Both benches can fail. On the RTL, a changed map byte or CRC in the expected
 values makes ``tb_gls`` fail, and in Icarus, against a ``cnk_top`` whose

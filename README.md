@@ -117,7 +117,7 @@ corner their liberty files give.
 | standard cells and area of the whole engine | | 1,140,296 cells, 830,073 um2 | `make synth` |
 | macros | | 274 (199 fakeram7_2048x39, 60 fakeram7_256x32, 12 fakeram7_64x28, 3 fakeregfile_64x64), 689,340 um2 | `make synth` |
 | wall time and peak memory of `make synth`, 8 cores shared with a layout run | fits 24 GB, 2 to 8 cores | 29 min 53 s, 3.2 GB | `make synth` |
-| synthesized netlist: one top-level job, and reset from X in Icarus | the job passes, every control output known after reset | fails: the Icarus build of the whole netlist runs out of memory (6.8 GB cap, 64 s), so neither check ran on it. cnk_csr, cnk_rdma and cnk_wdma alone leave reset from X with their control outputs known | `make gls` |
+| synthesized netlist: one top-level job, and reset from X in Icarus | the job passes, every control output known after reset | fails: the Icarus build of the whole netlist runs out of memory (6.8 GB cap, 64 s), so neither check ran on it. Every unit but cnk_dsi, reset from X on its own, has its control outputs known | `make gls` |
 | `make test` | every test passes | 372 passed, 0 failed, no known failure | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 46 rows: 34 killed, 8 equivalent by proof, 2 waived, 2 survivors listed as known issues (rows 31 and 38) | `make mutants` |
 | `make formal` | every proof passes | 10 full proofs pass | `make formal` |
@@ -241,11 +241,12 @@ weighs far more than in a full frame.
   30 GB, and Verilator 5.052 simulates the ASAP7 flop model with a race (a
   chain of three flops instantiated last to first passes a new value through
   all three on one edge), the likely reason why `o_head_valid` of the cnk_csr
-  netlist never rises after a descriptor push in Verilator. Only cnk_csr,
-  cnk_rdma and cnk_wdma have been reset from X, each on its own with its
-  inputs unknown during reset and idle after it (doc/verification.rst,
-  Gate-level simulation). The specification gives no minimum reset length,
-  and `make gls` holds reset for one clock edge.
+  netlist never rises after a descriptor push in Verilator. Instead every
+  unit netlist has been reset from X on its own, with its inputs unknown
+  during reset and idle after it, except cnk_dsi, which needs more memory
+  than a layout run leaves (doc/verification.rst, Gate-level simulation).
+  The specification gives no minimum reset length, and `make gls` holds
+  reset for one clock edge.
 - The fakeram macros have one liberty view, so the layout times them with
   their typical figures at both corners. The platform's fast-corner library of
   simple cells is a later release than its slow-corner one, and OpenSTA warns
