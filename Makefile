@@ -144,14 +144,12 @@ synth:
 # under a virtual memory cap, GLS_MEM_KB for the whole netlist and
 # GLS_SMALL_MEM_KB for the RTL and single units.
 SYNTH_DIR ?= $(BUILD)/synth
-GLS_JOB_SIM ?= icarus
 GLS_MEM_KB ?= 7000000
 GLS_SMALL_MEM_KB ?= 3500000
 
 gls:
 	mkdir -p $(BUILD)/gls
-	GLS_JOB_SIM=$(GLS_JOB_SIM) GLS_MEM_KB=$(GLS_MEM_KB) GLS_SMALL_MEM_KB=$(GLS_SMALL_MEM_KB) \
-	  GLS_JOBS=2 PYTHON=$(PYTHON) \
+	GLS_MEM_KB=$(GLS_MEM_KB) GLS_SMALL_MEM_KB=$(GLS_SMALL_MEM_KB) GLS_JOBS=2 PYTHON=$(PYTHON) \
 	  bash dv/gls/run.sh $(SYNTH_DIR) $(BUILD)/gls | tee $(BUILD)/gls/report.txt
 
 clean:

@@ -2,15 +2,13 @@
 # Gate-level simulation of the netlists of make synth: reset from X and one job
 # usage: dv/gls/run.sh <synth folder> <output folder>
 # GLS_MEM_KB caps the virtual memory of each whole-netlist step and
-# GLS_SMALL_MEM_KB that of the RTL and single-unit steps. GLS_JOB_SIM picks the
-# simulator of the job (icarus or verilator).
+# GLS_SMALL_MEM_KB that of the RTL and single-unit steps.
 set -euo pipefail
 
 synth=${1:?usage: run.sh <synth folder> <output folder>}
 out=${2:?usage: run.sh <synth folder> <output folder>}
 mem_kb=${GLS_MEM_KB:-7000000}
 small_kb=${GLS_SMALL_MEM_KB:-3500000}
-job_sim=${GLS_JOB_SIM:-icarus}
 jobs=${GLS_JOBS:-2}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cells=${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}/platforms/asap7/verilog/stdcell
@@ -37,14 +35,9 @@ fail() {
 }
 
 # Tools, netlists and models
-for tool in iverilog vvp "$python"; do
+for tool in iverilog vvp verilator "$python"; do
   command -v "$tool" > /dev/null || fail "$tool not found"
 done
-if [ "$job_sim" = verilator ]; then
-  command -v verilator > /dev/null || fail "verilator not found"
-elif [ "$job_sim" != icarus ]; then
-  fail "GLS_JOB_SIM must be icarus or verilator, not $job_sim"
-fi
 netlists=$synth/top/cnk_top.v
 for unit in $units; do
   netlists="$netlists $synth/$unit/cnk_${unit}_repaired.v"
@@ -138,7 +131,6 @@ rtl_files=$(
 )
 if fits "the RTL build" "$small_kb" && (
   ulimit -v "$small_kb"
-  command -v verilator > /dev/null || { echo "verilator not found"; exit 1; }
   /usr/bin/time -v -o "$out/rtl_build.time" \
     verilator --binary --timing -j "$jobs" --top-module tb_gls -Wno-fatal -Wno-lint -Wno-style \
     -CFLAGS -O1 --Mdir "$out/rtl" -o Vtb_gls $rtl_files "$root/dv/gls/tb_gls.sv"
@@ -163,8 +155,7 @@ elif ! (
 ) > "$out/icarus_build.log" 2>&1; then
   status=1
   grep -v "sorry: ifnone" "$out/icarus_build.log" | tail -3 | sed 's/^/gls:   /'
-  echo "gls: Icarus build of the whole netlist FAILED under a cap of $((mem_kb / 1024)) MB," \
-    "so neither the reset from X nor the job ran on it"
+  echo "gls: Icarus build of the whole netlist FAILED under a cap of $((mem_kb / 1024)) MB"
   report_time "Icarus build of the whole netlist" "$out/icarus_build.time"
 else
   whole=1
@@ -172,7 +163,9 @@ else
 fi
 
 # Reset from X of the whole netlist in Icarus
-if [ $whole -eq 1 ] && fits "the reset from X" "$mem_kb"; then
+if [ $whole -eq 0 ]; then
+  echo "gls: reset from X of the whole netlist FAILED, not run without its Icarus build"
+elif fits "the reset from X" "$mem_kb"; then
   (
     ulimit -v "$mem_kb"
     /usr/bin/time -v -o "$out/xcheck.time" \
@@ -180,7 +173,7 @@ if [ $whole -eq 1 ] && fits "the reset from X" "$mem_kb"; then
   ) > "$out/xcheck.log" 2>&1 || true
   report_time "reset from X in Icarus" "$out/xcheck.time"
   verdict "reset from X of the whole netlist in Icarus" "$out/xcheck.log" || status=1
-elif [ $whole -eq 1 ]; then
+else
   status=1
 fi
 
@@ -221,43 +214,21 @@ for entry in $unit_controls; do
 done
 set +f
 
-# One job on the whole netlist
-if [ "$job_sim" = icarus ]; then
-  if [ $whole -eq 1 ] && fits "the job" "$mem_kb"; then
-    (
-      ulimit -v "$mem_kb"
-      /usr/bin/time -v -o "$out/job.time" \
-        vvp -n "$out/tb_gls.vvp" +vectors="$out/vectors" +max_cycles=$max_cycles
-    ) > "$out/job.log" 2>&1 || true
-    report_time "job in Icarus" "$out/job.time"
-    verdict "job 16x1 at 64 levels in Icarus" "$out/job.log" || status=1
-  else
-    echo "gls: job 16x1 at 64 levels FAILED, it needs the Icarus build of the whole netlist"
-    status=1
-  fi
-elif ! fits "the Verilator build of the whole netlist" "$mem_kb"; then
+# One job on the whole netlist, in Icarus. Verilator is not used on the
+# netlists, because it simulates the flop model of the cells with a race.
+if [ $whole -eq 0 ]; then
+  echo "gls: job 16x1 at 64 levels FAILED, not run without the Icarus build of the whole netlist"
   status=1
-else
-  if (
+elif fits "the job" "$mem_kb"; then
+  (
     ulimit -v "$mem_kb"
-    /usr/bin/time -v -o "$out/verilator_build.time" \
-      verilator --binary --timing -j "$jobs" --top-module tb_gls -Wno-fatal -Wno-lint -Wno-style \
-      -Wno-SPECIFYIGN -CFLAGS -O1 --Mdir "$out/verilator" -o Vtb_gls \
-      "$root/dv/gls/tb_gls.sv" $netlists $macro_models $cell_models "$cells/empty.v"
-  ) > "$out/verilator_build.log" 2>&1; then
-    report_time "Verilator build" "$out/verilator_build.time"
-    (
-      ulimit -v "$mem_kb"
-      /usr/bin/time -v -o "$out/job.time" \
-        "$out/verilator/Vtb_gls" +vectors="$out/vectors" +max_cycles=$max_cycles
-    ) > "$out/job.log" 2>&1 || true
-    report_time "job in Verilator" "$out/job.time"
-    verdict "job 16x1 at 64 levels in Verilator" "$out/job.log" || status=1
-  else
-    report_time "Verilator build" "$out/verilator_build.time"
-    echo "gls: Verilator build of the whole netlist FAILED under a cap of $((mem_kb / 1024)) MB"
-    status=1
-  fi
+    /usr/bin/time -v -o "$out/job.time" \
+      vvp -n "$out/tb_gls.vvp" +vectors="$out/vectors" +max_cycles=$max_cycles
+  ) > "$out/job.log" 2>&1 || true
+  report_time "job in Icarus" "$out/job.time"
+  verdict "job 16x1 at 64 levels in Icarus" "$out/job.log" || status=1
+else
+  status=1
 fi
 
 [ $status -eq 0 ] && echo "gls: passed" || echo "gls: FAILED"
