@@ -1181,11 +1181,11 @@ specification.
      - the AW fields, ``o_axi_wdata``, ``o_axi_wstrb``, ``o_axi_wlast``
 
 Icarus 13 cannot build the whole netlist on our 24 GB build machine, so
-``make gls`` fails. Under the default cap the build stops after 64 s at
-6.8 GB with ``std::bad_alloc``. A build by hand of the same netlists, with the
+``make gls`` fails. Under the default cap of 7,000,000 KB the build stops
+with ``std::bad_alloc`` after 64 s. A build by hand of the same netlists, with the
 black boxes of ``syn/fakeram7_bb.sv`` in place of the macro models and a bench
-without a memory, ran for 32 min 43 s under a 13 GB cap and failed in the code
-generator at 12.7 GB. The build of cnk_csr alone takes 384 MB for 31,528 cells,
+without a memory, ran for 32 min 43 s under a cap of 13,000,000 KB and failed in the code
+generator with 12.4 GB resident. The build of cnk_csr alone takes 384 MB for 31,528 cells,
 about 12 KB per cell, which puts the whole engine near 14 GB before the
 simulator itself starts. The job has therefore not run on the netlist, in
 either simulator.
@@ -1200,9 +1200,8 @@ cannot stand in for Icarus on these netlists, for two reasons found by hand:
   netlists give the same outputs in both simulators for every input value.
   The race is the likely cause of a disagreement on the cnk_csr netlist:
   after a descriptor push Icarus raises ``o_head_valid`` two cycles later and
-  Verilator never does, and in the RTL
-  engine with this netlist in place of the RTL cnk_csr the job stays in the
-  queue (``STATUS`` stays 0x12).
+  Verilator never does, and in the RTL engine with this netlist in place of
+  the RTL cnk_csr the job stays in the queue (``STATUS`` stays 0x12).
 * Verilating cnk_csr alone took 72 s and 0.89 GB before any C++ was compiled,
   which scales to about 30 GB for the whole engine, so no Verilator build of
   the whole netlist was attempted.
@@ -1271,7 +1270,7 @@ inputs have not changed). The whole run took 7 minutes.
      - under 1 s
    * - the whole netlist in Icarus
      - build fails, out of memory under the 7 GB cap
-     - 1 min 4 s, 6.8 GB
+     - 1 min 4 s, 6.7 GB (the cap)
      - not run
    * - cnk_csr alone (31,528 cells)
      - control outputs known
@@ -1299,7 +1298,7 @@ inputs have not changed). The whole run took 7 minutes.
      - 5 s, 168 MB
    * - cnk_cost alone (86,943 cells, 60 macros)
      - control outputs known
-     - 17 s, 1.1 GB
+     - 17 s, 1.0 GB
      - 11 s, 402 MB
    * - cnk_post alone (111,131 cells, 2 macros)
      - control outputs known
@@ -1311,10 +1310,10 @@ inputs have not changed). The whole run took 7 minutes.
      - 14 s, 378 MB
    * - cnk_sgm alone (233,046 cells, 165 macros)
      - control outputs known
-     - 2 min 16 s, 2.9 GB
+     - 2 min 16 s, 2.8 GB
      - 42 s, 1.1 GB
    * - cnk_dsi alone (419,253 cells)
-     - not run, less memory available than its 7 GB cap
+     - not run, less memory available than its cap
      -
      -
 

@@ -117,7 +117,7 @@ corner their liberty files give.
 | standard cells and area of the whole engine | | 1,140,296 cells, 830,073 um2 | `make synth` |
 | macros | | 274 (199 fakeram7_2048x39, 60 fakeram7_256x32, 12 fakeram7_64x28, 3 fakeregfile_64x64), 689,340 um2 | `make synth` |
 | wall time and peak memory of `make synth`, 8 cores shared with a layout run | fits 24 GB, 2 to 8 cores | 29 min 53 s, 3.2 GB | `make synth` |
-| synthesized netlist: one top-level job, and reset from X in Icarus | the job passes, every control output known after reset | fails: the Icarus build of the whole netlist runs out of memory (6.8 GB cap, 64 s), so neither check ran on it. Every unit but cnk_dsi, reset from X on its own, has its control outputs known | `make gls` |
+| synthesized netlist: one top-level job, and reset from X in Icarus | the job passes, every control output known after reset | fails: the Icarus build of the whole netlist runs out of memory under its 7 GB cap after 64 s, so neither check ran on it. Every unit but cnk_dsi, reset from X on its own, has its control outputs known | `make gls` |
 | `make test` | every test passes | 372 passed, 0 failed, no known failure | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 46 rows: 34 killed, 8 equivalent by proof, 2 waived, 2 survivors listed as known issues (rows 31 and 38) | `make mutants` |
 | `make formal` | every proof passes | 10 full proofs pass | `make formal` |
@@ -234,7 +234,7 @@ weighs far more than in a full frame.
   and has not been laid out, and cnk_dsi may need RTL changes to be cut
   (doc/architecture.rst, Synthesis and layout).
 - `make gls` fails. Icarus 13 cannot build the whole synthesized netlist
-  (1,140,134 cells, about 12 KB of build memory per cell). Under the 7 GB cap
+  (1,140,134 cells, about 12 KB of build memory per cell). Under its 7 GB cap
   the build stops with `std::bad_alloc` after 64 s, and a build by hand under
   a 13 GB cap failed after 33 minutes. So the reset from X and the 16x1 job
   have not run on the whole netlist. A Verilator build of it would need about
