@@ -1346,3 +1346,206 @@ it has one point.
        first asked for a third row while two rows were still arriving, which
        cnk_post never sends
 
+
+Gate-level simulation
+---------------------
+
+``make gls`` simulates the netlists that ``make synth`` leaves in
+``build/synth`` (``SYNTH_DIR`` points it at another synthesis folder). The
+linked design is ``top/cnk_top.v`` with the eleven resized unit netlists
+``<unit>/cnk_<unit>_repaired.v``, 1,140,134 standard cells and 274 macros once
+cnk_rect and cnk_mesh are counted twice. The netlists use cells of five ASAP7
+RVT libraries (AO, OA, SIMPLE, INVBUF and SEQ, whose only flop in these
+netlists is ``DFFHQx4``), and they are simulated with the platform's Verilog
+models of those libraries and its ``empty.v``. The macros use the models in
+``dv/tb/macros``. The cell models build their flops from UDPs that start at X,
+and Icarus ignores their specify blocks, so the simulation has zero delay. The
+run fails when a netlist, a model or a tool is missing, when a cell type of the
+netlists has no model, or when a step exceeds its memory cap. Every simulator
+step runs under ``ulimit -v``, with a cap of ``GLS_MEM_KB`` (7,000,000 KB by
+default) for the whole netlist and ``GLS_SMALL_MEM_KB`` (3,500,000 KB) for the
+RTL and single units. A step whose cap is larger than the memory the machine
+has available is not started and counts as failed, so that ``make gls`` never
+pushes a layout run on the same machine out of memory.
+
+The bench ``dv/gls/tb_gls.sv`` has an APB requester and an AXI memory of its
+own (in-order answers, 20 cycles of latency, 80% random ready), because the
+top-level testbench reads internal nets of the RTL and runs its sequences
+through DPI-C, which Icarus cannot run. It makes two checks:
+
+* Reset from X. Every flop starts at X. ``i_rst_n`` is held low for one rising
+  edge, the least that a synchronous reset can need, since the specification
+  gives no minimum length. At the falling edge after it and at every falling
+  edge of the 64 cycles after the release, the control ports must be 0 or 1.
+  At the end of reset, ``o_apb_pready``, every AXI valid and ready and
+  ``o_irq`` must also be low, as the specification requires. Any port that is X or Z is
+  reported by name with the first cycle and the number of cycles it was
+  unknown.
+* One job. ``dv/tests/gen_top.py --case gls`` makes the smallest job the
+  specification allows (16x1 pixels, 64 levels from 0) with the reference
+  model's map, histogram and status, and writes the register accesses into
+  ``jobs.apb``. The bench pushes the descriptor, polls ``S_WORD``, compares
+  the status word, error address and the three CRCs, and then compares every
+  map and histogram word with the model.
+
+Before the netlist runs, the same bench and vectors run on the RTL in a
+Verilator build, so that a failure on the netlist cannot come from the bench
+or the generator. The job passes there in 484 cycles.
+
+The control ports are the handshakes and the status outputs of the interface
+specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - counted as control
+     - not counted, payload qualified by a valid
+   * - ``o_apb_pready``, ``o_apb_pslverr``, ``o_irq``
+     - ``o_apb_prdata``
+   * - ``o_axi_arvalid``, ``o_axi_rready``
+     - the AR ID, address, length and attribute fields
+   * - ``o_axi_awvalid``, ``o_axi_wvalid``, ``o_axi_bready``
+     - the AW fields, ``o_axi_wdata``, ``o_axi_wstrb``, ``o_axi_wlast``
+
+Icarus 13 cannot build the whole netlist on our 24 GB build machine, so
+``make gls`` fails. Under the default cap of 7,000,000 KB the build stops
+with ``std::bad_alloc`` after 64 s. A build by hand of the same netlists, with the
+black boxes of ``syn/fakeram7_bb.sv`` in place of the macro models and a bench
+without a memory, ran for 32 min 43 s under a cap of 13,000,000 KB and failed in the code
+generator with 12.4 GB resident. The build of cnk_csr alone takes 384 MB for 31,528 cells,
+about 12 KB per cell, which puts the whole engine near 14 GB before the
+simulator itself starts. The job has therefore not run on the netlist, in
+either simulator.
+
+Verilator 5.052 accepts the cell UDPs and ignores the specify blocks, but it
+cannot stand in for Icarus on these netlists, for two reasons found by hand:
+
+* It simulates the flop model with a race. Three ``DFFHQx4`` in a chain,
+  instantiated last to first, all take the new input on the first clock edge
+  in Verilator, where Icarus moves it one flop per edge. Instantiated first to
+  last, the chain works in both. The 77 combinational cell types of the
+  netlists give the same outputs in both simulators for every input value.
+  The race is the likely cause of a disagreement on the cnk_csr netlist:
+  after a descriptor push Icarus raises ``o_head_valid`` two cycles later and
+  Verilator never does, and in the RTL engine with this netlist in place of
+  the RTL cnk_csr the job stays in the queue (``STATUS`` stays 0x12).
+* Verilating cnk_csr alone took 72 s and 0.89 GB before any C++ was compiled,
+  which scales to about 30 GB for the whole engine, so no Verilator build of
+  the whole netlist was attempted.
+
+``make gls`` also resets every unit netlist from X on its own in Icarus, with
+the macro models. ``dv/gls/unit_bench.py`` writes a bench for each from the
+ports of its netlist. Every input other than the clock and the reset is X
+while reset is asserted and 0 after it, and the unit's control outputs must be
+known in each of the 64 cycles after reset. Other outputs that stay unknown
+are listed as notes, for example the descriptor at the head of the cnk_csr
+queue, whose storage is not reset. A valid inside a bundle is the top bit of
+its packed struct. This check assumes that the other units' outputs are known
+after reset, which only the whole-netlist run can show, and it does not reach
+control that depends on data from a RAM.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - outputs checked as control
+   * - cnk_csr
+     - ``o_pready``, ``o_pslverr``, ``o_irq``
+   * - cnk_rdma
+     - ``o_arvalid``, ``o_rready``
+   * - cnk_wdma
+     - ``o_awvalid``, ``o_wvalid``, ``o_bready``
+   * - cnk_safe
+     - ``o_busy``, ``o_clear``, ``o_halted``, ``o_head_pop``, ``o_idle``,
+       ``o_start``, ``o_stat_push``, ``o_stop_issue``, ``o_ecc_event``
+   * - cnk_mesh
+     - ``o_bounds_valid``, ``o_pos_valid``
+   * - cnk_rect
+     - ``o_bounds_ready``, ``o_pix_valid``, ``o_pos_ready``
+   * - cnk_cost
+     - ``o_left_ready``, ``o_right_ready``, ``o_feat_valid``
+   * - cnk_dsi
+     - the valid of ``o_dsi``, ``o_feat_ready``
+   * - cnk_sgm
+     - the valids of ``o_sgm`` and of both lanes of ``o_wb``
+   * - cnk_sel
+     - the valids of ``o_disp`` and of both lanes of ``o_rwin``
+   * - cnk_post
+     - ``o_opix_valid``, ``o_credit``
+
+The first three drive every control port of cnk_top between them. cnk_dsi
+(419,253 cells) runs under the whole-netlist cap, the others under the small
+one.
+
+The figures below come from runs of ``make gls``. The Icarus build of the
+whole netlist ran with the default caps before a layout started on the
+machine. The other steps ran while the layout held most of the memory, so the
+memory check turned away the builds of the whole netlist and of cnk_dsi. The
+RTL figures are those of a build from scratch (Verilator skips a build whose
+inputs have not changed). The whole run took 7 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step of ``make gls``
+     - result
+     - build, wall time and peak memory
+     - run, wall time and peak memory
+   * - the job on the RTL in Verilator
+     - passes in 484 cycles
+     - 2 min 23 s, 1.9 GB
+     - under 1 s
+   * - the whole netlist in Icarus
+     - build fails, out of memory under the 7 GB cap
+     - 1 min 4 s, 6.7 GB (the cap)
+     - not run
+   * - cnk_csr alone (31,528 cells)
+     - control outputs known
+     - 6 s, 384 MB
+     - 5 s, 145 MB
+   * - cnk_rdma alone (12,705 cells)
+     - control outputs known
+     - 2 s, 172 MB
+     - 2 s, 64 MB
+   * - cnk_wdma alone (56,708 cells, 3 macros)
+     - control outputs known
+     - 42 s, 678 MB
+     - 10 s, 258 MB
+   * - cnk_safe alone (7,777 cells)
+     - control outputs known
+     - 1 s, 110 MB
+     - 1 s, 40 MB
+   * - cnk_mesh alone (13,771 cells, 6 macros)
+     - control outputs known
+     - 3 s, 184 MB
+     - 2 s, 68 MB
+   * - cnk_rect alone (35,702 cells, 16 macros)
+     - control outputs known
+     - 6 s, 442 MB
+     - 5 s, 168 MB
+   * - cnk_cost alone (86,943 cells, 60 macros)
+     - control outputs known
+     - 17 s, 1.0 GB
+     - 11 s, 402 MB
+   * - cnk_post alone (111,131 cells, 2 macros)
+     - control outputs known
+     - 17 s, 1.3 GB
+     - 19 s, 505 MB
+   * - cnk_sel alone (82,097 cells)
+     - control outputs known
+     - 55 s, 1.0 GB
+     - 14 s, 378 MB
+   * - cnk_sgm alone (233,046 cells, 165 macros)
+     - control outputs known
+     - 2 min 16 s, 2.8 GB
+     - 42 s, 1.1 GB
+   * - cnk_dsi alone (419,253 cells)
+     - not run, less memory available than its cap
+     -
+     -
+
+Both benches can fail. On the RTL, a changed map byte or CRC in the expected
+values makes ``tb_gls`` fail, and in Icarus, against a ``cnk_top`` whose
+outputs are undriven, it reports all eight control ports as Z. The unit bench
+reports ``o_irq`` of cnk_csr as unknown when reset is never asserted. These
+three runs were made by hand.
