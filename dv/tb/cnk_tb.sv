@@ -11,6 +11,7 @@ module cnk_tb;
   tb_sel u_sel ();
   tb_post u_post ();
   tb_safe u_safe ();
+  tb_ram_tiles u_ram_tiles ();
   tb_top u_top ();
 
   initial begin

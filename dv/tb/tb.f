@@ -11,6 +11,7 @@ dv/tb/tb_sgm.sv
 dv/tb/tb_sel.sv
 dv/tb/tb_post.sv
 dv/tb/tb_safe.sv
+dv/tb/tb_ram_tiles.sv
 dv/tb/tb_top.sv
 dv/tb/sva/cnk_fifo_sva.sv
 dv/tb/sva/cnk_skid_sva.sv
@@ -19,4 +20,7 @@ dv/tb/sva/cnk_wdma_sva.sv
 dv/tb/sva/cnk_top_sva.sv
 dv/tb/sva/cnk_post_sva.sv
 dv/tb/sva/cnk_post_lr_sva.sv
+rtl/common/cnk_ram_tiles.sv
+rtl/common/cnk_ram_2p_tiles.sv
+-f dv/tb/macros/macros.f
 dv/tb/cnk_tb.sv
