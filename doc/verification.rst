@@ -52,6 +52,9 @@ Testbench components
    * - ``cnk_ram_1p``, ``cnk_ram_2p``
      - RAM models with random power-up contents and a ``flip_bit`` task for
        error injection
+   * - ``dv/tb/macros``
+     - models of the ASAP7 fakeram7 and fakeregfile macros, read only by the
+       tiling bench (Macro models and the tiling bench)
    * - ``dv/run_tests.py``
      - runs the test lists in dv/tests, each line a name, a generator
        command and the plusargs, and prints ``tests: N passed, N failed``
@@ -104,6 +107,11 @@ Test lists
        feature combination, left-right thresholds 0 to 3, median at heights
        1 and 2 and width 16, code priority, ties, row order, credits, long
        output stalls and ECC errors in the row array
+   * - ram_tiles.tests
+     - tb_ram_tiles
+     - the macro tilings of the RAM wrappers on the macro models, at every
+       RAM shape of the engine and at one shape per macro, against an array
+       model
    * - safe.tests
      - tb_safe
      - ECC counters of every source against the register rules, with up to
@@ -153,6 +161,126 @@ runs dry, so the long drain run is placed rather than left to chance.
 
 Every failing test that is not yet fixed is named in
 ``dv/tests/known_failures.txt`` and in the known-issues list of the README.
+
+Macro models and the tiling bench
+---------------------------------
+
+In synthesis (``CNK_RAM_MACROS``) every RAM above 4,096 bits is tiled onto
+ASAP7 macros, by ``cnk_ram_tiles`` for the single-port wrapper and by
+``cnk_ram_2p_tiles`` for the two-port one. The Verilog models that come with
+the ASAP7 platform of the OpenROAD flow do not serve (the fakeregfile models
+do not compile in Icarus, and the fakeram7 models OR the write data into the
+stored word), so we keep our own in ``dv/tb/macros``, one module per macro of
+``syn/fakeram7_bb.sv`` with the same name and pins, listed in
+``dv/tb/macros/macros.f``. They compile in Verilator and in Icarus
+(``iverilog -g2012``). The liberty files give the pin directions, the rising
+clock edge that every pin is timed against and the memory read and write
+groups, but no polarity and no value for a read during a write. The models
+take the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - behaviour
+     - fakeram7 (single port)
+     - fakeregfile (one read, one write port)
+   * - clock
+     - ``clk``, rising edge
+     - ``rclk`` for the read port, ``wclk`` for the write port, rising edge
+   * - enables
+     - ``ce_in`` and ``we_in``, active high
+     - ``ren_in`` and ``wen_in``, active high
+   * - write
+     - whole word, no mask
+     - only the bits whose ``wmask_in`` bit is set
+   * - read
+     - the word at ``addr_in`` is on ``rd_out`` after the edge and held until
+       the next enabled edge
+     - the word at ``raddr_in`` is on ``rdata_out`` after the edge and held
+       until the next read
+   * - output on a write
+     - unknown (X)
+     - not changed, and a read of the word being written returns the old word
+   * - initial contents
+     - none, so X in Icarus and the random initial state in Verilator
+     - as fakeram7
+   * - unknown enable or address
+     - X on the output, and X in every word when it could be a write
+     - as fakeram7, per port
+
+The wrappers cannot be built with the macro view in the simulation binary,
+because ``CNK_RAM_MACROS`` would switch every RAM of the engine at once and
+the other benches need the behavioural models and their ``flip_bit`` task.
+``tb_ram_tiles`` therefore instantiates the two tiling modules directly, and
+``dv/tb/tb.f`` adds them and the macro models to the one build. Each RAM is
+first written at every address. Then 4,000 cycles of random traffic follow,
+45% reads and 35% writes on a single-port RAM, and a read and a write at 50%
+each on a two-port RAM, never to the same word in one cycle because
+``cnk_ram_2p`` leaves that undefined. Every read is compared in the next cycle
+against an array model in the bench. The bench also checks which macro each
+tiling picked, against a table worked out apart from the RTL with the same
+footprint rule. All RAMs run at once, and the test takes about 8,100 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - depth x width
+     - macro
+     - rows x columns
+   * - cnk_sgm path buffer bank
+     - 1920 x 702
+     - fakeram7_2048x39
+     - 1 x 18
+   * - cnk_rect line cache bank
+     - 1920 x 156
+     - fakeram7_2048x39
+     - 1 x 4
+   * - cnk_post disparity rows, per granule
+     - 1920 x 39
+     - fakeram7_2048x39
+     - 1 x 1
+   * - cnk_sgm row minimum
+     - 1920 x 14
+     - fakeram7_2048x39
+     - 1 x 1
+   * - cnk_cost line buffer slot
+     - 240 x 80
+     - fakeram7_256x32
+     - 1 x 3
+   * - cnk_mesh node rows
+     - 64 x 156
+     - fakeram7_64x28
+     - 1 x 6
+   * - cnk_wdma histogram bins (two-port)
+     - 64 x 156
+     - fakeregfile_64x64
+     - 1 x 3
+   * - one per remaining shape
+     - 4096 x 40, 512 x 385, 160 x 103, 512 x 69, 300 x 65, 160 x 35,
+       96 x 65, 160 x 76
+     - fakeram7_2048x39, 256x256, 128x64, 256x32, 256x34, 64x21, 64x25,
+       64x28
+     - 2 x 2, 2 x 2, 2 x 2, 2 x 3, 2 x 2, 3 x 2, 2 x 3, 3 x 3
+   * - one per remaining shape (two-port)
+     - 160 x 65, 24 x 171
+     - fakeregfile_128x64, fakeregfile_32x46
+     - 2 x 2, 1 x 4
+
+The engine's widths include the SECDED check bits, as elaborated for
+``cnk_top`` at the full width of 1920 pixels. The footprint rule never picks
+fakeram7_64x256, because a tiling of fakeram7_64x28 is smaller at every size,
+so the bench runs that model on its own against the same kind of array model.
+The two smaller fakeregfile shapes can only ever get one row of macros.
+
+Two faults were put by hand into copies of the tilings to see that the bench
+fails on them, and it did: a write mask of a single bit in
+``cnk_ram_2p_tiles`` (failed at the 24 x 171 RAM) and a read row register held
+at row 0 in ``cnk_ram_tiles`` (failed at the 96 x 65 RAM). The bench does not
+reach the macro branch of ``cnk_ram_1p`` and ``cnk_ram_2p`` themselves (the
+4,096-bit threshold and their port connections), and it cannot show X,
+because Verilator has two states. How far the models match the real macros
+rests on the liberty files alone.
 
 Feature tests on scenes
 -----------------------
@@ -500,7 +628,8 @@ the row. eqy does not fit these faults, because it starts both designs from any
 matched state rather than from reset.
 
 Three rows of the second draw lie in code that only synthesis reads (the
-macro tiling under ``CNK_RAM_MACROS``). For these ``prove.py`` elaborates the
+macro tiling under ``CNK_RAM_MACROS``). Row 38 is now killed by the tiling
+bench (Survivors). For rows 34 and 42 ``prove.py`` elaborates the
 whole engine with Yosys and read_slang in the view of ``make synth``
 (``SYNTHESIS`` and ``CNK_RAM_MACROS`` defined, the fakeram black boxes, the
 hierarchy kept), once without and once with the fault, and compares the
@@ -540,7 +669,7 @@ picked the 256x34 shape, for example, would get no macro at all under row 38.
      - full proof, 2-induction with bitwuzla, invariants on the decided
        quotient bits of each stage
      - PASS in 3 s
-   * - 34, 38, 42
+   * - 34, 42
      - cnk_top, ``make synth`` view
      - same elaborated netlist
      - same 982 modules, 23 to 48 s
@@ -607,14 +736,31 @@ columns that the row before it wrote in the same job. A proof needs an
 invariant over the whole buffer memory and the job's column schedule, which
 the reset miter does not state.
 
+No test or proof for row 31 was written. The stale word lands in the cycle
+after the clear, and the next job writes that column in its first row before
+any row reads it, so the map, the histogram, the CRCs, the status and the ECC
+counts come out the same. A proof could place the miter in a gate that shows
+the bank data only after reads of words written since the last clear, but
+its invariants would have to name every word of three 1920-deep banks
+(``prove.py`` builds every miter at the full width), and the gate would only
+move the question to whether cnk_sgm ever reads such a word. An assertion of
+the unit rule that a cleared unit is idle in the next cycle (no bank write
+pending after ``i_clear``) could catch the fault in a test whose clear meets
+a write request, such as the ``err_`` tests whose clear meets groups inside
+cnk_sgm. It would check the line itself rather than anything seen at the
+ports, and it was neither added nor tried.
+
 Row 38 (cnk_ram_tiles) turns the test for the 256x34 macro shape into its
 negation. It was proved equivalent by comparing the elaborated netlists while
 no RAM of the engine used a shape that comes later in the chain of shape
-tests. The mesh node RAM now tiles onto fakeram7_64x28, and the fault sends it
-to the 256x34 branch, so four modules of the netlist differ. cnk_ram_tiles is
-read only by synthesis, and no simulation test can see the fault. The row is
-marked ``survivor`` until a bench of cnk_ram_tiles with simulation models of
-the macros exists.
+tests. The mesh node RAM then moved to fakeram7_64x28, and the fault sends it
+to the 256x34 branch, so four modules of the netlist differ. That RAM still
+works, because a fakeram7_256x34 holds every word and bit of a fakeram7_64x28
+and the port widths only pad and truncate. A RAM that picks the 256x34 shape,
+on the other hand, gets no macro at all, and its read data is undriven. The row was
+marked ``survivor`` while no simulation read cnk_ram_tiles. Its test is now
+``ram_tiles``, whose 300 x 65 RAM uses that shape, and the row's outcome
+column is empty like that of every row its test must kill.
 
 Row 43 (cnk_sel_rwin) shifts a level of 1 instead of 0 into the window entry
 that moves in, whose found flag is clear. The miter top
@@ -649,7 +795,12 @@ rows at once), took 358 s. It killed 34 rows and proved 8 equivalent (rows 10,
 25, 27, 39, 43 and 45 by miter, rows 34 and 42 by elaboration). Rows 1 and 19
 survived with their waivers, and rows 31 and 38 survived as known issues.
 ``dv/mutants/results.tsv`` holds the outcome table of that run, written by
-``run.py``.
+``run.py``. Row 38 was then given the ``ram_tiles`` test and run alone
+(``run.py --only 38``), which built its bench unmutated and mutated and
+killed it in 120 s: the 300 x 65 RAM read 0x1580f7e81f1c8f319 at address 264
+where 0x1b2cf53598d0d7ebe was written. A full ``make mutants`` run with the
+new row has not been made yet, so ``results.tsv`` still shows row 38 as a
+survivor.
 
 Formal proofs
 -------------

@@ -273,8 +273,11 @@ weighs far more than in a full frame.
   reads of a row word depends on where the row meets the others.
 - The fakeregfile macros of the histogram are connected from the pin names
   of their liberty files, with active-high enables and a write mask tied
-  high. The platform's Verilog model of them has other pins, so no
-  simulation covers that connection.
+  high. The liberty files give no polarity, and the platform's Verilog model
+  of them does not compile. `ram_tiles` runs the tilings, the histogram's
+  among them, on macro models of our own written from the liberty files
+  (Verification, Macro models and the tiling bench), so the connection is
+  simulated, but only against the polarity we assumed.
 - The review's case for finding 2 is run (`top_feat_lr_stall`,
   `top_feat_lr_stall_row_end`). The ports cannot show that both lanes waited
   at a row end together, so a cover point in cnk_post counts it in `make
@@ -291,18 +294,18 @@ weighs far more than in a full frame.
   case. The feature test generator counts such fits and finds none.
 - Mutant row 31 (cnk_sgm_pbuf, a clear that no longer cancels a path buffer
   write) survives its test and has no proof. It is marked `survivor` in the
-  table, so `make mutants` reports it without failing, like row 38 below. We believe it cannot be
-  seen, because the next job writes every column before it reads it
-  (doc/verification.rst, Mutants, Survivors). Rows 1 and 19 carry the two
-  waivers.
+  table, so `make mutants` reports it without failing. We believe it cannot
+  be seen at the ports, because the next job writes every column before it
+  reads it (Verification, Mutants, Survivors). A miter proof would need an
+  invariant over every word of the 1920-deep buffer banks, and prove.py
+  builds every miter at the full width. Rows 1 and 19 carry the two waivers.
 - Mutant rows 34, 38 and 42 lie in the macro view of cnk_ram_1p and
   cnk_ram_tiles, which only synthesis reads. Rows 34 and 42 are equivalent for
   the engine's own RAM sizes, shown by comparing the elaborated netlists. Row
-  38 was equivalent in the same way until the mesh node RAM started to use
-  fakeram7_64x28 macros. Its fault now sends that RAM to the 256x34 branch,
-  and no simulation test reads cnk_ram_tiles, so it survives and is marked
-  `survivor`. A bench of cnk_ram_tiles with simulation models of the macros
-  would kill it.
+  38 sends the mesh node RAM to the fakeram7_256x34 branch, which still works,
+  and leaves a RAM of that shape with no macro. Its test is now `ram_tiles`,
+  which killed it in a run of that row alone. The mutant results above are
+  from the last full `make mutants` run, made before that test existed.
 - The second mutant draw left out rtl/mesh and rtl/wdma/cnk_wdma_hist.sv,
   which were being rewritten. Rows 21 and 30 were relocated by hand after
   cnk_post_fill moved.
