@@ -169,10 +169,10 @@ In synthesis (``CNK_RAM_MACROS``) every RAM above 4,096 bits is tiled onto
 ASAP7 macros, by ``cnk_ram_tiles`` for the single-port wrapper and by
 ``cnk_ram_2p_tiles`` for the two-port one. The Verilog models that come with
 the ASAP7 platform of the OpenROAD flow do not serve (the fakeregfile models
-do not compile in Icarus, and the fakeram7 models OR the write data into the
-stored word), so we keep our own in ``dv/tb/macros``, one module per macro of
-``syn/fakeram7_bb.sv`` with the same name and pins, listed in
-``dv/tb/macros/macros.f``. They compile in Verilator and in Icarus
+compile in neither Icarus nor Verilator, and the fakeram7 models OR the write
+data into the stored word), so we keep our own in ``dv/tb/macros``, one
+module per macro of ``syn/fakeram7_bb.sv`` with the same name and pins,
+listed in ``dv/tb/macros/macros.f``. They compile in Verilator and in Icarus
 (``iverilog -g2012``). The liberty files give the pin directions, the rising
 clock edge that every pin is timed against and the memory read and write
 groups, but no polarity and no value for a read during a write. The models
