@@ -1046,7 +1046,10 @@ Results
 
 The figures below are from ``make coverage`` on the 372 tests of the lists,
 after the exclusions of the next section, run in a clean clone on the shared
-8-core machine. The target is 90% of the lines and 90% of the branches of the
+8-core machine. The common row and the total come from a later ``make
+coverage`` run in the development tree with ``tb_ram_tiles`` added, whose
+report was made again after the two exclusions of the tiling functions were
+added. The other rows were the same in both runs. The target is 90% of the lines and 90% of the branches of the
 whole RTL. The top unit holds only instances and continuous assignments,
 which Verilator does not instrument, so it has no points.
 
@@ -1059,10 +1062,10 @@ which Verilator does not instrument, so it has no points.
      - branches hit
      - share
    * - common
-     - 27 of 27
+     - 29 of 29
      - 100.0%
-     - 515 of 520
-     - 99.0%
+     - 549 of 554
+     - 99.1%
    * - csr
      - 155 of 155
      - 100.0%
@@ -1124,9 +1127,9 @@ which Verilator does not instrument, so it has no points.
      - 0 of 0
      - 100.0%
    * - total
-     - 1,477 of 1,479
+     - 1,479 of 1,481
      - 99.9%
-     - 1,605 of 1,617
+     - 1,639 of 1,651
      - 99.3%
 
 Exclusions
@@ -1171,6 +1174,16 @@ each row removes and fails on a row that removes nothing.
      - 7
      - 0
      - build_columns runs only at elaboration, to make the column constant table
+   * - ``rtl/common/cnk_ram_tiles.sv``
+     - 48-61
+     - 7
+     - 28
+     - tiles_of and best_shape run only at elaboration, to pick the SHAPE constant
+   * - ``rtl/common/cnk_ram_2p_tiles.sv``
+     - 33-46
+     - 7
+     - 6
+     - tiles_of and best_shape run only at elaboration, to pick the SHAPE constant
    * - cover point ``refine.c_den_zero``
      - whole point
      - 0
