@@ -157,7 +157,7 @@ or of the left image.
 |---|---|---|---|---|---|---|
 | `rect` | cnk_rect | 2 | 40,116 | 40 fakeram7_256x32 | 47,771 at 40% | passed |
 | `sgm_pbuf` | cnk_sgm_pbuf | 3 | 28,000 | 18 fakeram7_256x256, 2 fakeram7_256x32 | not kept | passed |
-| `sgm_path` | cnk_sgm_path | 4 | 28,215 | none | not kept | passed |
+| `sgm_path` | cnk_sgm_path | 4 | 27,759 | none | 6,934 at 55% | passed |
 | `mesh` | cnk_mesh | 2 | 15,702 | 6 fakeram7_64x28 | 4,800 at 55% | passed, at a width of 1920 |
 | `wdma` | cnk_wdma | 1 | 60,880 | 3 fakeregfile_64x64 | 16,193 at 55% | passed |
 | `cost_linebuf` | cnk_cost_linebuf | 2 | 18,166 | 30 fakeram7_64x28 | 11,863 at 40% | passed |
@@ -250,16 +250,27 @@ weighs far more than in a full frame.
   job once one of its RAM reads is uncorrectable, because the corrupted minimum
   makes the recurrence meaningless. Such a job reports ``CORRUPT``.
 - Place and route covers single blocks at the layout width of 512 (see
-  Layout), and only the blocks in its table have been run. `make synth` times
-  the macros at their only (typical) corner, leaves hold to the clock tree
-  (the worst hold slack before it is -9 ps, from an input port into a cnk_rdma
-  flop) and uses ASAP7 cells that the flow's platform configuration excludes.
-  The synthesized netlist has not been simulated as a whole (see the next
-  item), and no routed netlist has been simulated. cnk_dsi (419k cells at
-  full size), cnk_post (111k), cnk_cost (87k) and cnk_sel (82k) are above the size of one
-  layout run and have not been cut into blocks, cnk_wdma (57k) is close to it
-  and has not been laid out, and cnk_dsi may need RTL changes to be cut
-  (doc/architecture.rst, Synthesis and layout).
+  Layout), and only the blocks of its result table have been routed. The
+  blocks cut from cnk_cost, cnk_sel and cnk_post and the cost leaves of
+  cnk_dsi have passed synthesis and floorplan only, and what each of those
+  units holds in its own body is in no block. A window of cnk_dsi (67,136
+  cells) is above one layout run, and its body (group select and leaf
+  registers, 75,256 cells) is in no block; both need RTL changes to be cut
+  (doc/architecture.rst, Synthesis and layout). cnk_mesh does not elaborate
+  at a `MAX_WIDTH` of 512, because a node row is then 5 RAM words and
+  cnk_mesh_nodes needs a power of two, so its block is laid out at 1920.
+  `make synth` times the macros at their only (typical) corner, leaves hold
+  to the clock tree (the worst hold slack before it is -9 ps, from an input
+  port into a cnk_rdma flop) and uses ASAP7 cells that the flow's platform
+  configuration excludes. The synthesized netlist has not been simulated as
+  a whole (see the next item), and no routed netlist has been simulated.
+- In the floorplans of `cost_lane`, `post_emit`, `post_fill`,
+  `cost_linebuf` and `wdma` the worst path runs from an input port straight
+  to an output port (in `cost_lane` from i_height to o_right_read, -850 ps
+  before placement), so it is charged both port budgets of block.sdc. Those
+  inputs are descriptor fields that hold still for a whole job, and the SDC
+  has no exception for them yet. In the engine the same paths are timed by
+  `make synth`.
 - `make gls` fails. Icarus 13 cannot build the whole synthesized netlist
   (1,140,134 cells, about 12 KB of build memory per cell). Under its 7 GB cap
   the build stops with `std::bad_alloc` after 64 s, and a build by hand under
