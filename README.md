@@ -58,6 +58,7 @@ make perf                     # strip performance and the derived frame rate
 make accuracy                 # bad pixels and float SGM agreement of the model on the scene set
 make timing                   # every unit alone on ASAP7, slow corner, RAMs as black boxes
 make synth                    # the whole engine on ASAP7 with the RAMs on macros (not in CI)
+make gls                      # the make synth netlist from X in Icarus and one top-level job (not in CI)
 make pnr BLOCK=rect           # place and route of one block at the layout width (not in CI)
 ```
 
@@ -68,7 +69,9 @@ that fail for a reason listed under Known issues are named in
 dv/tests/known_failures.txt and do not fail the run. `make mutants` applies
 the 46 deliberate one-line faults of dv/mutants/mutants.tsv, each to a copy of
 the tree, and fails unless every row is killed by its test, proved equivalent
-or one of the two waived rows (doc/verification.rst, Mutants). `make formal`
+or one of the two waived rows (doc/verification.rst, Mutants). A row marked
+`survivor` is reported without failing the run and is listed under Known
+issues. `make formal`
 runs the SymbiYosys proofs of dv/formal, three at a time (`FORMAL_JOBS`), and
 prints a table of every proof with its mode, depth, result and time. It fails
 when a proof fails, is undecided or runs past its time limit
