@@ -159,7 +159,7 @@ or of the left image.
 | block | top module | copies | standard cells | macros | core, um2 | floorplan |
 |---|---|---|---|---|---|---|
 | `rect` | cnk_rect | 2 | 40,116 | 40 fakeram7_256x32 | 47,771 at 40% | passed |
-| `sgm_pbuf` | cnk_sgm_pbuf | 3 | 28,000 | 18 fakeram7_256x256, 2 fakeram7_256x32 | not kept | passed |
+| `sgm_pbuf` | cnk_sgm_pbuf | 3 | 28,000 | 18 fakeram7_256x256, 2 fakeram7_256x32 | 121,200 at 45% | passed |
 | `sgm_path` | cnk_sgm_path | 4 | 27,759 | none | 6,934 at 55% | passed |
 | `mesh` | cnk_mesh | 2 | 15,702 | 6 fakeram7_64x28 | 4,800 at 55% | passed, at a width of 1920 |
 | `wdma` | cnk_wdma | 1 | 60,880 | 3 fakeregfile_64x64 | 16,193 at 55% | passed |
