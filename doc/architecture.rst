@@ -753,7 +753,19 @@ about 460 ps). A port between two units then has 1551.5 ps of input delay or
 after the edge (50 ps clock-to-output on a tree of 200 ps at the fast
 corner), and an output must not change before 200 ps. The reset is
 synchronous and is timed like any other input, because the first timing
-repair that can touch it runs after placement has buffered its tree.
+repair that can touch it runs after placement has buffered its tree. The
+clock uncertainty is 50 ps for setup and 20 ps for hold. A hold check
+compares two edges of the same cycle, so cycle jitter does not enter it, and
+with the setup figure for hold the first ``cnk_rect`` layout placed about
+7,000 hold buffers, most of them between flops on the same clock leaf. The
+second run placed 1,790.
+
+The ``rect`` block is the first to pass ``make pnr``. Its detailed router
+needed six iterations (9,490 violations after the first, mostly end-of-line
+keep-out on M2, 1,102 after the second, 665 after the third, none after the
+sixth) and 2 h 27 min of the run's 3 h 12 min. It held about 18 GB from the
+middle of the first iteration and peaked at 19.4 GB, so a block of this size
+leaves little of a 24 GB machine to anything else.
 
 Units above about 60,000 cells are laid out in parts cut at a submodule
 boundary. One upper path of ``cnk_sgm`` with its path buffer and minimum tree

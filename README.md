@@ -39,7 +39,7 @@ with the test that covers each finding.
 | uniqueness test, parabolic sub-pixel fit through a pipelined divider, confidence codes | built |
 | right-view winners along the diagonal, left-right check, 3x3 median | built |
 | every array above 4,096 bits on ASAP7 fakeram or fakeregfile macros, whole-engine synthesis and timing | built (`make synth`) |
-| place and route of single blocks at a reduced width | flow built (`make pnr`), no block finished, see Layout |
+| place and route of single blocks at a reduced width | flow built (`make pnr`); `rect` routed and passing, the other blocks floorplanned only, see Layout |
 
 ## Running
 
@@ -147,10 +147,18 @@ each block stays near 40,000 cells. All other builds keep 1920. The flow runs
 on 4 cores (`PNR_CORES`), and wall time and peak memory are those of the whole
 flow as /usr/bin/time reports them.
 
-No block has completed `make pnr` yet, so the table of results (cells,
-macros, core area, utilization, worst setup and hold slack at WC and BC,
-router DRC count, wall time and peak memory, each from `make pnr BLOCK=<name>`)
-has no rows. The blocks that have not been laid out are listed below with the
+| block | standard cells | macros | core, um2 | utilization | setup WC | hold WC | setup BC | hold BC | router violations | wall time | peak memory | make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `rect` (cnk_rect) | 41,848 | 40 fakeram7_256x32 | 47,771 | 41.8% | +199.6 ps | +40.8 ps | +497.0 ps | +7.7 ps | 0, no unrouted net | 3 h 12 min | 19.4 GB | `make pnr BLOCK=rect` |
+
+The figures are those that syn/pnr/check.py reads from the final reports.
+The standard cells include the buffers that the flow adds, among them 1,790
+hold buffers. The detailed router took 2 h 27 min and six iterations, and it
+held about 18 GB for most of that time. Targets are those of the
+requirements (every net routed, no router violation, no negative setup or
+hold slack at either corner, at 2353 ps).
+
+The blocks that have not been laid out are listed below with the
 standard cells and macros of the flow's synthesis and the core area at the
 block's utilization, from `make pnr-floorplan BLOCK=<name>`. A block with
 several copies in the engine is laid out once, with the parameters of lane A
@@ -158,7 +166,6 @@ or of the left image.
 
 | block | top module | copies | standard cells | macros | core, um2 | floorplan |
 |---|---|---|---|---|---|---|
-| `rect` | cnk_rect | 2 | 40,116 | 40 fakeram7_256x32 | 47,771 at 40% | passed |
 | `sgm_pbuf` | cnk_sgm_pbuf | 3 | 28,000 | 18 fakeram7_256x256, 2 fakeram7_256x32 | 121,200 at 45% | passed |
 | `sgm_path` | cnk_sgm_path | 4 | 27,759 | none | 6,934 at 55% | passed |
 | `mesh` | cnk_mesh | 2 | 15,702 | 6 fakeram7_64x28 | 4,800 at 55% | passed, at a width of 1920 |
@@ -175,10 +182,9 @@ or of the left image.
 | `dsi_pe` | cnk_cost_pe | 64 | 4,643 | none | 1,053 at 55% | passed |
 | `dsi_window` | cnk_dsi_window | 2 | 67,136 | none | 20,819 at 55% | passed, above one layout run |
 
-The first `rect` run used an SDC that has since been fixed, and it was
-stopped in detailed route (see Known issues). The second attempt with the
-fixed SDC has not run. `csr`, `safe` and `rdma` are in the block table and
-have not been run, for lack of time.
+`sgm_pbuf` is next. `csr`, `safe` and `rdma` are in the block table and
+have not been run, for lack of time, because one layout of this size takes a
+whole working session on the build machine.
 
 cnk_cost (89,574 cells and 60 macros at the layout width), cnk_sel (87,084
 cells) and cnk_post (122,833 cells and 8 macros) are cut into the blocks
@@ -294,15 +300,12 @@ weighs far more than in a full frame.
   that some arcs of the half adder, XOR and XNOR cells in the former have no
   match in the latter (STA-1111). Those arcs may go untimed at the fast
   corner, which has not been examined further.
-- The first `make pnr BLOCK=rect` run counted every port delay from the ideal
-  clock edge without the clock tree's insertion delay (about 460 ps at the
-  slow corner). Its outputs lost that time, the o_ecc popcount missed setup by
-  123 ps after global route, and its inputs took about 7,000 hold buffers
-  after clock tree synthesis. The synthesis of that run also gave ABC no clock
-  period. Both are fixed in syn/pnr/block.sdc, and the block has to be run
-  again. The detailed router of that run passed 16 GB of resident memory
-  (20.1 GB in its second iteration, with about 10,000 violations left after
-  the first), on a machine with 24 GB, and the run was stopped there.
+- The `rect` layout passes with a thin fast-corner hold margin (+7.7 ps) and
+  a detailed router that peaked at 19.4 GB, close to the 24 GB of the build
+  machine. Its first run, with port delays that left out the clock tree's
+  insertion delay and the setup uncertainty also applied to hold, was stopped
+  in detailed route. The other blocks have not been routed, so the path
+  buffer of cnk_sgm (`sgm_pbuf`) has no layout yet.
 - At the layout width, Verilator and slang warn that cnk_sgm and
   cnk_post_fill truncate a column number to a RAM address. Columns stay below
   `MAX_WIDTH`, so the truncation is harmless, and `make lint` runs at the full
