@@ -633,7 +633,7 @@ Each unit is also timed alone with ``make timing-<unit>``. The unit is
 synthesized with Yosys onto the same slow-corner cells, every RAM stays a black
 box whose read data arrives 500 ps after the clock, and OpenSTA times the
 netlist at 2353 ps with 500 ps of input and output delay on every port
-(``syn/unit.sdc``). The table gives the figures of the 1.0 tree, each from its
+(``syn/unit.sdc``). The table gives the figures of the RTL as it stands, each from its
 own ``make timing-<unit>`` run. The cell counts differ a little from those
 above, because here the RAMs are black boxes and are not tiled onto macros.
 Path ends are named by the flop output in the flattened netlist unless they

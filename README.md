@@ -94,8 +94,8 @@ is synthesis with Yosys and ASAP7 RVT cells at the slow corner, timed with
 OpenSTA at 2353 ps, before placement, with every RAM as a black box whose
 read data arrives 500 ps after the clock. The cell count and the worst path
 of every unit are listed in Chinook-SGM architecture (Synthesis and layout).
-The figures of `make perf`, `make accuracy` and `make timing` come from runs
-of the 1.0 tree. `make synth` synthesizes every unit
+The figures of `make perf`, `make accuracy`, `make timing` and `make synth`
+come from runs of the RTL as it stands. `make synth` synthesizes every unit
 with its RAMs tiled onto fakeram macros, links the whole engine and times it
 at 2353 ps with separate input and output delays on every port, after the
 platform resizer and before placement. The macros are timed at the one
