@@ -1018,16 +1018,12 @@ their line numbers were moved by hand to the start and row-end branches they
 were drawn from.
 
 The last ``make mutants`` run, in the clean-clone CI run on 8 cores (four
-rows at once), took 358 s. It killed 34 rows and proved 8 equivalent (rows 10,
-25, 27, 39, 43 and 45 by miter, rows 34 and 42 by elaboration). Rows 1 and 19
-survived with their waivers, and rows 31 and 38 survived as known issues.
-``dv/mutants/results.tsv`` holds the outcome table of that run, written by
-``run.py``. Row 38 was then given the ``ram_tiles`` test and run alone
-(``run.py --only 38``), which built its bench unmutated and mutated and
-killed it in 120 s: the 300 x 65 RAM read 0x1580f7e81f1c8f319 at address 264
-where 0x1b2cf53598d0d7ebe was written. A full ``make mutants`` run with the
-new row has not been made yet, so ``results.tsv`` still shows row 38 as a
-survivor.
+rows at once, next to a layout run), took 367 s. It killed 35 rows and proved
+8 equivalent (rows 10, 25, 27, 39, 43 and 45 by miter, rows 34 and 42 by
+elaboration). Rows 1 and 19 survived with their waivers, and row 31 survived
+as a known issue. Row 38 is killed by ``ram_tiles``: the 300 x 65 RAM gets no
+macro under the fault. ``dv/mutants/results.tsv`` holds the outcome table of
+that run, written by ``run.py``.
 
 Formal proofs
 -------------
@@ -1271,12 +1267,9 @@ each value its own point.
 Results
 ~~~~~~~
 
-The figures below are from ``make coverage`` on the 372 tests of the lists,
+The figures below are from ``make coverage`` on the 376 tests of the lists,
 after the exclusions of the next section, run in a clean clone on the shared
-8-core machine. The common row and the total come from a later ``make
-coverage`` run in the development tree with ``tb_ram_tiles`` added, whose
-report was made again after the two exclusions of the tiling functions were
-added. The other rows were the same in both runs. The target is 90% of the lines and 90% of the branches of the
+8-core machine as part of the CI run. The target is 90% of the lines and 90% of the branches of the
 whole RTL. The top unit holds only instances and continuous assignments,
 which Verilator does not instrument, so it has no points.
 

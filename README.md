@@ -124,13 +124,13 @@ corner their liberty files give.
 | macros | | 274 (199 fakeram7_2048x39, 60 fakeram7_256x32, 12 fakeram7_64x28, 3 fakeregfile_64x64), 689,340 um2 | `make synth` |
 | wall time and peak memory of `make synth`, 8 cores shared with a layout run | fits 24 GB, 2 to 8 cores | 13 min 56 s, 3.2 GB | `make synth` |
 | synthesized netlist: one top-level job, and reset from X in Icarus | the job passes, every control output known after reset | fails: the Icarus build of the whole netlist runs out of memory under its 7 GB cap after 64 s, so neither check ran on it. Every unit but cnk_dsi, reset from X on its own, has its control outputs known | `make gls` |
-| `make test` | every test passes | 372 passed, 0 failed, no known failure | `make test` |
-| `make mutants` | every row killed, proved equivalent or waived (at most two) | 46 rows: 34 killed, 8 equivalent by proof, 2 waived, 2 survivors listed as known issues (rows 31 and 38) | `make mutants` |
+| `make test` | every test passes | 376 passed, 0 failed, no known failure | `make test` |
+| `make mutants` | every row killed, proved equivalent or waived (at most two) | 46 rows: 35 killed, 8 equivalent by proof, 2 waived, 1 survivor listed as a known issue (row 31) | `make mutants` |
 | `make formal` | every proof passes | 10 full proofs pass | `make formal` |
-| RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1477 of 1479) | `make coverage` |
-| RTL branches hit, after the exclusions | at least 90% | 99.3% (1605 of 1617) | `make coverage` |
+| RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1479 of 1481) | `make coverage` |
+| RTL branches hit, after the exclusions | at least 90% | 99.3% (1639 of 1651) | `make coverage` |
 | test plan cover points hit | every point | 62 of 65, 3 excluded as unreachable | `make coverage` |
-| wall time of `.ci/run` (`make lint test elab mutants coverage formal`) in a clean clone with an empty HOME, 8 cores | about 30 minutes | 2230 s, of which mutants 358 s, the coverage tests and report 335 s and formal 38 s | `.ci/run` |
+| wall time of `.ci/run` (`make lint test elab mutants coverage formal`) in a clean clone with an empty HOME, 8 cores | about 30 minutes | 2170 s, of which mutants 367 s, the coverage tests and report 384 s and formal 50 s, with a layout run sharing the machine | `.ci/run` |
 
 ### Layout
 
@@ -385,10 +385,10 @@ weighs far more than in a full frame.
   the assemblers hold finished rows, which `wdma_row_pileup_s1` and `_s2`
   produce. Source 4 of the ECC counters has no RAM behind it (cnk_sel keeps
   its state in flops), so its two cover points are excluded as unreachable.
-- The CI run took 2230 s, longer than the half hour aimed at, mostly because
-  `make coverage` builds a second Verilator binary. Another coverage run
-  shared the machine for the first half of that run, so the figure is higher
-  than on a quiet machine.
+- The CI run took 2170 s, longer than the half hour aimed at, mostly because
+  `make coverage` builds a second Verilator binary. A layout run shared the
+  machine for the whole of that run, so the figure is higher than on a quiet
+  machine.
 - The job phase of an error event in the cover points is taken from the AXI
   ports, and the read and write phase needs a read burst outstanding or
   presented in the event's cycle. A job between two source row reads counts
