@@ -399,7 +399,9 @@ the ASAP7 platform of the OpenROAD flow do not serve (the fakeregfile models
 compile in neither Icarus nor Verilator, and the fakeram7 models OR the write
 data into the stored word), so we keep our own in ``dv/tb/macros``, one
 module per macro of ``syn/fakeram7_bb.sv`` with the same name and pins,
-listed in ``dv/tb/macros/macros.f``. They compile in Verilator and in Icarus
+listed in ``dv/tb/macros/macros.f``. Each is a thin wrapper around one of two
+shared models, ``cnk_fakeram_model`` and ``cnk_fakeregfile_model``, which
+take the depth and width as parameters. They compile in Verilator and in Icarus
 (``iverilog -g2012``). The liberty files give the pin directions, the rising
 clock edge that every pin is timed against and the memory read and write
 groups, but no polarity and no value for a read during a write. The models

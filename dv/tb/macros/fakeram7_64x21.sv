@@ -8,34 +8,16 @@ module fakeram7_64x21 (
     output logic [20:0] rd_out
 );
 
-  localparam int unsigned DEPTH = 64;
-  localparam int unsigned WIDTH = 21;
-
-  logic [WIDTH-1:0] mem_r[DEPTH];
-
-  // Access on the rising edge
-  // The liberty file gives rd_out a clock arc on every enabled edge and no
-  // value for a write, so a write leaves the output unknown. An unknown
-  // control on a possibly enabled edge spoils the output, and the whole array
-  // when it could be a write, to keep gate-level runs from X honest. The test
-  // is a reduction XOR because Icarus 13 takes $isunknown of a concatenation
-  // as always true.
-  always_ff @(posedge clk) begin
-    if (ce_in !== 1'b0) begin
-      if ((^{ce_in, we_in, addr_in}) === 1'bx) begin
-        rd_out <= 'x;
-        if (we_in !== 1'b0) begin
-          for (int unsigned word = 0; word < DEPTH; word++) begin
-            mem_r[word] <= 'x;
-          end
-        end
-      end else if (we_in) begin
-        mem_r[addr_in] <= wd_in;
-        rd_out <= 'x;
-      end else begin
-        rd_out <= mem_r[addr_in];
-      end
-    end
-  end
+  cnk_fakeram_model #(
+      .DEPTH(64),
+      .WIDTH(21)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule

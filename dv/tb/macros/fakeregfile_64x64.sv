@@ -11,40 +11,19 @@ module fakeregfile_64x64 (
     input  logic [63:0] wmask_in
 );
 
-  localparam int unsigned DEPTH = 64;
-  localparam int unsigned WIDTH = 64;
-
-  logic [WIDTH-1:0] mem_r[DEPTH];
-
-  // Masked write
-  // A set wmask_in bit writes its data bit. An unknown control on a possibly
-  // enabled edge spoils the whole array, to keep gate-level runs from X honest.
-  // The test is a reduction XOR because Icarus 13 takes $isunknown of a
-  // concatenation as always true.
-  always_ff @(posedge wclk) begin
-    if (wen_in !== 1'b0) begin
-      if ((^{wen_in, waddr_in}) === 1'bx) begin
-        for (int unsigned word = 0; word < DEPTH; word++) begin
-          mem_r[word] <= 'x;
-        end
-      end else begin
-        mem_r[waddr_in] <= (wdata_in & wmask_in) | (mem_r[waddr_in] & ~wmask_in);
-      end
-    end
-  end
-
-  // Read port
-  // A read of the word written on the same edge returns the old word, because
-  // the write lands after the edge. The liberty file does not define it and
-  // cnk_ram_2p forbids it.
-  always_ff @(posedge rclk) begin
-    if (ren_in !== 1'b0) begin
-      if ((^{ren_in, raddr_in}) === 1'bx) begin
-        rdata_out <= 'x;
-      end else begin
-        rdata_out <= mem_r[raddr_in];
-      end
-    end
-  end
+  cnk_fakeregfile_model #(
+      .DEPTH(64),
+      .WIDTH(64)
+  ) u_model (
+      .rclk     (rclk),
+      .wclk     (wclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
 
 endmodule

@@ -1,3 +1,5 @@
+dv/tb/macros/cnk_fakeram_model.sv
+dv/tb/macros/cnk_fakeregfile_model.sv
 dv/tb/macros/fakeram7_128x64.sv
 dv/tb/macros/fakeram7_2048x39.sv
 dv/tb/macros/fakeram7_256x256.sv
