@@ -473,6 +473,76 @@ def case_stop_reset(plan):
     plan.script.append("reset_engine")
 
 
+# Killed job, narrower and wider followers: width, height, groups
+MID_ROW_KILLED = (128, 16, 3)
+MID_ROW_NARROW = 64
+MID_ROW_WIDE = 256
+MID_ROW_HEIGHT = 6
+# Cycles from the start of the killed job to the abort, spread over its
+# middle rows and over the three cycles of a pixel
+MID_ROW_ABORT_WAITS = (1700, 2301, 2702, 3103, 3505, 4009)
+# Cycles added to half of the reference length for the watchdog limit
+MID_ROW_WATCHDOG_DELTAS = (0, 1, 2, 97, 193, 290)
+
+
+def mid_row_followers(plan, tag, index):
+    """A narrower and then a wider job behind a killed one. Their range
+    cycles so that a column of one job sits at a different buffer position
+    in the next."""
+    narrow = plan.job(tag, MID_ROW_NARROW, MID_ROW_HEIGHT, groups=1 + index % 3,
+                      dmin=int(plan.rng.integers(0, 8)))
+    wide = plan.job(tag + 1, MID_ROW_WIDE, MID_ROW_HEIGHT, groups=1 + (index + 2) % 3,
+                    dmin=int(plan.rng.integers(0, 8)))
+    return narrow, wide
+
+
+def case_mid_row(plan, event):
+    """Jobs ended by an abort or a watchdog expiry in the middle of a row,
+    each followed by a narrower and a wider job that must be bit-exact.
+    Memory answers at once, so the drain is short and the datapath is cleared
+    while groups are still in flight."""
+    if event not in ("abort", "watchdog"):
+        raise SystemExit(f"unknown mid_row event {event}")
+    width, height, groups = MID_ROW_KILLED
+    base = plan.job(0x10, width, height, groups=groups)
+    offsets = MID_ROW_ABORT_WAITS if event == "abort" else MID_ROW_WATCHDOG_DELTAS
+    for index, offset in enumerate(offsets):
+        tag = 0x10 + 4 * index
+        if event == "abort":
+            killed = base if index == 0 else plan.clone(base, tag)
+            narrow, wide = mid_row_followers(plan, tag + 1, index)
+            for desc in (killed, narrow, wide):
+                plan.push(desc)
+            plan.script.append(f"wait_job {tag:02x} started")
+            plan.script.append(f"wait {offset:x}")
+            plan.script.append(f"w 01c {tag:08x}")
+            plan.started(killed, model.CAUSE_ABORT)
+            plan.status(killed, model.CAUSE_ABORT, aborted=1)
+        else:
+            # A clean copy gives the length, and its status stays at the head
+            # of the queue while the limit is taken from its S_CYCLES
+            reference = base if index == 0 else plan.clone(base, tag)
+            killed = plan.clone(base, tag + 1)
+            narrow, wide = mid_row_followers(plan, tag + 2, index)
+            plan.push(reference)
+            plan.started(reference, model.CAUSE_OK, "ok")
+            plan.script.append(f"status {status_word(reference.tag, model.CAUSE_OK):08x} 00000000")
+            plan.script.append(f"crc {reference.tag}")
+            for address, value in sorted(model.desc_registers(killed).items()):
+                if address != 0x094:
+                    plan.script.append(f"w {address:03x} {value:08x}")
+            plan.script.append(f"w_cycles 094 1 2 {offset}")
+            plan.script.append("w 0a0 00000001")
+            plan.push(narrow)
+            plan.push(wide)
+            plan.script.append("w 118 00000001")
+            plan.started(killed, model.CAUSE_WATCHDOG)
+            plan.status(killed, model.CAUSE_WATCHDOG)
+        for desc in (narrow, wide):
+            plan.started(desc, model.CAUSE_OK)
+            plan.status(desc, model.CAUSE_OK, check_crc=True)
+
+
 def case_phase_bus(plan):
     """SLVERR and DECERR while reads and writes overlap, and in the frame's
     last write burst. The jobs are taller than the line cache, so source rows
@@ -819,6 +889,8 @@ def main():
         case_meet(plan)
     elif case == "overlap":
         case_overlap(plan)
+    elif case == "mid_row":
+        case_mid_row(plan, argument)
     elif case == "phase":
         {"bus": case_phase_bus, "watchdog": case_phase_watchdog,
          "abort": case_phase_abort}[argument](plan)
