@@ -335,6 +335,10 @@ and the benches. The ``spec_`` tests were added for the rows that had no test.
      - err_abort, err_abort_aw_hold, err_drain_timeout, csr_abort,
        csr_drain_timeout
      -
+   * - a job killed in the middle of a row, then a narrower and a wider job
+     - err_abort_mid_row, err_watchdog_mid_row
+     - six abort cycles and six watchdog limits, no memory latency, so the
+       status follows the event within a cycle
    * - the first event sets the cause, a later abort sets ABORTED
      - csr_irq_errlog, csr_watchdog, csr_abort, err_abort
      -
@@ -958,26 +962,49 @@ Survivors
 
 Row 31 (cnk_sgm_pbuf) stops a clear from cancelling a path buffer write
 requested in the same cycle, so one stale word is written after the clear. It
-survives ``sgm_two_jobs`` and has no proof, so it is marked ``survivor`` and
-listed in the README known issues. We believe it cannot be seen: the next
-job's first row never reads the buffer, and every later row reads only
-columns that the row before it wrote in the same job. A proof needs an
-invariant over the whole buffer memory and the job's column schedule, which
-the reset miter does not state.
+survives ``sgm_two_jobs``, ``err_abort_mid_row`` and ``err_watchdog_mid_row``
+and has no proof, so it is marked ``survivor`` and listed in the README known
+issues. We believe it cannot be seen: the next job's first row never reads the
+buffer, and every later row reads only columns that the row before it wrote in
+the same job.
 
-No test or proof for row 31 was written. The stale word lands in the cycle
-after the clear, and the next job writes that column in its first row before
-any row reads it, so the map, the histogram, the CRCs, the status and the ECC
-counts come out the same. A proof could place the miter in a gate that shows
-the bank data only after reads of words written since the last clear, but
-its invariants would have to name every word of three 1920-deep banks
-(``prove.py`` builds every miter at the full width), and the gate would only
-move the question to whether cnk_sgm ever reads such a word. An assertion of
-the unit rule that a cleared unit is idle in the next cycle (no bank write
-pending after ``i_clear``) could catch the fault in a test whose clear meets
-a write request, such as the ``err_`` tests whose clear meets groups inside
-cnk_sgm. It would check the line itself rather than anything seen at the
-ports, and it was neither added nor tried.
+The two ``err_`` tests were written for this row from the interface
+specification. Each kills a 128 x 16 job at 192 levels six times, by an
+``ABORT`` write about 1,700 to 4,000 cycles after the job starts or by a
+watchdog limit of half the reference length plus 0 to 290 cycles. Memory
+answers at once, so the status is pushed within a cycle of the event and the
+datapath is cleared in the middle of a row. Behind every killed job run a
+64-wide and a 256-wide job, whose range steps through one, two and three groups
+so that each job uses the banks differently from the one before. Their maps,
+histograms and CRCs are compared with the model, and the killed job's status,
+interrupt and error log with the specification. A copy of the tree with a
+``$display`` on a clear that meets a write request (a probe, not part of the
+tests) showed that all twelve clears meet one, in every bank and at columns 5
+to 127, so the fault writes a stale word each time. Both tests pass on the
+product and on the copy with row 31 applied (``run.py --only 31`` with the test
+column pointed at each test in a scratch copy of the table), so the row keeps
+``sgm_two_jobs`` as its test.
+
+A proof needs an invariant over the buffer words and the job's column schedule,
+which the reset miter does not state. We tried a miter of cnk_sgm with both
+buffer versions at a width of 64 (``CNK_LAYOUT_MAX_WIDTH``, which in cnk_sgm
+only sets the depth and address width of the banks and the row-minimum RAM),
+built by ``prove.py`` with the define added to its read_slang line for that run
+only, in bmc mode and without invariants, to see whether the flow can carry it.
+Yosys had not finished preparing the model after 13 minutes and 2.4 GB, so no
+solver ran. The model holds the whole datapath of four paths of 64 disparities
+twice, and the miter compares every RAM as a whole. A proof at this level would
+also need the cnk_dsi schedule as assumptions: the groups of a pixel on
+consecutive cycles, each row in column order, and row r + 2 of a lane only
+after row r has finished. cnk_sgm asserts part of this. ``a_group_sequence``
+checks that a group other than 0 follows its predecessor, but no assertion
+checks that group 0 is followed by the rest of its pixel's groups. Without that
+rule the environment of such a proof could let a read reach a bank that the row
+above never wrote. An assertion of the unit rule that a cleared unit is idle in
+the next cycle (no bank write pending after ``i_clear``) would fire under the
+fault in the two ``err_`` tests above, whose clears all meet a write request.
+It would check the line itself rather than anything seen at the ports, and it
+was neither added nor tried.
 
 Row 38 (cnk_ram_tiles) turns the test for the 256x34 macro shape into its
 negation. It was proved equivalent by comparing the elaborated netlists while
