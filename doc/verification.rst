@@ -992,19 +992,20 @@ only sets the depth and address width of the banks and the row-minimum RAM),
 built by ``prove.py`` with the define added to its read_slang line for that run
 only, in bmc mode and without invariants, to see whether the flow can carry it.
 Yosys had not finished preparing the model after 13 minutes and 2.4 GB, so no
-solver ran. The model holds the whole datapath of four paths of 64 disparities
-twice, and the miter compares every RAM as a whole. A proof at this level would
-also need the cnk_dsi schedule as assumptions: the groups of a pixel on
-consecutive cycles, each row in column order, and row r + 2 of a lane only
-after row r has finished. cnk_sgm asserts part of this. ``a_group_sequence``
-checks that a group other than 0 follows its predecessor, but no assertion
-checks that group 0 is followed by the rest of its pixel's groups. Without that
-rule the environment of such a proof could let a read reach a bank that the row
-above never wrote. An assertion of the unit rule that a cleared unit is idle in
-the next cycle (no bank write pending after ``i_clear``) would fire under the
-fault in the two ``err_`` tests above, whose clears all meet a write request.
-It would check the line itself rather than anything seen at the ports, and it
-was neither added nor tried.
+solver ran. The same cnk_sgm alone, read and prepared by Yosys at that width,
+takes 26 s and 16,892 cells, so the time goes into the miter itself, which
+compares every RAM as a whole. Where exactly was not looked into. A proof at
+this level would also need the cnk_dsi schedule as assumptions: the groups of a
+pixel on consecutive cycles, each row in column order, and row r + 2 of a lane
+only after row r has finished. cnk_sgm asserts part of this.
+``a_group_sequence`` checks that a group other than 0 follows its predecessor,
+but no assertion checks that group 0 is followed by the rest of its pixel's
+groups. Without that rule the environment of such a proof could let a read
+reach a bank that the row above never wrote. An assertion of the unit rule that
+a cleared unit is idle in the next cycle (no bank write pending after
+``i_clear``) would fire under the fault in the two ``err_`` tests above, whose
+clears all meet a write request. It would check the line itself rather than
+anything seen at the ports, and it was neither added nor tried.
 
 Row 38 (cnk_ram_tiles) turns the test for the 256x34 macro shape into its
 negation. It was proved equivalent by comparing the elaborated netlists while
