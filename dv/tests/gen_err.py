@@ -486,9 +486,9 @@ MID_ROW_WATCHDOG_DELTAS = (0, 1, 2, 97, 193, 290)
 
 
 def mid_row_followers(plan, tag, index):
-    """A narrower and then a wider job behind a killed one. Their range
-    cycles so that a column of one job sits at a different buffer position
-    in the next."""
+    """A narrower and then a wider job behind a killed one. Their ranges
+    step through one to three groups, so that each job uses other banks
+    than the one before."""
     narrow = plan.job(tag, MID_ROW_NARROW, MID_ROW_HEIGHT, groups=1 + index % 3,
                       dmin=int(plan.rng.integers(0, 8)))
     wide = plan.job(tag + 1, MID_ROW_WIDE, MID_ROW_HEIGHT, groups=1 + (index + 2) % 3,
