@@ -993,9 +993,14 @@ built by ``prove.py`` with the define added to its read_slang line for that run
 only, in bmc mode and without invariants, to see whether the flow can carry it.
 Yosys had not finished preparing the model after 13 minutes and 2.4 GB, so no
 solver ran. The same cnk_sgm alone, read and prepared by Yosys at that width,
-takes 26 s and 16,892 cells, so the time goes into the miter itself, which
-compares every RAM as a whole. Where exactly was not looked into. A proof at
-this level would also need the cnk_dsi schedule as assumptions: the groups of a
+takes 26 s and 16,892 cells. A copy of the miter without its comparisons of
+whole RAMs was built in 54 s, and bitwuzla had not finished the assertions of
+the second step (the first after reset) after 5 minutes, when the 7-minute
+limit of that run ended it. A k-induction of this miter with the invariants
+described next is therefore far beyond the time-outs of the other proofs in the
+table (300 to 600 s). Such a proof would need ghost bits that mark the buffer
+words written since the last clear, an invariant per word that a marked word is
+equal in both copies, and the cnk_dsi schedule as assumptions: the groups of a
 pixel on consecutive cycles, each row in column order, and row r + 2 of a lane
 only after row r has finished. cnk_sgm asserts part of this.
 ``a_group_sequence`` checks that a group other than 0 follows its predecessor,
