@@ -143,6 +143,12 @@ module cnk_sgm_pbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_min_rd_req && i_min_wr_req))
   else $error("row minimum read and written in one cycle");
 
+  // A write requested in the cycle of a clear belongs to the ended job, so
+  // it must not reach a bank
+  a_clear_drops_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> wr_bank_r == '0)
+  else $error("path buffer write lands after a clear");
+
   a_bank_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_rd_req |-> 32'(i_rd_bank) < MAX_GROUPS) and (i_wr_req |-> 32'(i_wr_bank) < MAX_GROUPS));
