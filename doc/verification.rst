@@ -962,55 +962,40 @@ Survivors
 
 Row 31 (cnk_sgm_pbuf) stops a clear from cancelling a path buffer write
 requested in the same cycle, so one stale word is written after the clear. It
-survives ``sgm_two_jobs``, ``err_abort_mid_row`` and ``err_watchdog_mid_row``
-and has no proof, so it is marked ``survivor`` and listed in the README known
-issues. We believe it cannot be seen: the next job's first row never reads the
-buffer, and every later row reads only columns that the row before it wrote in
-the same job.
+survived ``sgm_two_jobs`` and has no proof. Nothing at the ports shows it,
+because the next job's first row never reads the buffer and every later row
+reads only columns that the row before it wrote in the same job. It is now
+killed by ``err_abort_mid_row`` through the assertion ``a_clear_drops_write``
+of cnk_sgm_pbuf, which states the unit's clear rule: in the cycle after a
+clear no bank write is pending. The kill therefore rests on that assertion
+and not on a difference in the map.
 
-The two ``err_`` tests were written for this row from the interface
-specification. Each kills a 128 x 16 job at 192 levels six times, by an
-``ABORT`` write about 1,700 to 4,000 cycles after the job starts or by a
-watchdog limit of half the reference length plus 0 to 290 cycles. Memory
-answers at once, so the status is pushed within a cycle of the event and the
-datapath is cleared in the middle of a row. Behind every killed job run a
-64-wide and a 256-wide job, whose range steps through one, two and three groups
-so that each job uses the banks differently from the one before. Their maps,
-histograms and CRCs are compared with the model, and the killed job's status,
-interrupt and error log with the specification. A copy of the tree with a
-``$display`` on a clear that meets a write request (a probe, not part of the
-tests) showed that all twelve clears meet one, in every bank and at columns 5
-to 127, so the fault writes a stale word each time. Both tests pass on the
-product and on the copy with row 31 applied (``run.py --only 31`` with the test
-column pointed at each test in a scratch copy of the table), so the row keeps
-``sgm_two_jobs`` as its test.
+``err_abort_mid_row`` and ``err_watchdog_mid_row`` were written for this row
+from the interface specification. Each kills a 128 x 16 job at 192 levels six
+times, by an ``ABORT`` write about 1,700 to 4,000 cycles after the job starts
+or by a watchdog limit of half the reference length plus 0 to 290 cycles.
+Memory answers at once, so the status is pushed within a cycle of the event
+and the datapath is cleared in the middle of a row. Behind every killed job
+run a 64-wide and a 256-wide job, whose range steps through one, two and three
+groups so that each job uses the banks differently from the one before. Their
+maps, histograms and CRCs are compared with the model, and the killed job's
+status, interrupt and error log with the specification. A probe copy of the
+tree (not part of the tests) showed that all twelve clears meet a write
+request, in every bank and at columns 5 to 127. Before the assertion existed,
+both tests passed on the product and on the copy with row 31 applied
+(``run.py --only 31``), which supports the argument above.
 
-A proof needs an invariant over the buffer words and the job's column schedule,
-which the reset miter does not state. We tried a miter of cnk_sgm with both
-buffer versions at a width of 64 (``CNK_LAYOUT_MAX_WIDTH``, which in cnk_sgm
-only sets the depth and address width of the banks and the row-minimum RAM),
-built by ``prove.py`` with the define added to its read_slang line for that run
-only, in bmc mode and without invariants, to see whether the flow can carry it.
-Yosys had not finished preparing the model after 13 minutes and 2.4 GB, so no
-solver ran. The same cnk_sgm alone, read and prepared by Yosys at that width,
-takes 26 s and 16,892 cells. A copy of the miter without its comparisons of
-whole RAMs was built in 54 s, and bitwuzla had not finished the assertions of
-the second step (the first after reset) after 5 minutes, when the 7-minute
-limit of that run ended it. A k-induction of this miter with the invariants
-described next is therefore far beyond the time-outs of the other proofs in the
-table (300 to 600 s). Such a proof would need ghost bits that mark the buffer
-words written since the last clear, an invariant per word that a marked word is
-equal in both copies, and the cnk_dsi schedule as assumptions: the groups of a
-pixel on consecutive cycles, each row in column order, and row r + 2 of a lane
-only after row r has finished. cnk_sgm asserts part of this.
-``a_group_sequence`` checks that a group other than 0 follows its predecessor,
-but no assertion checks that group 0 is followed by the rest of its pixel's
-groups. Without that rule the environment of such a proof could let a read
-reach a bank that the row above never wrote. An assertion of the unit rule that
-a cleared unit is idle in the next cycle (no bank write pending after
-``i_clear``) would fire under the fault in the two ``err_`` tests above, whose
-clears all meet a write request. It would check the line itself rather than
-anything seen at the ports, and it was neither added nor tried.
+We also tried to prove the row equivalent, with a miter of cnk_sgm holding
+both buffer versions at a width of 64 (``CNK_LAYOUT_MAX_WIDTH``, which in
+cnk_sgm only sets the depth and address width of the banks and the row-minimum
+RAM), in bmc mode and without invariants. Yosys had not finished preparing the
+model after 13 minutes and 2.4 GB. A copy without the comparisons of whole RAMs
+was built in 54 s, and bitwuzla had not finished the first cycle after reset
+after 5 minutes. A k-induction of that miter would need ghost bits for the
+words written since the last clear and the cnk_dsi schedule as assumptions,
+far beyond the time-outs of the other proofs. ``a_group_sequence`` of cnk_sgm
+checks that a group other than 0 follows its predecessor, but no assertion
+checks that group 0 is followed by the rest of its pixel's groups.
 
 Row 38 (cnk_ram_tiles) turns the test for the 256x34 macro shape into its
 negation. It was proved equivalent by comparing the elaborated netlists while
