@@ -210,10 +210,6 @@ module cnk_mesh_nodes
     $error("READS %0d must be a power of two from 2", READS);
   end
 
-  if (NODE_WORDS != (1 << NODE_WORD_W)) begin : g_words_check
-    $error("NODE_WORDS %0d must be a power of two", NODE_WORDS);
-  end
-
 `ifndef SYNTHESIS
   a_write_word_in_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat.valid |-> 32'(i_beat.word) < NODE_WORDS);

@@ -11,8 +11,12 @@ package cnk_mesh_pkg;
   localparam int unsigned NODE_BITS = 32;
   localparam int unsigned LANE_W = $clog2(NODES_PER_BEAT);
   localparam int unsigned NODE_WORDS = (MESH_MAX_COLS + NODES_PER_BEAT - 1) / NODES_PER_BEAT;
-  localparam int unsigned NODE_WORD_W = $clog2(NODE_WORDS);
-  localparam int unsigned NODE_RAM_DEPTH = NODE_SLOTS * NODE_WORDS;
+  localparam int unsigned NODE_WORD_W = (NODE_WORDS > 1) ? $clog2(NODE_WORDS) : 1;
+
+  // A slot spans a power-of-two number of words, so the slot can sit in the
+  // upper address bits. At 512 a row of 17 nodes fills five of eight words.
+  localparam int unsigned NODE_SLOT_WORDS = 1 << NODE_WORD_W;
+  localparam int unsigned NODE_RAM_DEPTH = NODE_SLOTS * NODE_SLOT_WORDS;
 
   // Interpolation widths: node in 1/16, vertical in 1/512, horizontal in 1/16384 pixel
   localparam int unsigned VERT_W = COORD_W + 5;
