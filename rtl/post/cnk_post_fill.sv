@@ -162,7 +162,7 @@ module cnk_post_fill
   always_ff @(posedge i_clk) begin
     if (pop && word_end) begin
       write_bank_r <= row_r[BANK_SEL_W-1:0];
-      write_addr_r <= col_r[COL_W-1:SLOT_W];
+      write_addr_r <= BANK_ADDR_W'(col_r >> SLOT_W);
       write_data_r[WORD_PIXELS-1] <= checked;
       write_data_r[WORD_PIXELS-2:0] <= held_r;
     end

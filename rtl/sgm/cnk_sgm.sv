@@ -152,9 +152,9 @@ module cnk_sgm
     rd_req[PATH_UP_LEFT] = reads_above;
     rd_req[PATH_UP] = reads_above;
     rd_req[PATH_UP_RIGHT] = reads_above && (i_dsi.col != last_col_r);
-    rd_addr[PATH_UP_LEFT] = i_dsi.col;
-    rd_addr[PATH_UP] = i_dsi.col;
-    rd_addr[PATH_UP_RIGHT] = i_dsi.col + 1'b1;
+    rd_addr[PATH_UP_LEFT] = BUF_ADDR_W'(i_dsi.col);
+    rd_addr[PATH_UP] = BUF_ADDR_W'(i_dsi.col);
+    rd_addr[PATH_UP_RIGHT] = BUF_ADDR_W'(i_dsi.col + 1'b1);
     for (int unsigned path = UPPER_FIRST; path < PATHS; path++) begin
       min_rd_req[path] = rd_req[path] && (i_dsi.group == '0);
     end
@@ -181,13 +181,13 @@ module cnk_sgm
         .i_rd_addr     (rd_addr[path]),
         .i_wr_req      (ctrl_r[STAGE_WRITE-1].valid),
         .i_wr_bank     (ctrl_r[STAGE_WRITE-1].group),
-        .i_wr_addr     (ctrl_r[STAGE_WRITE-1].col),
+        .i_wr_addr     (BUF_ADDR_W'(ctrl_r[STAGE_WRITE-1].col)),
         .i_wr_data     (wr_data_r[path]),
         .o_bank_data   (bank_data[path]),
         .i_min_rd_req  (min_rd_req[path]),
         .i_min_rd_addr (rd_addr[path]),
         .i_min_wr_req  (min_wr_req),
-        .i_min_wr_addr (ctrl_r[STAGE_MIN_WRITE].col),
+        .i_min_wr_addr (BUF_ADDR_W'(ctrl_r[STAGE_MIN_WRITE].col)),
         .i_min_wr_data (lane_min[path][ctrl_r[STAGE_MIN_WRITE].lane]),
         .o_min_data    (min_data[path]),
         .o_corr_count  (corr_count[path]),
@@ -406,7 +406,7 @@ module cnk_sgm
   end
 
   assign wb_other   = wb_r[~i_dsi.lane];
-  assign read_limit = {1'b0, rd_addr[PATH_UP_RIGHT]};
+  assign read_limit = (COL_W + 1)'(rd_addr[PATH_UP_RIGHT]);
 
   a_phase_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_clear)
