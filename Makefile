@@ -31,9 +31,9 @@ VERILATOR_SIM_FLAGS := $(VERILATOR_BASE_FLAGS) --Mdir $(BUILD)/sim -o Vcnk_tb
 all: lint test elab
 
 help:
-	@echo "make lint   Verilator -Wall and slang on the RTL"
+	@echo "make lint   Verilator -Wall and slang on the RTL, at 1920 and at the layout width"
 	@echo "make test   model self-checks, unit benches and top-level tests"
-	@echo "make elab   Yosys elaboration check of the whole design"
+	@echo "make elab   Yosys elaboration check of the whole design, at 1920 and at the layout width"
 	@echo "make formal SymbiYosys proofs of dv/formal and their table"
 	@echo "make coverage line, branch and cover point coverage of the RTL over the make test list"
 	@echo "make perf   1920x32 and 1920x64 strip jobs and the derived frame rate"
@@ -43,22 +43,31 @@ help:
 	@echo "make pnr BLOCK=rect  place and route of one block of syn/pnr/blocks.mk at the layout width (not in CI)"
 	@echo "make gls   the make synth netlist from X in Icarus and one job on it (not in CI, SYNTH_DIR=<synth folder>)"
 
+# Lint and the elaboration check run at the full width and again at the
+# layout width. Keep LAYOUT_MAX_WIDTH equal to PNR_MAX_WIDTH in syn/pnr/config.mk.
+LAYOUT_MAX_WIDTH := 512
+LAYOUT_DEFINE := CNK_LAYOUT_MAX_WIDTH=$(LAYOUT_MAX_WIDTH)
+
 # Lint
 lint: lint-verilator lint-slang
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module cnk_top -f $(RTL_F)
-	@echo "lint-verilator: clean"
+	$(VERILATOR) --lint-only -Wall --top-module cnk_top +define+$(LAYOUT_DEFINE) -f $(RTL_F)
+	@echo "lint-verilator: clean at the full width and at $(LAYOUT_MAX_WIDTH)"
 
 lint-slang:
 	$(SLANG) --top cnk_top -Wextra -Werror -f $(RTL_F)
-	@echo "lint-slang: clean"
+	$(SLANG) --top cnk_top -Wextra -Werror -D $(LAYOUT_DEFINE) -f $(RTL_F)
+	@echo "lint-slang: clean at the full width and at $(LAYOUT_MAX_WIDTH)"
 
 # Elaboration check
 elab:
-	mkdir -p $(BUILD)/elab
-	ELAB_OUT=$(BUILD)/elab $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
-	@echo "elab: clean"
+	mkdir -p $(BUILD)/elab/full $(BUILD)/elab/layout
+	ELAB_OUT=$(BUILD)/elab/full $(YOSYS) -q -l $(BUILD)/elab/full/yosys.log -c syn/elab.tcl
+	ELAB_OUT=$(BUILD)/elab/layout ELAB_DEFINE=$(LAYOUT_DEFINE) \
+	  $(YOSYS) -q -l $(BUILD)/elab/layout/yosys.log -c syn/elab.tcl
+	@echo "elab: clean at the full width and at $(LAYOUT_MAX_WIDTH)"
 
 # Simulation build, one binary for every bench
 sim: $(SIM)
