@@ -32,11 +32,8 @@ rdma_TOP := cnk_rdma
 rdma_LISTS := rtl/common/common.f rtl/rdma/rdma.f
 rdma_UTILIZATION := 55
 
-# Mesh expansion of one camera, at the full width. At 512 a node row has 17
-# nodes, or five RAM words, and cnk_mesh_nodes stops the build because its
-# word address needs a power of two.
+# Mesh expansion of one camera
 mesh_TOP := cnk_mesh
-mesh_MAX_WIDTH := 1920
 mesh_LISTS := rtl/common/common.f rtl/mesh/mesh.f
 mesh_MACROS := fakeram7_64x28
 mesh_UTILIZATION := 55

@@ -6,9 +6,9 @@ ifeq ($($(PNR_BLOCK)_TOP),)
   $(error PNR_BLOCK '$(PNR_BLOCK)' is not in syn/pnr/blocks.mk)
 endif
 
-# Layout width, also set in the README and the architecture document. A block
-# that does not build at 512 names its own width in blocks.mk.
-PNR_MAX_WIDTH ?= $(or $($(PNR_BLOCK)_MAX_WIDTH),512)
+# Layout width, also set in the README and the architecture document. The
+# Makefile keeps the same number in LAYOUT_MAX_WIDTH for lint and elaboration.
+PNR_MAX_WIDTH ?= 512
 
 export PLATFORM = asap7
 export DESIGN_NAME = $($(PNR_BLOCK)_TOP)
