@@ -201,8 +201,11 @@ Mesh node RAM
 Each cnk_mesh holds four node rows in one single-port RAM behind
 ``cnk_ecc_ram``. A word is one read beat of four nodes, stored as four
 (39,32) granules, and the slot (node row mod 4) forms the upper two address
-bits, so the RAM is 64 x 156 bits. A beat is written in the cycle it arrives,
-because cnk_rdma cannot hold a beat back.
+bits, so the RAM is 64 x 156 bits. A slot spans a power-of-two number of
+words. At 1920 a node row of 61 nodes fills all 16 words of its slot, while at
+the layout width of 512 a row of 17 nodes takes five of eight words, and the
+RAM is 32 x 156 bits. A beat is written in the cycle it arrives, because
+cnk_rdma cannot hold a beat back.
 
 A walker needs the top and bottom node of one column once per 32-pixel span,
 which is once every 16 cycles at two positions per cycle. It sends a request
@@ -729,9 +732,9 @@ buffer of one upper path becomes 18 ``fakeram7_256x256`` with two
 powers of two, the tiling rule picks ``fakeram7_128x64``, and one path buffer
 would need 165 macros. The width changes the RAM depths and a few address
 widths, and almost nothing else, so a smaller width would not make a block
-much smaller. At 512 the lint tools warn that ``cnk_sgm`` and ``cnk_post_fill``
-truncate a column number to a RAM address. This is expected, because a column
-never reaches ``MAX_WIDTH``, and it only concerns the layout builds.
+much smaller. ``make lint`` and ``make elab`` check the whole engine at 1920
+and again at the layout width, so a unit that does not build at 512 is caught
+there and not in the layout flow.
 
 The macros are placed by ``syn/pnr/macro_place.tcl`` in rows along the bottom
 and top edges of the core, 6 um apart so that the pins on each macro's left
@@ -826,16 +829,15 @@ from the image height into a read request or a credit (``cost_lane``,
 ``cost_linebuf``, and from the reset into ``o_opix_ready`` of ``wdma``. They
 have not been examined further.
 
-``cnk_mesh`` is laid out at the full width of 1920, set by
-``mesh_MAX_WIDTH`` in ``syn/pnr/blocks.mk``. At 512 a node row holds 17
-nodes, which take five RAM words of four nodes, and ``cnk_mesh_nodes`` stops
-the elaboration because its node address joins the slot and the word and so
-needs a power of two. Rounding the word count up to a power of two in
-``cnk_mesh_pkg`` would let it build at 512. At 1920 a row takes 16 words and
-the node RAM tiles onto six ``fakeram7_64x28``. ``cnk_wdma`` came to 60,880
-cells at 512, just above the size of one run, and is kept whole for now. Its
-histogram (``cnk_wdma_hist``) and row assemblers (``cnk_wdma_row``) are the
-submodules to cut at if its layout does not fit.
+The ``mesh`` block is built at 512 like the other blocks. Its node RAM is
+then 32 x 156 bits, still above the 4,096 bits kept in flops, and tiles onto
+six ``fakeram7_64x28`` with half of each macro used, because no fakeram shape
+is shallower than 64 words. The flow's synthesis (``make pnr-floorplan
+BLOCK=mesh``) gives 15,784 standard cells at 512 against 15,702 at 1920. Only
+the node address narrows, so the two are nearly equal. ``cnk_wdma`` came to
+60,880 cells at 512, just above the size of one run, and is kept whole for
+now. Its histogram (``cnk_wdma_hist``) and row assemblers (``cnk_wdma_row``)
+are the submodules to cut at if its layout does not fit.
 
 ``cnk_dsi`` cannot be cut below 60,000 cells without changes to its RTL, for
 two reasons. A lane window (``cnk_dsi_window``, block ``dsi_window``) is a
