@@ -72,8 +72,7 @@ module cnk_rect_cache
 
   // Head beat placement
   assign fill_half_row = fill_head.slot[SLOT_W-1:1];
-  assign fill_addr = (BANK_ADDR_W'(fill_half_row) << 6) - (BANK_ADDR_W'(fill_half_row) << 2)
-      + BANK_ADDR_W'(fill_head.word[WORD_W-1:1]);
+  assign fill_addr = bank_addr_of(fill_half_row, fill_head.word[WORD_W-1:1]);
   always_comb begin
     fill_bank = '0;
     if (!fill_empty) begin
@@ -144,6 +143,10 @@ module cnk_rect_cache
   end
 
   // Assertions
+  if (HALF_ROW_GAP != 0 && HALF_ROW_GAP != (1 << HALF_ROW_GAP_SHIFT)) begin : g_stride_check
+    $error("BANK_WORDS %0d is no power of two less another", BANK_WORDS);
+  end
+
 `ifndef SYNTHESIS
   a_no_beat_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat.valid |-> !fill_full || fill_write);

@@ -149,8 +149,7 @@ module cnk_rect_issue
         half_word = word[word_parity][WORD_W-1:1];
         result.need[bank_of(row_parity[0], word_parity[0])] = need_row[row_parity] &&
             need_word[word_parity];
-        result.addr[bank_of(row_parity[0], word_parity[0])] = (BANK_ADDR_W'(half_row) << 6) -
-            (BANK_ADDR_W'(half_row) << 2) + BANK_ADDR_W'(half_word);
+        result.addr[bank_of(row_parity[0], word_parity[0])] = bank_addr_of(half_row, half_word);
       end
     end
     result.tap.flag = position.flag;

@@ -15,6 +15,12 @@ package cnk_rect_pkg;
   localparam int unsigned HALF_WORD_W = WORD_W - 1;
   localparam int unsigned BYTE_SEL_W = $clog2(BEAT_BYTES);
 
+  // A half row starts at half_row * BANK_WORDS, taken as a power of two less a
+  // smaller one (64 - 4 at 1920, 16 - 0 at 512) so the address needs no multiplier
+  localparam int unsigned HALF_ROW_SHIFT = $clog2(BANK_WORDS);
+  localparam int unsigned HALF_ROW_GAP = (1 << HALF_ROW_SHIFT) - BANK_WORDS;
+  localparam int unsigned HALF_ROW_GAP_SHIFT = $clog2(HALF_ROW_GAP);
+
   // A bank word is a beat in four (39,32) SECDED granules, one per macro column
   localparam int unsigned GRANULE_W = 32;
   localparam int unsigned GRANULES = AXI_DATA_W / GRANULE_W;
@@ -72,6 +78,17 @@ package cnk_rect_pkg;
   // Bank index of a row parity and word parity
   function automatic int unsigned bank_of(logic row_parity, logic word_parity);
     return 32'({row_parity, word_parity});
+  endfunction
+
+  // Bank address of word half_word of half row half_row
+  function automatic logic [BANK_ADDR_W-1:0] bank_addr_of(logic [HALF_ROW_W-1:0] half_row,
+                                                          logic [HALF_WORD_W-1:0] half_word);
+    logic [BANK_ADDR_W-1:0] base;
+    base = BANK_ADDR_W'(half_row) << HALF_ROW_SHIFT;
+    if (HALF_ROW_GAP != 0) begin
+      base = base - (BANK_ADDR_W'(half_row) << HALF_ROW_GAP_SHIFT);
+    end
+    return base + BANK_ADDR_W'(half_word);
   endfunction
 
 endpackage
