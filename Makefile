@@ -25,7 +25,7 @@ VERILATOR_BASE_FLAGS := --binary --timing --assert -j $(JOBS) \
   -CFLAGS "-O1 -I$(CURDIR)/sw" -LDFLAGS "-lpthread"
 VERILATOR_SIM_FLAGS := $(VERILATOR_BASE_FLAGS) --Mdir $(BUILD)/sim -o Vcnk_tb
 
-.PHONY: all lint lint-verilator lint-slang elab sim test coverage \
+.PHONY: all lint lint-verilator lint-slang elab sim test test-layout coverage \
         perf accuracy timing synth gls formal clean help
 
 all: lint test elab
@@ -34,6 +34,7 @@ help:
 	@echo "make lint   Verilator -Wall and slang on the RTL, at 1920 and at the layout width"
 	@echo "make test   model self-checks, unit benches and top-level tests"
 	@echo "make elab   Yosys elaboration check of the whole design, at 1920 and at the layout width"
+	@echo "make test-layout the mesh and rect bench built at the layout width, on the rect tests up to 512 wide"
 	@echo "make formal SymbiYosys proofs of dv/formal and their table"
 	@echo "make coverage line, branch and cover point coverage of the RTL over the make test list"
 	@echo "make perf   1920x32 and 1920x64 strip jobs and the derived frame rate"
@@ -79,6 +80,20 @@ $(SIM): $(RTL_SRC) $(TB_SRC)
 
 test: $(SIM)
 	$(PYTHON) dv/run_tests.py --sim $(SIM) --out $(BUILD)/tests --jobs $(JOBS) --pytest dv/model
+
+# The mesh and rect bench alone at the layout width, outside make test
+LAYOUT_SIM := $(BUILD)/sim_layout/Vtb_rect
+
+$(LAYOUT_SIM): $(RTL_SRC) $(TB_SRC)
+	mkdir -p $(BUILD)/sim_layout
+	$(VERILATOR) $(subst --top-module cnk_tb,--top-module tb_rect,$(VERILATOR_BASE_FLAGS)) \
+	  +define+$(LAYOUT_DEFINE) --Mdir $(BUILD)/sim_layout -o Vtb_rect \
+	  -f $(RTL_F) -f $(TB_F) $(C_SRC) \
+	  > $(BUILD)/sim_layout/build.log 2>&1 || { tail -50 $(BUILD)/sim_layout/build.log; exit 1; }
+
+test-layout: $(LAYOUT_SIM)
+	$(PYTHON) dv/run_tests.py --sim $(LAYOUT_SIM) --out $(BUILD)/tests_layout --jobs $(JOBS) \
+	  --list dv/tests/layout.list
 
 # Coverage build and run of the make test list, merged and checked. The
 # start-up code is compiled without optimisation, because it runs once.
