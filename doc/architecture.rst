@@ -734,7 +734,8 @@ would need 165 macros. The width changes the RAM depths and a few address
 widths, and almost nothing else, so a smaller width would not make a block
 much smaller. ``make lint`` and ``make elab`` check the whole engine at 1920
 and again at the layout width, so a unit that does not build at 512 is caught
-there and not in the layout flow.
+there and not in the layout flow. Only ``cnk_mesh`` and ``cnk_rect`` are also
+simulated at 512 (``make test-layout``).
 
 The macros are placed by ``syn/pnr/macro_place.tcl`` in rows along the bottom
 and top edges of the core, 6 um apart so that the pins on each macro's left
