@@ -24,19 +24,36 @@ set soc_share 700.0
 
 # Every neighbour sits on a clock tree like this block's own, but a port
 # delay is counted from the ideal clock edge while the block's flops see the
-# propagated tree. Each input delay is therefore raised and each output delay
-# lowered by the insertion delay that a block's tree has at the slow corner
-# (the first cnk_rect layout measured about 460 ps to its flops). The hold
-# side counts on half of that, about the fast corner's tree, and on the
-# neighbour's fastest clock-to-output of 50 ps.
+# propagated tree. Each output delay is therefore lowered by the insertion
+# delay that a block's tree has at the slow corner (the first cnk_rect layout
+# measured about 460 ps to its flops), and its hold side counts on half of
+# that.
 set tree_delay_max 400.0
 set tree_delay_min 200.0
 set clock_to_output_min 50.0
 
+# Input delays are counted from the clock pin of one of the block's own
+# flops, so the neighbour's launch follows this block's tree at every corner.
+# A fixed figure cannot do that for hold: the tree of sgm_pbuf reaches about
+# 700 ps at the slow corner and about half of that at the fast one, so one
+# number is either optimistic at the fast corner or asks for thousands of
+# hold buffers at the slow one. Before clock tree synthesis the pin sits on
+# the ideal clock.
+set tree_reference {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {![string match fake* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set tree_reference $pin
+    break
+  }
+}
+if {$tree_reference eq {}} {
+  error "block.sdc: no flop clock pin to count the input delays from"
+}
+
 proc input_delays {ports share} {
   if {[llength $ports] > 0} {
-    set_input_delay -max [expr {$share + $::tree_delay_max}] -clock clk $ports
-    set_input_delay -min [expr {$::clock_to_output_min + $::tree_delay_min}] -clock clk $ports
+    set_input_delay -max $share -clock clk -reference_pin $::tree_reference $ports
+    set_input_delay -min $::clock_to_output_min -clock clk -reference_pin $::tree_reference $ports
   }
 }
 
