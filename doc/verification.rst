@@ -735,7 +735,7 @@ Mutants
 -------
 
 ``make mutants`` checks that the tests can see a fault. The table
-``dv/mutants/mutants.tsv`` holds 46 one-line faults, and each row names the
+``dv/mutants/mutants.tsv`` holds 47 one-line faults, and each row names the
 test that must fail when its fault is present. These are deliberate test bugs,
 and they are only ever applied to a copy of the tree under the build folder.
 
@@ -797,6 +797,12 @@ macro tiling code in ``rtl/common``. It was made with ``draw.py --top-up
 rtl/wdma/cnk_wdma_hist.sv``. The mesh unit and the histogram writer were left
 out because they were being rewritten at the time, and a later draw covers
 them. The rows were committed before any of them was run.
+
+Row 47 was not drawn. Neither draw reached the recurrence of cnk_sgm_path, so
+we added one fault there by hand, with an operator from the list
+(``swap_plus_minus`` on the subtraction of the predecessor minimum), and a
+comment line in the table says so. ``sgm_g3_96x9`` kills it, because the sums
+no longer match the model.
 
 The test of a row is chosen by hand from the unit's bench after the draw.
 Rows only leave the table when their fault does not build or their line is
@@ -1133,8 +1139,18 @@ descriptor instead.
      - PASS
      - 71 s
 
+   * - a path cost never exceeds 255 + P2, on an upper path fed by a free
+       path buffer, at every disparity of a group of 64
+     - ``cnk_sgm_bound_formal`` (task ``upper``): cnk_sgm_path and
+       cnk_sgm_min
+     - prove
+     - 3
+     - PASS
+     - 29 s
+
 The times are from one run of ``make formal`` with three proofs at once, which
-took 72 s of wall time on 8 cores shared with other jobs.
+took 72 s of wall time on 8 cores shared with other jobs. The time of the
+path-cost bound is from its own run on one core.
 
 Parameters and input contracts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1168,6 +1184,68 @@ left-right harness takes a width of 16 to 20 pixels and rows 0 to 7, pixels
 and winners in column order as cnk_sel gives them, and a checked pixel's match
 inside the row.
 
+Path-cost bound
+~~~~~~~~~~~~~~~
+
+The bound harness holds cnk_sgm_path and cnk_sgm_min unchanged, at the full
+width of 64 disparities per group and up to three groups, and copies the glue
+of cnk_sgm between them: the control pipeline at the stage offsets of
+cnk_sgm_pkg, the left-path store and the choice of the lane minimum. Its slot
+generator gives group g of a pixel on phase g of a three-cycle slot. Costs,
+``P1`` and the P2 of each group are free 8-bit inputs in every cycle, which is
+their whole legal range, and ``GROUPS`` is free from 1 to 3 at each start. The
+assertion is ``a_cost_bound`` of cnk_sgm_path taken at one disparity, picked
+freely and held, which covers every disparity. The same assertion over all 64
+disparities at once also passed on the upper task, at depth 6 after 428 s of
+solver time, which is too long for CI.
+
+The harness has two tasks. In ``upper`` the predecessor words, the neighbour
+from the next group and the row minimum are free inputs, and a free
+uncorrectable-read flag turns the check off for the rest of the job as the
+``i_bound_check`` input of cnk_sgm does. In ``left`` the predecessors come from
+the left-path store and the minimum from cnk_sgm_min, which closes the loop of
+the horizontal path. Only ``upper`` is in ``proofs.tsv``. The induction step of
+``left`` did not finish within 10 minutes at depth 4 (bitwuzla, with all
+helpers below), nor at depth 7, and yices and boolector did not finish its
+first step within 2 minutes. The left-path bound therefore rests on
+simulation, where ``a_cost_bound`` is checked on all four paths by every test
+that reaches cnk_sgm.
+
+Every assumption of the harness is listed here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assumption
+     - reason
+   * - reset is asserted in the first cycle
+     - the unit is reset before use
+   * - a job starts only while no job runs, and with ``GROUPS`` from 1 to 3
+     - cnk_safe starts a job only from its idle state, which follows reset or
+       the clear that ends the previous job, and the descriptor check rejects
+       any other ``GROUPS``
+   * - a lane never takes two slots in a row
+     - cnk_dsi gives even slots to lane A and odd slots to lane B, which is a
+       stricter rule
+   * - ``left``: a pixel whose path does not start there follows a pixel of
+       its own lane in the same job
+     - a lane works through a row in column order, and column 0 starts the
+       left path
+   * - ``upper``: until an uncorrectable read is reported in the job, the row
+       minimum that comes with group 0 is at or below every predecessor cost
+       and neighbour of the pixel
+     - the path buffer returns what this path wrote for one column of the
+       row above: the costs of a pixel and the minimum that cnk_sgm_min took
+       over the same costs. SECDED corrects a single error, and an
+       uncorrectable read ends the check, because the job is then reported
+       corrupt
+
+The assertions whose names begin with ``h_`` are its induction helpers. They
+tie the harness pipeline to the valid bits of both modules, keep the groups of
+a pixel in order and a lane's pixels six cycles apart, bound the best term of
+each stage from below, and state that the lane minimum is at or below the
+left-store costs of the pixel that wrote it.
+
 Concurrent forms
 ~~~~~~~~~~~~~~~~
 
@@ -1198,6 +1276,9 @@ a freely picked one. They are bound as follows.
    * - ``cnk_post_sva``, ``cnk_post_lr_sva``
      - cnk_post, cnk_post_lr
      - bank ownership, the left-right wait
+   * - none, ``a_cost_bound`` is in cnk_sgm_path
+     - every cnk_sgm_path
+     - path-cost bound on every disparity of every valid group
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1214,7 +1295,12 @@ were run against a few faults applied by hand to a copy of the RTL (the idle
 flag of cnk_rdma, the status push of cnk_safe, a late stop, the presence test
 of the left-right check, the beat word of cnk_rdma, the release test and the
 written test of the row banks), and none of those proofs passed with its
-fault.
+fault. The bound proof was run against mutant row 47 (the subtraction of the
+minimum turned into an addition) on a copy of the RTL. Its induction step
+failed on ``a_cost_bound``, and a bounded run of depth 12 from reset found the
+assertion false at step 8. The bound harness copies the glue of cnk_sgm
+instead of instantiating it, so a fault in that glue (a stage offset, the lane
+that selects the minimum, the path buffer addresses) is left to simulation.
 
 Coverage
 --------
