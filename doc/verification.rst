@@ -1206,8 +1206,9 @@ uncorrectable-read flag turns the check off for the rest of the job as the
 the left-path store and the minimum from cnk_sgm_min, which closes the loop of
 the horizontal path. Only ``upper`` is in ``proofs.tsv``. The induction step of
 ``left`` did not finish within 10 minutes at depth 4 (bitwuzla, with all
-helpers below), nor at depth 7, and yices and boolector did not finish its
-first step within 2 minutes. The left-path bound therefore rests on
+helpers below), nor within 7 minutes at depth 7, and yices and boolector did
+not finish its first step within 2 minutes. A bounded run of depth 20 from
+reset reached only step 11 in 400 s. The left-path bound therefore rests on
 simulation, where ``a_cost_bound`` is checked on all four paths by every test
 that reaches cnk_sgm.
 
