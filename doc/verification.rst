@@ -1221,7 +1221,8 @@ Every assumption of the harness is listed here.
      - reason
    * - reset is asserted in the first cycle
      - the unit is reset before use
-   * - a job starts only while no job runs, and with ``GROUPS`` from 1 to 3
+   * - a job starts only while no job runs and not in a clear cycle, and
+       with ``GROUPS`` from 1 to 3
      - cnk_safe starts a job only from its idle state, which follows reset or
        the clear that ends the previous job, and the descriptor check rejects
        any other ``GROUPS``
