@@ -4,6 +4,8 @@
 import argparse
 import concurrent.futures
 import glob
+import hashlib
+import json
 import os
 import shlex
 import subprocess
@@ -115,6 +117,39 @@ def run_test(test, sim, out_root, timeout, seed, coverage=False):
     return test, problem, elapsed
 
 
+def file_digest(path):
+    digest = hashlib.sha256()
+    with open(path, "rb") as handle:
+        for block in iter(lambda: handle.read(1 << 20), b""):
+            digest.update(block)
+    return digest.hexdigest()
+
+
+def list_digests(lists):
+    return {os.path.relpath(os.path.abspath(path), REPO): file_digest(path) for path in lists}
+
+
+def write_stamp(path, sim, lists, results, unexpected, coverage, out_root):
+    """Record what a finished run used and left, for a later step that reuses its data."""
+    data = {}
+    if coverage:
+        for name, _, _ in results:
+            file = os.path.join(out_root, name, "coverage.dat")
+            if name != "model-selfcheck" and os.path.exists(file):
+                data[name] = file_digest(file)
+    stamp = {
+        "sim": file_digest(sim),
+        "lists": list_digests(lists),
+        "tests": sorted(name for name, _, _ in results if name != "model-selfcheck"),
+        "unexpected_failures": sorted(unexpected),
+        "coverage": data,
+    }
+    temporary = path + ".tmp"
+    with open(temporary, "w", encoding="utf-8") as handle:
+        json.dump(stamp, handle, indent=1, sort_keys=True)
+    os.replace(temporary, path)
+
+
 def run_pytest(path, out_root, timeout):
     os.makedirs(out_root, exist_ok=True)
     log = os.path.join(out_root, "pytest.log")
@@ -141,6 +176,8 @@ def main():
     parser.add_argument("--only")
     parser.add_argument("--coverage", action="store_true",
                         help="each test writes coverage.dat into its own folder")
+    parser.add_argument("--stamp", help="file that records the binary, the lists and the data"
+                        " of a whole run, written when the run ends")
     parser.add_argument("--known", default=os.path.join(REPO, "dv", "tests", "known_failures.txt"))
     args = parser.parse_args()
 
@@ -155,6 +192,10 @@ def main():
         raise SystemExit(f"simulation binary {sim} is missing")
     if not tests and not args.pytest:
         raise SystemExit("no tests selected")
+
+    # An old stamp goes first, so an interrupted or partial run leaves none
+    if args.stamp and os.path.exists(args.stamp):
+        os.remove(args.stamp)
 
     results = []
     if args.pytest:
@@ -186,6 +227,8 @@ def main():
         print(f"note: {name} is listed as a known failure but passed")
     print(f"known failures: {len(failed) - len(unexpected)}, unexpected failures: {len(unexpected)}")
     print(f"tests: {len(passed)} passed, {len(failed)} failed")
+    if args.stamp and not args.only:
+        write_stamp(args.stamp, sim, lists, results, unexpected, args.coverage, out_root)
     return 1 if unexpected else 0
 
 

@@ -3,6 +3,7 @@
 
 import argparse
 import fnmatch
+import json
 import os
 import re
 import subprocess
@@ -202,6 +203,36 @@ def rule_lines(rule, path, sources):
     return set(range(low, high + 1))
 
 
+def check_stamp(path, sim, lists, folder, tests):
+    """Stop unless the data in the test folders is from one whole run of this
+    binary over these lists, with every test's file as the run left it."""
+    if not os.path.exists(path):
+        raise SystemExit(f"coverage: no stamp {path}, so the test run did not finish")
+    with open(path, encoding="utf-8") as handle:
+        stamp = json.load(handle)
+    faults = []
+    if not os.access(sim, os.X_OK):
+        faults.append(f"coverage binary {sim} is missing")
+    elif stamp.get("sim") != run_tests.file_digest(sim):
+        faults.append(f"the run used another binary than {sim}")
+    if stamp.get("lists") != run_tests.list_digests(lists):
+        faults.append("the run used other test lists")
+    if stamp.get("tests") != sorted(tests):
+        faults.append("the run did not cover exactly the tests of the lists")
+    if stamp.get("unexpected_failures"):
+        faults.append(f"the run had unexpected failures: {', '.join(stamp['unexpected_failures'])}")
+    recorded = stamp.get("coverage", {})
+    for name in tests:
+        file = os.path.join(folder, name, "coverage.dat")
+        if name not in recorded:
+            faults.append(f"the run recorded no coverage data for {name}")
+        elif not os.path.exists(file) or run_tests.file_digest(file) != recorded[name]:
+            faults.append(f"the coverage data of {name} changed after the run")
+    if faults:
+        raise SystemExit("\n".join(f"coverage: FAIL {fault}" for fault in faults))
+    print(f"coverage: data of one run of {len(tests)} tests on {sim}")
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -216,6 +247,9 @@ def main():
     parser.add_argument("--annotate", help="folder for verilator_coverage --annotate")
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
     parser.add_argument("--missed", type=int, default=0, help="print this many missed points")
+    parser.add_argument("--stamp", required=True, help="stamp that dv/run_tests.py left at the end"
+                        " of the run")
+    parser.add_argument("--sim", required=True, help="coverage binary the data must come from")
     args = parser.parse_args()
 
     problems = []
@@ -228,6 +262,7 @@ def main():
     tests = [test["name"] for test in listed]
     benches = {test["name"]: (re.findall(r"\+bench=(\w+)", test["args"]) or [""])[0]
                for test in listed}
+    check_stamp(args.stamp, args.sim, lists, args.tests, tests)
     files = {}
     for name in tests:
         path = os.path.join(args.tests, name, "coverage.dat")
