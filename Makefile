@@ -22,8 +22,9 @@ SIM := $(BUILD)/sim/Vcnk_tb
 VERILATOR_BASE_FLAGS := --binary --timing --assert -j $(JOBS) \
   --top-module cnk_tb -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique \
-  -CFLAGS "-O1 -I$(CURDIR)/sw" -LDFLAGS "-lpthread"
-VERILATOR_SIM_FLAGS := $(VERILATOR_BASE_FLAGS) --Mdir $(BUILD)/sim -o Vcnk_tb
+  -LDFLAGS "-lpthread"
+VERILATOR_SIM_FLAGS := $(VERILATOR_BASE_FLAGS) -CFLAGS "-O1 -I$(CURDIR)/sw" \
+  --Mdir $(BUILD)/sim -o Vcnk_tb
 
 .PHONY: all lint lint-verilator lint-slang elab sim test coverage \
         perf accuracy timing synth gls formal clean help
@@ -68,32 +69,61 @@ $(SIM): $(RTL_SRC) $(TB_SRC)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) -f $(TB_F) $(C_SRC) \
 	  > $(BUILD)/sim/build.log 2>&1 || { tail -50 $(BUILD)/sim/build.log; exit 1; }
 
-test: $(SIM)
-	$(PYTHON) dv/run_tests.py --sim $(SIM) --out $(BUILD)/tests --jobs $(JOBS) --pytest dv/model
-
 # Coverage build and run of the make test list, merged and checked. The
-# start-up code is compiled without optimisation, because it runs once.
+# start-up code is compiled without optimisation, because it runs once. The
+# -O1 goes in OPT_FAST and OPT_GLOBAL, not -CFLAGS, because -CFLAGS lands
+# after OPT_SLOW on the compile line and would win. At -O1 gcc spends over ten
+# minutes on the coverage registration functions alone.
 COV_BUILD := $(BUILD)/cov
 COV_SIM := $(COV_BUILD)/Vcnk_tb
+COV_TESTS := $(COV_BUILD)/tests
+COV_STAMP := $(COV_TESTS)/stamp.json
 COV_SRC := dv/coverage/coverage.vlt dv/coverage/cnk_cover.sv
 VERILATOR_COVERAGE ?= verilator_coverage
 
 $(COV_SIM): $(RTL_SRC) $(TB_SRC) $(COV_SRC)
 	mkdir -p $(COV_BUILD)
 	$(VERILATOR) $(VERILATOR_BASE_FLAGS) --coverage-line --coverage-user \
-	  -MAKEFLAGS "OPT_SLOW=-O0" \
+	  -CFLAGS "-I$(CURDIR)/sw" -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" \
 	  --Mdir $(COV_BUILD) -o Vcnk_tb -f $(RTL_F) -f $(TB_F) $(COV_SRC) $(C_SRC) \
 	  > $(COV_BUILD)/build.log 2>&1 || { tail -50 $(COV_BUILD)/build.log; exit 1; }
 
+COV_REPORT = $(PYTHON) dv/coverage/report.py --tests $(COV_TESTS) --merged $(COV_BUILD)/merged.dat \
+  --annotate $(COV_BUILD)/annotate --verilator-coverage $(VERILATOR_COVERAGE) \
+  --stamp $(COV_STAMP) --sim $(COV_SIM) | tee $(COV_BUILD)/report.txt
+
+# With TEST_COVERAGE=1 (set by .ci/run) make test runs the list once on the
+# coverage binary, and make coverage reports on that run's data. The stamp the
+# run leaves ties the data to the binary and the lists, so the report fails on
+# data of another build or of part of the list.
+TEST_COVERAGE ?= 0
+
+ifeq ($(TEST_COVERAGE),1)
+
+test: $(COV_SIM)
+	$(PYTHON) dv/run_tests.py --sim $(COV_SIM) --out $(COV_TESTS) --jobs $(JOBS) --pytest dv/model \
+	  --coverage --stamp $(COV_STAMP)
+
+coverage: test
+	start=$$(date +%s); report=0; \
+	$(COV_REPORT) || report=$$?; \
+	echo "coverage: report took $$(( $$(date +%s) - start )) s"; \
+	[ $$report -eq 0 ]
+
+else
+
+test: $(SIM)
+	$(PYTHON) dv/run_tests.py --sim $(SIM) --out $(BUILD)/tests --jobs $(JOBS) --pytest dv/model
+
 coverage: $(COV_SIM)
 	start=$$(date +%s); tests=0; report=0; \
-	$(PYTHON) dv/run_tests.py --sim $(COV_SIM) --out $(COV_BUILD)/tests --jobs $(JOBS) --coverage \
-	  | tee $(COV_BUILD)/tests.log || tests=$$?; \
-	$(PYTHON) dv/coverage/report.py --tests $(COV_BUILD)/tests --merged $(COV_BUILD)/merged.dat \
-	  --annotate $(COV_BUILD)/annotate --verilator-coverage $(VERILATOR_COVERAGE) \
-	  | tee $(COV_BUILD)/report.txt || report=$$?; \
+	$(PYTHON) dv/run_tests.py --sim $(COV_SIM) --out $(COV_TESTS) --jobs $(JOBS) --coverage \
+	  --stamp $(COV_STAMP) | tee $(COV_BUILD)/tests.log || tests=$$?; \
+	$(COV_REPORT) || report=$$?; \
 	echo "coverage: tests and report took $$(( $$(date +%s) - start )) s"; \
 	[ $$tests -eq 0 ] && [ $$report -eq 0 ]
+
+endif
 
 perf: $(SIM)
 	$(PYTHON) dv/run_tests.py --sim $(SIM) --out $(BUILD)/perf --jobs 2 --list dv/tests/perf.tests
