@@ -1231,6 +1231,23 @@ turns line coverage off for the testbench, so only files under rtl/ are
 counted. The report also adds up the per-test files itself and fails when its
 sums differ from the merged file.
 
+CI runs the test list only once. ``.ci/run`` sets ``TEST_COVERAGE=1``, which
+makes ``make test`` build the coverage binary instead of the plain one and run
+the list on it with ``--coverage``. Pass and fail come from the same checks,
+seeds and known-failure list as before, and ``make coverage`` then reports on
+the data that run left. Without the variable, ``make test`` uses the plain
+binary in ``build/sim`` and ``make coverage`` runs the list itself.
+
+Because the report can be handed data of an older run, each run of the list
+writes ``stamp.json`` into ``build/cov/tests`` when it finishes. The stamp
+holds the SHA-256 of the binary, of every test list and of every test's
+``coverage.dat``, the names of the tests run and any unexpected failure. The
+run deletes the old stamp before its first test and writes no stamp for a
+partial list (``--only``). The report fails when the stamp is missing, when
+the binary or a list has changed, when the tests differ from those of the
+lists, when a data file differs from the one recorded, or when the run had an
+unexpected failure.
+
 Verilator 5.052 writes one record per coverage point, ``C '<fields>' <count>``,
 where the fields are name and value pairs such as the file (``f``), the line
 (``l``), the lines the point stands for (``S``), the type (``t``), the page
