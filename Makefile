@@ -22,8 +22,9 @@ SIM := $(BUILD)/sim/Vcnk_tb
 VERILATOR_BASE_FLAGS := --binary --timing --assert -j $(JOBS) \
   --top-module cnk_tb -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique \
-  -CFLAGS "-O1 -I$(CURDIR)/sw" -LDFLAGS "-lpthread"
-VERILATOR_SIM_FLAGS := $(VERILATOR_BASE_FLAGS) --Mdir $(BUILD)/sim -o Vcnk_tb
+  -LDFLAGS "-lpthread"
+VERILATOR_SIM_FLAGS := $(VERILATOR_BASE_FLAGS) -CFLAGS "-O1 -I$(CURDIR)/sw" \
+  --Mdir $(BUILD)/sim -o Vcnk_tb
 
 .PHONY: all lint lint-verilator lint-slang elab sim test test-layout coverage \
         perf accuracy timing synth gls formal clean help
@@ -32,7 +33,7 @@ all: lint test elab
 
 help:
 	@echo "make lint   Verilator -Wall and slang on the RTL, at 1920 and at the layout width"
-	@echo "make test   model self-checks, unit benches and top-level tests"
+	@echo "make test   model self-checks, unit benches and top-level tests, and make test-layout"
 	@echo "make elab   Yosys elaboration check of the whole design, at 1920 and at the layout width"
 	@echo "make test-layout the mesh and rect bench built at the layout width, on the rect tests up to 512 wide"
 	@echo "make formal SymbiYosys proofs of dv/formal and their table"
@@ -78,16 +79,14 @@ $(SIM): $(RTL_SRC) $(TB_SRC)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) -f $(TB_F) $(C_SRC) \
 	  > $(BUILD)/sim/build.log 2>&1 || { tail -50 $(BUILD)/sim/build.log; exit 1; }
 
-test: $(SIM)
-	$(PYTHON) dv/run_tests.py --sim $(SIM) --out $(BUILD)/tests --jobs $(JOBS) --pytest dv/model
-
-# The mesh and rect bench alone at the layout width, outside make test
+# The mesh and rect bench alone at the layout width. make test runs it first,
+# because the engine's own build is at the full width only.
 LAYOUT_SIM := $(BUILD)/sim_layout/Vtb_rect
 
 $(LAYOUT_SIM): $(RTL_SRC) $(TB_SRC)
 	mkdir -p $(BUILD)/sim_layout
 	$(VERILATOR) $(subst --top-module cnk_tb,--top-module tb_rect,$(VERILATOR_BASE_FLAGS)) \
-	  +define+$(LAYOUT_DEFINE) --Mdir $(BUILD)/sim_layout -o Vtb_rect \
+	  -CFLAGS "-O1 -I$(CURDIR)/sw" +define+$(LAYOUT_DEFINE) --Mdir $(BUILD)/sim_layout -o Vtb_rect \
 	  -f $(RTL_F) -f $(TB_F) $(C_SRC) \
 	  > $(BUILD)/sim_layout/build.log 2>&1 || { tail -50 $(BUILD)/sim_layout/build.log; exit 1; }
 
@@ -96,28 +95,60 @@ test-layout: $(LAYOUT_SIM)
 	  --list dv/tests/layout.list
 
 # Coverage build and run of the make test list, merged and checked. The
-# start-up code is compiled without optimisation, because it runs once.
+# start-up code is compiled without optimisation, because it runs once. The
+# -O1 goes in OPT_FAST and OPT_GLOBAL, not -CFLAGS, because -CFLAGS lands
+# after OPT_SLOW on the compile line and would win. At -O1 gcc spends over ten
+# minutes on the coverage registration functions alone.
 COV_BUILD := $(BUILD)/cov
 COV_SIM := $(COV_BUILD)/Vcnk_tb
+COV_TESTS := $(COV_BUILD)/tests
+COV_STAMP := $(COV_TESTS)/stamp.json
 COV_SRC := dv/coverage/coverage.vlt dv/coverage/cnk_cover.sv
 VERILATOR_COVERAGE ?= verilator_coverage
 
 $(COV_SIM): $(RTL_SRC) $(TB_SRC) $(COV_SRC)
 	mkdir -p $(COV_BUILD)
 	$(VERILATOR) $(VERILATOR_BASE_FLAGS) --coverage-line --coverage-user \
-	  -MAKEFLAGS "OPT_SLOW=-O0" \
+	  -CFLAGS "-I$(CURDIR)/sw" -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" \
 	  --Mdir $(COV_BUILD) -o Vcnk_tb -f $(RTL_F) -f $(TB_F) $(COV_SRC) $(C_SRC) \
 	  > $(COV_BUILD)/build.log 2>&1 || { tail -50 $(COV_BUILD)/build.log; exit 1; }
 
+COV_REPORT = $(PYTHON) dv/coverage/report.py --tests $(COV_TESTS) --merged $(COV_BUILD)/merged.dat \
+  --annotate $(COV_BUILD)/annotate --verilator-coverage $(VERILATOR_COVERAGE) \
+  --stamp $(COV_STAMP) --sim $(COV_SIM) | tee $(COV_BUILD)/report.txt
+
+# With TEST_COVERAGE=1 (set by .ci/run) make test runs the list once on the
+# coverage binary, and make coverage reports on that run's data. The stamp the
+# run leaves ties the data to the binary and the lists, so the report fails on
+# data of another build or of part of the list.
+TEST_COVERAGE ?= 0
+
+ifeq ($(TEST_COVERAGE),1)
+
+test: test-layout $(COV_SIM)
+	$(PYTHON) dv/run_tests.py --sim $(COV_SIM) --out $(COV_TESTS) --jobs $(JOBS) --pytest dv/model \
+	  --coverage --stamp $(COV_STAMP)
+
+coverage: test
+	start=$$(date +%s); report=0; \
+	$(COV_REPORT) || report=$$?; \
+	echo "coverage: report took $$(( $$(date +%s) - start )) s"; \
+	[ $$report -eq 0 ]
+
+else
+
+test: test-layout $(SIM)
+	$(PYTHON) dv/run_tests.py --sim $(SIM) --out $(BUILD)/tests --jobs $(JOBS) --pytest dv/model
+
 coverage: $(COV_SIM)
 	start=$$(date +%s); tests=0; report=0; \
-	$(PYTHON) dv/run_tests.py --sim $(COV_SIM) --out $(COV_BUILD)/tests --jobs $(JOBS) --coverage \
-	  | tee $(COV_BUILD)/tests.log || tests=$$?; \
-	$(PYTHON) dv/coverage/report.py --tests $(COV_BUILD)/tests --merged $(COV_BUILD)/merged.dat \
-	  --annotate $(COV_BUILD)/annotate --verilator-coverage $(VERILATOR_COVERAGE) \
-	  | tee $(COV_BUILD)/report.txt || report=$$?; \
+	$(PYTHON) dv/run_tests.py --sim $(COV_SIM) --out $(COV_TESTS) --jobs $(JOBS) --coverage \
+	  --stamp $(COV_STAMP) | tee $(COV_BUILD)/tests.log || tests=$$?; \
+	$(COV_REPORT) || report=$$?; \
 	echo "coverage: tests and report took $$(( $$(date +%s) - start )) s"; \
 	[ $$tests -eq 0 ] && [ $$report -eq 0 ]
+
+endif
 
 perf: $(SIM)
 	$(PYTHON) dv/run_tests.py --sim $(SIM) --out $(BUILD)/perf --jobs 2 --list dv/tests/perf.tests
