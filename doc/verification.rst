@@ -169,8 +169,8 @@ runs dry, so the long drain run is placed rather than left to chance.
 Every list runs on the one build at the full width. ``make test-layout``
 builds ``tb_rect`` alone at the layout width of 512 and runs
 ``dv/tests/layout.list``, the cases of ``rect.tests`` that are at most 512
-pixels wide. It is not part of ``make test``, and its build took 49 to 61 s
-on two cores of a loaded machine. We added it because the line cache of
+pixels wide. ``make test`` runs it before the main lists, and its build took
+49 to 61 s on two cores of a loaded machine. We added it because the line cache of
 ``cnk_rect`` once placed its half rows 60 words apart at every width. At 512
 that wraps the 9-bit bank address, so rows overwrote each other, and neither
 lint nor the elaboration check can see it.
