@@ -249,3 +249,99 @@ accesses meet on one RAM port.
      - ``wdma_same_bin_s1`` and ``wdma_same_bin_s2``, ``wdma_hist_flip_s1``
        and ``wdma_hist_flip_s2``, ``err_ecc_hist``, ``err_ecc_hist_late``
        and ``err_ecc_hist_feat``, the perf tests; pass in the unit runs
+
+Review of the layout width and the sign-off checks
+--------------------------------------------------
+
+These rows come from building every unit at the layout width of 512, from the
+first clock tree of the path buffer block and from the release checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test, status
+   * - 20
+     - At 512 a mesh node row of 17 nodes takes five RAM words, and the node
+       address ``{slot, word}`` needed a power-of-two word count, so
+       cnk_mesh_nodes stopped the build. The ``mesh`` block could only be
+       laid out at 1920, unlike every other block.
+     - minor
+     - Each slot is padded to a power-of-two number of words. The RAM stays
+       64 x 156 at 1920 and is 32 x 156 at 512.
+     - ``make lint`` and ``make elab`` at 512, ``make pnr-floorplan
+       BLOCK=mesh`` at 512, ``make test-layout``, and at 1920
+       ``rect_rate_1920`` and the ``err_ecc_mesh_`` tests; pass
+   * - 21
+     - The line cache of cnk_rect placed its half rows 60 words apart at
+       every width. At 512 a half row is 16 words, and the 9-bit bank
+       address wraps, so a cached row overwrites others and the sampler
+       reads wrong pixels. Only the layout build uses 512, so the routed
+       ``rect`` block was of a netlist that computes wrong pixels.
+     - major
+     - The half-row base is computed from the bank depth, as a power of two
+       less another (64 - 4 at 1920, 16 at 512), with an elaboration check
+       for other widths. The logic at 1920 is unchanged.
+     - ``make test-layout`` (``tb_rect`` at 512 on the 22 rect cases up to
+       512 wide, part of ``make test``; 12 failed before the fix); pass.
+       The routed ``rect`` layout predates the fix.
+   * - 22
+     - ``make lint`` and ``make elab`` checked only 1920, so the mesh build
+       failure and the column-to-address truncations in cnk_sgm and
+       cnk_post_fill at 512 went unseen until the layout flow.
+     - minor
+     - Both lint tools and the elaboration check run at 1920 and at 512, and
+       the column conversions are sized explicitly.
+     - ``make lint``, ``make elab``; clean at both widths
+   * - 23
+     - An abort or a watchdog expiry clears cnk_sgm while a group is one
+       cycle from its path buffer write. If the clear does not cancel the
+       registered bank write enable, the ended job's word lands after the
+       clear. A next job that read that column before writing it would start
+       its upper paths from the ended job's costs.
+     - major
+     - The clear resets the bank write enables with the control pipeline,
+       and ``a_clear_drops_write`` checks that no write is pending in the
+       cycle after a clear. The schedule also keeps every read on data of the
+       same job, so the map alone cannot show the stale word.
+     - ``err_abort_mid_row`` and ``err_watchdog_mid_row`` (twelve clears that
+       each meet a write request, each followed by a 64-wide and a 256-wide
+       job); pass. Mutant row 31 is killed by the assertion.
+   * - 24
+     - The bound that a path cost never exceeds 255 + P2 had a simulation
+       assertion only. A fault in the recurrence that breaks it for costs, P2
+       values or slot orders that no test drives would let a 9-bit cost wrap.
+     - minor
+     - A SymbiYosys k-induction proof of ``a_cost_bound`` over cnk_sgm_path
+       and cnk_sgm_min with free costs, P1 and P2 in the lagged-pair slot
+       order (Verification, Formal proofs).
+     - ``make formal``; see the proof table for which paths are proved.
+       Mutant row 47 (the subtraction of the minimum turned into an
+       addition) is killed by ``sgm_g3_96x9``.
+   * - 25
+     - CI built two Verilator binaries and ran the whole test list twice.
+       On two cores that came to an estimated 95 minutes or more, close to
+       the 120 minutes CI allows, and the coverage build compiled its
+       start-up code at ``-O1`` although it asked for ``-O0``.
+     - major
+     - In CI the list runs once, on the coverage binary, and the coverage
+       report reads that run behind a stamp of the binary, the lists and
+       every test's data. The coverage build's ``-O1`` moved to the fast and
+       global code.
+     - ``.ci/run`` pinned to two cores in a clean clone; see the README for
+       the figure
+   * - 26
+     - The block SDC counted input delays from the ideal clock edge with one
+       fixed tree figure. The tree of ``sgm_pbuf`` is about 700 ps at the
+       slow corner and about half that at the fast one, so the hold repair
+       after clock tree synthesis found 3,669 failing endpoints (-478 ps) and
+       stopped at its buffer limit.
+     - major
+     - Input delays are counted from the clock pin of one of the block's own
+       flops, so the neighbour's launch follows the block's tree at each
+       corner.
+     - ``make pnr BLOCK=sgm_pbuf``; see the README Layout table
