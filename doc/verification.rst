@@ -1698,15 +1698,13 @@ specification.
    * - ``o_axi_awvalid``, ``o_axi_wvalid``, ``o_axi_bready``
      - the AW fields, ``o_axi_wdata``, ``o_axi_wstrb``, ``o_axi_wlast``
 
-Icarus 13 cannot build the whole netlist on our 24 GB build machine, so
-``make gls`` fails. Under the default cap of 7,000,000 KB the build stops
-with ``std::bad_alloc`` after 64 s. A build by hand of the same netlists, with the
-black boxes of ``syn/fakeram7_bb.sv`` in place of the macro models and a bench
-without a memory, ran for 32 min 43 s under a cap of 13,000,000 KB and failed in the code
-generator with 12.4 GB resident. The build of cnk_csr alone takes 384 MB for 31,528 cells,
-about 12 KB per cell, which puts the whole engine near 14 GB before the
-simulator itself starts. The job has therefore not run on the netlist, in
-either simulator.
+Icarus 13 needs about 12 KB of build memory per cell, so the whole netlist
+takes about 13.6 GB to build and 5.3 GB to run. ``make gls
+GLS_MEM_KB=15500000`` passes on the 24 GB build machine as long as no layout
+is in detailed route at the same time. Under the default cap of 7,000,000 KB the
+whole-netlist build stops with ``std::bad_alloc`` and the run fails. We ran it
+with the layout of ``sgm_pbuf`` still before its router, whose steps hold
+under 2.5 GB.
 
 Verilator 5.052 accepts the cell UDPs and ignores the specify blocks, but it
 cannot stand in for Icarus on these netlists, for two reasons found by hand:
@@ -1768,12 +1766,9 @@ The first three drive every control port of cnk_top between them. cnk_dsi
 (419,253 cells) runs under the whole-netlist cap, the others under the small
 one.
 
-The figures below come from runs of ``make gls``. The Icarus build of the
-whole netlist ran with the default caps before a layout started on the
-machine. The other steps ran while the layout held most of the memory, so the
-memory check turned away the builds of the whole netlist and of cnk_dsi. The
-RTL figures are those of a build from scratch (Verilator skips a build whose
-inputs have not changed). The whole run took 7 minutes.
+The figures below come from one run of ``make gls GLS_MEM_KB=15500000`` on
+the netlists of a ``make synth`` run of the same tree, with a layout and
+other builds sharing the machine. The whole run took about 1 h 40 min.
 
 .. list-table::
    :header-rows: 1
@@ -1784,56 +1779,60 @@ inputs have not changed). The whole run took 7 minutes.
      - run, wall time and peak memory
    * - the job on the RTL in Verilator
      - passes in 484 cycles
-     - 2 min 23 s, 1.9 GB
+     - 3 min 50 s, 1.9 GB
      - under 1 s
-   * - the whole netlist in Icarus
-     - build fails, out of memory under the 7 GB cap
-     - 1 min 4 s, 6.7 GB (the cap)
-     - not run
+   * - the whole netlist in Icarus (1,140,134 cells, 274 macros), reset from X
+     - every control port known from the end of reset
+     - 25 min 9 s, 13.6 GB
+     - 5 min 27 s, 5.3 GB
+   * - the whole netlist in Icarus, the 16x1 job
+     - passes in 484 cycles, map, histogram, status and CRCs equal to the model
+     - the same build
+     - 13 min 47 s, 5.3 GB
    * - cnk_csr alone (31,528 cells)
      - control outputs known
-     - 6 s, 384 MB
+     - 7 s, 384 MB
      - 5 s, 145 MB
    * - cnk_rdma alone (12,705 cells)
      - control outputs known
-     - 2 s, 172 MB
-     - 2 s, 64 MB
+     - 2 s, 171 MB
+     - 2 s, 63 MB
    * - cnk_wdma alone (56,708 cells, 3 macros)
      - control outputs known
-     - 42 s, 678 MB
-     - 10 s, 258 MB
+     - 38 s, 678 MB
+     - 8 s, 258 MB
    * - cnk_safe alone (7,777 cells)
      - control outputs known
      - 1 s, 110 MB
      - 1 s, 40 MB
    * - cnk_mesh alone (13,771 cells, 6 macros)
      - control outputs known
-     - 3 s, 184 MB
+     - 2 s, 184 MB
      - 2 s, 68 MB
    * - cnk_rect alone (35,702 cells, 16 macros)
      - control outputs known
-     - 6 s, 442 MB
+     - 5 s, 442 MB
      - 5 s, 168 MB
    * - cnk_cost alone (86,943 cells, 60 macros)
      - control outputs known
-     - 17 s, 1.0 GB
+     - 14 s, 1.1 GB
      - 11 s, 402 MB
    * - cnk_post alone (111,131 cells, 2 macros)
      - control outputs known
-     - 17 s, 1.3 GB
-     - 19 s, 505 MB
+     - 18 s, 1.3 GB
+     - 16 s, 505 MB
    * - cnk_sel alone (82,097 cells)
      - control outputs known
-     - 55 s, 1.0 GB
-     - 14 s, 378 MB
+     - 1 min 22 s, 1.0 GB
+     - 14 s, 377 MB
    * - cnk_sgm alone (233,046 cells, 165 macros)
      - control outputs known
-     - 2 min 16 s, 2.8 GB
+     - 2 min 54 s, 2.9 GB
      - 42 s, 1.1 GB
    * - cnk_dsi alone (419,253 cells)
-     - not run, less memory available than its cap
-     -
-     -
+     - control outputs known
+     - 19 min 31 s, 5.0 GB
+     - 2 min 10 s, 1.9 GB
 
 Both benches can fail. On the RTL, a changed map byte or CRC in the expected
 values makes ``tb_gls`` fail, and in Icarus, against a ``cnk_top`` whose
