@@ -1,0 +1,20 @@
+[tasks]
+min
+loop
+
+[options]
+mode prove
+min: depth 2
+loop: depth 3
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+min: read_slang -D SYNTHESIS -G MIN_PART=1 --top cnk_sgm_left_formal rtl/common/cnk_pkg.sv rtl/sgm/cnk_sgm_pkg.sv rtl/sgm/cnk_sgm_path.sv rtl/sgm/cnk_sgm_min.sv cnk_sgm_left_formal.sv
+loop: read_slang -D SYNTHESIS -G MIN_PART=0 --top cnk_sgm_left_formal rtl/common/cnk_pkg.sv rtl/sgm/cnk_sgm_pkg.sv rtl/sgm/cnk_sgm_path.sv rtl/sgm/cnk_sgm_min.sv cnk_sgm_left_formal.sv
+prep -top cnk_sgm_left_formal
+
+[files]
+../../rtl
+cnk_sgm_left_formal.sv
