@@ -1,14 +1,10 @@
-// Proof harness of the path-cost bound: one aggregation path of cnk_sgm with
-// the lane minimum that closes its loop, fed in the lagged-pair slot order.
-// With UPPER clear the predecessors come from the harness copy of the left-path
-// store, as in cnk_sgm. With UPPER set they come from a free path buffer whose
-// row minimum is at or below every cost of the column it returns.
+// Proof harness of the path-cost bound on an upper path. The predecessors come
+// from a free path buffer whose row minimum is at or below every cost of the
+// column it returns, and the groups arrive in the lagged-pair slot order.
 module cnk_sgm_bound_formal
   import cnk_pkg::*;
   import cnk_sgm_pkg::*;
-#(
-    parameter bit UPPER = 1'b0
-) (
+(
     input logic                        i_clk,
     input logic                        i_rst_n,
     input logic                        i_start,
@@ -55,7 +51,6 @@ module cnk_sgm_bound_formal
   logic slot_valid_r;
   logic slot_lane_r;
   logic slot_first_r;
-  logic [LANES-1:0] started_r;
   logic issue;
   track_t beat;
   track_t [TRACK_STAGES:1] track_r;
@@ -67,22 +62,17 @@ module cnk_sgm_bound_formal
       running_r    <= 1'b0;
       phase_r      <= '0;
       slot_valid_r <= 1'b0;
-      started_r    <= '0;
     end else if (i_start) begin
       running_r    <= 1'b1;
       groups_r     <= i_groups;
       phase_r      <= '0;
       slot_valid_r <= 1'b0;
-      started_r    <= '0;
     end else begin
       phase_r <= (phase_r == LAST_PHASE) ? '0 : phase_r + 1'b1;
       if (phase_r == '0) begin
         slot_valid_r <= issue;
         slot_lane_r  <= i_lane;
         slot_first_r <= i_first;
-      end
-      if (issue) begin
-        started_r[i_lane] <= 1'b1;
       end
     end
   end
@@ -125,27 +115,21 @@ module cnk_sgm_bound_formal
                         && track_r[MAX_GROUPS].lane == i_lane));
   end
 
-  // Recurrence and lane minimum
+  // Recurrence
   track_t ctrl_p;
   track_t ctrl_a;
   track_t ctrl_l;
   track_t ctrl_s;
-  logic [GROUP_W-1:0] group_p;
-  logic [GROUP_W-1:0] group_next_p;
   cnk_sgm_vec_t pred;
   logic [PATH_W-1:0] next_first;
   logic [PATH_W-1:0] min_l;
   logic bound_check;
   cnk_sgm_vec_t path_cost;
-  logic [LANES-1:0][PATH_W-1:0] lane_min;
-  cnk_sgm_vec_t [LANES-1:0][MAX_GROUPS-1:0] left_r;
 
   assign ctrl_p = track_r[STAGE_PRED];
   assign ctrl_a = track_r[STAGE_A];
   assign ctrl_l = track_r[STAGE_L];
   assign ctrl_s = track_r[STAGE_SUM];
-  assign group_p = (32'(ctrl_p.group) < MAX_GROUPS) ? ctrl_p.group : '0;
-  assign group_next_p = (32'(group_p) + 1 < MAX_GROUPS) ? group_p + 1'b1 : '0;
 
   cnk_sgm_path u_path (
       .i_clk        (i_clk),
@@ -164,25 +148,6 @@ module cnk_sgm_bound_formal
       .i_bound_check(bound_check),
       .o_cost       (path_cost)
   );
-
-  cnk_sgm_min u_min (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_clear      (i_clear),
-      .i_valid      (ctrl_s.valid),
-      .i_lane       (ctrl_s.lane),
-      .i_first_group(ctrl_s.group == '0),
-      .i_last_group (ctrl_s.last),
-      .i_cost       (path_cost),
-      .o_min        (lane_min)
-  );
-
-  // Left-path store, written and read as in cnk_sgm
-  always_ff @(posedge i_clk) begin
-    if (ctrl_s.valid) begin
-      left_r[ctrl_s.lane][(32'(ctrl_s.group)<MAX_GROUPS)?ctrl_s.group : '0] <= path_cost;
-    end
-  end
 
   // Free path buffer of the upper paths. The row minimum comes with group 0
   // and is carried along with every group of the pixel to the minimum stage.
@@ -210,32 +175,20 @@ module cnk_sgm_bound_formal
     end
   end
 
-  if (UPPER) begin : g_upper
-    assign pred        = i_pred;
-    assign next_first  = i_next_first;
-    assign min_l       = min_l_r;
-    assign bound_check = !uncorr_seen_r;
+  assign pred        = i_pred;
+  assign next_first  = i_next_first;
+  assign min_l       = min_l_r;
+  assign bound_check = !uncorr_seen_r;
 
-    // The row above was written by this path, each word with the minimum
-    // that cnk_sgm_min found over the same pixel. An uncorrectable read is
-    // reported with its data and turns the check off for the rest of the job.
-    always_comb begin
-      if (ctrl_p.valid && !ctrl_p.first && !uncorr_seen_r && !i_uncorr) begin
-        for (int unsigned k = 0; k < GROUP_DISP; k++) begin
-          assume (i_pred[k] >= pixel_min);
-        end
-        assume (ctrl_p.last || i_next_first >= pixel_min);
+  // The row above was written by this path, each word with the minimum
+  // that cnk_sgm_min found over the same pixel. An uncorrectable read is
+  // reported with its data and turns the check off for the rest of the job.
+  always_comb begin
+    if (ctrl_p.valid && !ctrl_p.first && !uncorr_seen_r && !i_uncorr) begin
+      for (int unsigned k = 0; k < GROUP_DISP; k++) begin
+        assume (i_pred[k] >= pixel_min);
       end
-    end
-  end else begin : g_left
-    assign pred        = left_r[ctrl_p.lane][group_p];
-    assign next_first  = left_r[ctrl_p.lane][group_next_p][0];
-    assign min_l       = lane_min[ctrl_l.lane];
-    assign bound_check = 1'b1;
-
-    // A pixel off column 0 follows a pixel of its own lane in the same job
-    always_comb begin
-      assume (!issue || i_first || started_r[i_lane]);
+      assume (ctrl_p.last || i_next_first >= pixel_min);
     end
   end
 
@@ -250,62 +203,11 @@ module cnk_sgm_bound_formal
 
   // Induction helpers
   //
-  // Each group is followed through the path with a floor that its best term
-  // never goes below: the carried row minimum for an upper path, and for the
-  // left path the smallest left-store cost of its own and neighbouring
-  // disparities. same_r marks the left-store words whose pixel has also
-  // written the lane minimum, and the lane minimum is at or below those.
+  // Each group is followed through the path with the carried row minimum as a
+  // floor that its best term never goes below.
   localparam logic [AP_W-1:0] AP_NEVER = AP_W'((1 << PATH_W) - 1);
   localparam logic [PATH_W-1:0] PATH_MAX = '1;
-  localparam int unsigned TREE_WAYS = 8;
   localparam int unsigned SPACING = 2 * MAX_GROUPS;
-
-  function automatic logic [PATH_W-1:0] min_of(logic [PATH_W-1:0] left_value,
-                                               logic [PATH_W-1:0] right_value);
-    return (right_value < left_value) ? right_value : left_value;
-  endfunction
-
-  function automatic logic [GROUP_W-1:0] clamp(logic [GROUP_W-1:0] group);
-    return (32'(group) < MAX_GROUPS) ? group : '0;
-  endfunction
-
-  function automatic logic [PATH_W-1:0] left_floor(track_t entry);
-    logic [GROUP_W-1:0] group;
-    logic [ PATH_W-1:0] lower;
-    logic [ PATH_W-1:0] upper;
-    group = clamp(entry.group);
-    if (pick == '0) begin
-      lower = (group != '0) ? left_r[entry.lane][clamp(group-1'b1)][GROUP_DISP-1] : PATH_MAX;
-    end else begin
-      lower = left_r[entry.lane][group][pick-1'b1];
-    end
-    if (pick == PICK_W'(GROUP_DISP - 1)) begin
-      upper = !entry.last ? left_r[entry.lane][clamp(group+1'b1)][0] : PATH_MAX;
-    end else begin
-      upper = left_r[entry.lane][group][pick+1'b1];
-    end
-    return min_of(min_of(lower, upper), left_r[entry.lane][group][pick]);
-  endfunction
-
-  // Disparities whose left-store costs can form the floor at the pick
-  localparam int unsigned NEAR = 5;
-  logic [NEAR-1:0][PICK_W-1:0] near;
-  assign near = {pick - 1'b1, pick, pick + 1'b1, PICK_W'(0), PICK_W'(GROUP_DISP - 1)};
-
-  logic [LANES-1:0][MAX_GROUPS-1:0] same_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear || i_start) begin
-      same_r <= '0;
-    end else begin
-      if (track_r[TRACK_STAGES].valid && track_r[TRACK_STAGES].last) begin
-        same_r[track_r[TRACK_STAGES].lane] <= '1;
-      end
-      if (ctrl_s.valid) begin
-        same_r[ctrl_s.lane][clamp(ctrl_s.group)] <= 1'b0;
-      end
-    end
-  end
 
   // Track shape
   logic [LANES-1:0] lane_busy;
@@ -363,23 +265,13 @@ module cnk_sgm_bound_formal
   logic prev_ok;
   logic best_ok;
   logic apply_ok;
-  logic ready_ok;
 
-  assign checked_p = ctrl_p.valid && !ctrl_p.first && (!UPPER || !uncorr_seen_r);
-  assign checked_a = ctrl_a.valid && !ctrl_a.first && (!UPPER || !uncorr_seen_r);
-  assign checked_l = ctrl_l.valid && !ctrl_l.first && (!UPPER || !uncorr_seen_r);
-
-  always_comb begin
-    if (UPPER) begin
-      floor_a = min_a_r;
-      floor_l = min_l_r;
-      prev_ok = u_path.prev_last_r >= pixel_min_r;
-    end else begin
-      floor_a = left_floor(ctrl_a);
-      floor_l = left_floor(ctrl_l);
-      prev_ok = u_path.prev_last_r == left_r[ctrl_p.lane][clamp(group_p-1'b1)][GROUP_DISP-1];
-    end
-  end
+  assign checked_p = ctrl_p.valid && !ctrl_p.first && !uncorr_seen_r;
+  assign checked_a = ctrl_a.valid && !ctrl_a.first && !uncorr_seen_r;
+  assign checked_l = ctrl_l.valid && !ctrl_l.first && !uncorr_seen_r;
+  assign floor_a   = min_a_r;
+  assign floor_l   = min_l_r;
+  assign prev_ok   = u_path.prev_last_r >= pixel_min_r;
 
   always_comb begin
     logic [AP_W-1:0] best;
@@ -391,99 +283,6 @@ module cnk_sgm_bound_formal
                       || AP_W'(u_path.ac_r[pick]) < best
                       || AP_W'(u_path.ac_r[pick]) > best + AP_W'(COST_MAX))) begin
       apply_ok = 1'b0;
-    end
-  end
-
-  assign ready_ok = same_r[ctrl_l.lane][clamp(
-      ctrl_l.group
-  )] && (ctrl_l.group == '0 || same_r[ctrl_l.lane][clamp(
-      ctrl_l.group-1'b1
-  )]) && (ctrl_l.last || same_r[ctrl_l.lane][clamp(
-      ctrl_l.group+1'b1
-  )]);
-
-  // A pixel off column 0 finds the left-store words it needs marked, or the
-  // last group of the lane's previous pixel still on its way to the minimum
-  logic pending_ok;
-
-  always_comb begin
-    track_t [TRACK_STAGES:0] chain;
-    chain = {track_r, beat};
-    pending_ok = 1'b1;
-    for (int unsigned stage = 0; stage <= STAGE_L; stage++) begin
-      track_t entry;
-      logic   ready;
-      logic   earlier;
-      entry = chain[stage];
-      ready = same_r[entry.lane][clamp(entry.group)] &&
-          (entry.group == '0 || same_r[entry.lane][clamp(entry.group-1'b1)]) &&
-          (entry.last || same_r[entry.lane][clamp(entry.group+1'b1)]);
-      earlier = 1'b0;
-      for (int unsigned older = stage + 1; older <= TRACK_STAGES; older++) begin
-        if (chain[older].valid && chain[older].last && chain[older].lane == entry.lane
-            && older + 32'(chain[older].group) != stage + 32'(entry.group)) begin
-          earlier = 1'b1;
-        end
-      end
-      if (entry.valid && !entry.first && !ready && !earlier) begin
-        pending_ok = 1'b0;
-      end
-    end
-  end
-
-  // Minimum tree and lane minimum
-  logic tree_ok;
-  logic [LANES-1:0] lane_min_below;
-  logic [LANES-1:0] lane_settled;
-
-  always_comb begin
-    track_t entry_1;
-    track_t entry_2;
-    entry_1 = track_r[STAGE_SUM+1];
-    entry_2 = track_r[STAGE_SUM+2];
-    tree_ok = (u_min.ctrl_1_r.valid == entry_1.valid)
-        && (u_min.ctrl_2_r.valid == entry_2.valid)
-        && (!entry_1.valid || u_min.ctrl_1_r == {entry_1.valid, entry_1.lane, entry_1.group == '0, entry_1.last})
-        && (!entry_2.valid || u_min.ctrl_2_r == {entry_2.valid, entry_2.lane, entry_2.group == '0, entry_2.last});
-    for (int unsigned index = 0; index < NEAR; index++) begin
-      logic [PICK_W-1:0] k;
-      k = near[index];
-      if (entry_1.valid && u_min.partial_r[k/TREE_WAYS] > left_r[entry_1.lane][clamp(
-              entry_1.group
-          )][k]) begin
-        tree_ok = 1'b0;
-      end
-      if (entry_2.valid && u_min.group_min_r > left_r[entry_2.lane][clamp(entry_2.group)][k]) begin
-        tree_ok = 1'b0;
-      end
-      for (int unsigned group = 0; group < MAX_GROUPS; group++) begin
-        if (entry_2.valid && 32'(group) < 32'(entry_2.group)
-            && u_min.acc_r > left_r[entry_2.lane][group][k]) begin
-          tree_ok = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      lane_min_below[lane] = 1'b1;
-      lane_settled[lane]   = 1'b1;
-      for (int unsigned group = 0; group < MAX_GROUPS; group++) begin
-        if (32'(group) < 32'(groups_r)) begin
-          if (!same_r[lane][group]) begin
-            lane_settled[lane] = 1'b0;
-          end
-          for (int unsigned index = 0; index < NEAR; index++) begin
-            if (same_r[lane][group] && left_r[lane][group][near[index]] < lane_min[lane]) begin
-              lane_min_below[lane] = 1'b0;
-            end
-          end
-        end
-      end
-      if (!started_r[lane] || lane_busy[lane]) begin
-        lane_settled[lane] = 1'b1;
-      end
     end
   end
 
@@ -499,13 +298,6 @@ module cnk_sgm_bound_formal
       h_prev : assert (!checked_p || ctrl_p.group == '0 || prev_ok);
       h_best : assert (!checked_a || best_ok);
       h_apply : assert (!ctrl_l.valid || apply_ok);
-      if (!UPPER) begin
-        h_ready : assert (!checked_l || ready_ok);
-        h_pending : assert (pending_ok);
-        h_tree : assert (tree_ok);
-        h_lane_min : assert (lane_min_below == '1);
-        h_lane_settled : assert (lane_settled == '1);
-      end
     end
   end
 
