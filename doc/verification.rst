@@ -1107,13 +1107,13 @@ descriptor instead.
      - prove
      - 4
      - PASS
-     - 2 s each
+     - 1 s each
    * - cnk_skid loses, duplicates and reorders nothing
      - ``cnk_skid_formal``
      - prove
      - 3
      - PASS
-     - 2 s
+     - 1 s
    * - every job pushed through D_PUSH is queued, running or has exactly one
        status entry, the status queue keeps every entry, and each job's
        status carries its tag
@@ -1121,7 +1121,7 @@ descriptor instead.
      - prove
      - 4
      - PASS
-     - 10 s
+     - 7 s
    * - cnk_rdma is idle only when every issued read ID has its last beat, and
        at most OUTSTANDING bursts are open
      - ``cnk_rdma_formal``
@@ -1135,21 +1135,21 @@ descriptor instead.
      - prove
      - 4
      - PASS
-     - 4 s
+     - 2 s
    * - no new AR or AW is presented more than 3 cycles after an event of the
        running job, except the one read burst queued behind a stalled AR
      - ``cnk_stop_formal``: cnk_safe, cnk_rdma and cnk_wdma
      - prove
      - 8
      - PASS
-     - 12 s
+     - 6 s
    * - each read stream's beats return in the order of its walk, one per R
        beat of its ID with that beat's data, and only for granted rows
      - ``cnk_rdma_order_formal``
      - prove
      - 4
      - PASS
-     - 51 s
+     - 47 s
    * - between claim and release only the row's lane writes a row bank, in
        word order, emitters read only words written in that period, and a
        bank is released only when no emitter will read its row again
@@ -1157,27 +1157,38 @@ descriptor instead.
      - prove
      - 3
      - PASS
-     - 10 s
+     - 8 s
    * - the left-right wait of a lane ends in the cycle after the head pixel's
        winner has arrived, and at once for a pixel that needs no check
      - ``cnk_post_lr_formal``: cnk_post_lr
      - prove
      - 4
      - PASS
-     - 71 s
-
+     - 61 s
    * - a path cost never exceeds 255 + P2, on an upper path fed by a free
        path buffer, at every disparity of a group of 64
-     - ``cnk_sgm_bound_formal`` (task ``upper``): cnk_sgm_path and
-       cnk_sgm_min
+     - ``cnk_sgm_bound_formal`` (task ``upper``): cnk_sgm_path
      - prove
      - 3
      - PASS
-     - 29 s
+     - 37 s
+   * - the left-path link: the lane minimum that a group off column 0
+       applies is at or below each predecessor cost it used at the picked
+       disparity
+     - ``cnk_sgm_left_formal`` (task ``min``): cnk_sgm_min
+     - prove
+     - 2
+     - PASS
+     - 51 s
+   * - a path cost never exceeds 255 + P2 on the left path, given the link
+     - ``cnk_sgm_left_formal`` (task ``loop``): cnk_sgm_path
+     - prove
+     - 3
+     - PASS
+     - 40 s
 
-The times are from one run of ``make formal`` with three proofs at once, which
-took 72 s of wall time on 8 cores shared with other jobs. The time of the
-path-cost bound is from its own run on one core.
+The times are from one run of ``make formal FORMAL_JOBS=2`` with two proofs
+at once, which took 145 s of wall time on six cores shared with other jobs.
 
 Parameters and input contracts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1214,32 +1225,73 @@ inside the row.
 Path-cost bound
 ~~~~~~~~~~~~~~~
 
-The bound harness holds cnk_sgm_path and cnk_sgm_min unchanged, at the full
-width of 64 disparities per group and up to three groups, and copies the glue
-of cnk_sgm between them: the control pipeline at the stage offsets of
-cnk_sgm_pkg, the left-path store and the choice of the lane minimum. Its slot
-generator gives group g of a pixel on phase g of a three-cycle slot. Costs,
-``P1`` and the P2 of each group are free 8-bit inputs in every cycle, which is
-their whole legal range, and ``GROUPS`` is free from 1 to 3 at each start. The
-assertion is ``a_cost_bound`` of cnk_sgm_path taken at one disparity, picked
-freely and held, which covers every disparity. The same assertion over all 64
-disparities at once also passed on the upper task, at depth 6 after 428 s of
-solver time, which is too long for CI.
+The bound is ``a_cost_bound`` of cnk_sgm_path: a path cost never exceeds
+255 + P2. One harness proves it for an upper path, and two more prove it for
+the left path by splitting its loop at the minimum input of cnk_sgm_path. They
+hold cnk_sgm_path and cnk_sgm_min unchanged, at the full width of 64
+disparities per group and up to three groups, and copy the glue of cnk_sgm
+between them: the control pipeline at the stage offsets of cnk_sgm_pkg, the
+left-path store and the choice of the lane minimum. Their slot generator gives
+group g of a pixel on phase g of a three-cycle slot. Costs, ``P1`` and the P2
+of each group are free 8-bit inputs in every cycle, which is their whole legal
+range, and ``GROUPS`` is free from 1 to 3 at each start. The bound is asserted
+at one disparity, picked freely and held, which covers every disparity. The
+same assertion over all 64 disparities at once also passed on the upper path,
+at depth 6 after 428 s of solver time, which is too long for CI.
 
-The harness has two tasks. In ``upper`` the predecessor words, the neighbour
-from the next group and the row minimum are free inputs, and a free
-uncorrectable-read flag turns the check off for the rest of the job as the
-``i_bound_check`` input of cnk_sgm does. In ``left`` the predecessors come from
-the left-path store and the minimum from cnk_sgm_min, which closes the loop of
-the horizontal path. Only ``upper`` is in ``proofs.tsv``. The induction step of
-``left`` did not finish within 10 minutes at depth 4 (bitwuzla, with all
-helpers below), nor within 7 minutes at depth 7, and yices and boolector did
-not finish its first step within 2 minutes. A bounded run of depth 20 from
-reset reached only step 11 in 400 s. The left-path bound therefore rests on
-simulation, where ``a_cost_bound`` is checked on all four paths by every test
-that reaches cnk_sgm.
+In ``cnk_sgm_bound_formal`` the predecessor words, the neighbour from the next
+group and the row minimum are free inputs, and a free uncorrectable-read flag
+turns the check off for the rest of the job as the ``i_bound_check`` input of
+cnk_sgm does.
 
-Every assumption of the harness is listed here.
+The left path reads its predecessors back from the left-path store, where the
+lane's previous pixel wrote them, and takes its minimum from cnk_sgm_min over
+that same pixel. A direct proof of this closed loop did not finish: bitwuzla
+gave no answer to the induction step within 10 minutes at depth 4 or within
+7 minutes at depth 7, and yices, boolector and abc pdr gave none either. We
+therefore prove it compositionally in ``cnk_sgm_left_formal``, whose two tasks
+meet at one property, the link. For a valid group whose pixel is not at
+column 0, the minimum at the ``i_min`` input of cnk_sgm_path in the minimum
+stage must be at or below each of the three predecessor costs that the group
+used at the picked disparity k. These are L(k-1), L(k) and L(k+1) of the
+previous pixel, where L(k-1) of disparity 0 comes from the group before and
+L(k+1) of disparity 63 from the group after, and a neighbour outside the pixel
+counts as 511. The harness records the three costs in the cycle the group
+reads its predecessors and carries them along to the minimum stage, so both
+tasks evaluate the link on the same signals in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - holds
+     - assumes
+     - asserts
+   * - ``min``
+     - cnk_sgm_min and the store, with the output of cnk_sgm_path replaced
+       by 64 free costs in every cycle
+     - the job contract below
+     - the link, at every side whose predecessor cost comes from one store
+       position (group and disparity) chosen freely and held
+   * - ``loop``
+     - cnk_sgm_path and the store, with the lane minimum replaced by a free
+       value in every cycle
+     - the job contract below and the link on all three sides
+     - ``a_cost_bound`` at the picked disparity
+
+The split is sound for this reason. ``min`` assumes nothing about the path
+output or the minimum, so every trace of the engine's left path is one of its
+traces, and the link holds on it. The watched position is free, so the link
+holds at every position and therefore on all three sides. The assumption of
+``loop`` is exactly that link, on the same ``i_min`` input and recorded costs
+and in the same cycle, so every trace of the engine is also a trace of
+``loop``, and the bound holds on it. Neither task uses the other's assertion
+to prove its own assumption, so the argument is not circular. With the
+helpers following five disparities around the pick, or all 64 at once,
+instead of one watched position, the induction step of ``min`` gave no answer
+within 3 minutes even at depth 1.
+
+Every assumption of the three harnesses is listed here.
 
 .. list-table::
    :header-rows: 1
@@ -1256,10 +1308,13 @@ Every assumption of the harness is listed here.
    * - a lane never takes two slots in a row
      - cnk_dsi gives even slots to lane A and odd slots to lane B, which is a
        stricter rule
-   * - ``left``: a pixel whose path does not start there follows a pixel of
-       its own lane in the same job
+   * - ``min`` and ``loop``: a pixel whose path does not start there follows
+       a pixel of its own lane in the same job
      - a lane works through a row in column order, and column 0 starts the
        left path
+   * - ``loop``: the link holds on all three sides
+     - ``min`` proves it on the same signals and in the same cycle, as
+       explained above
    * - ``upper``: until an uncorrectable read is reported in the job, the row
        minimum that comes with group 0 is at or below every predecessor cost
        and neighbour of the pixel
@@ -1269,11 +1324,20 @@ Every assumption of the harness is listed here.
        uncorrectable read ends the check, because the job is then reported
        corrupt
 
-The assertions whose names begin with ``h_`` are its induction helpers. They
-tie the harness pipeline to the valid bits of both modules, keep the groups of
-a pixel in order and a lane's pixels six cycles apart, bound the best term of
-each stage from below, and state that the lane minimum is at or below the
-left-store costs of the pixel that wrote it.
+The ``upper`` assumption is not proved by a harness of its own. Its part
+about cnk_sgm_min is the property that ``h_lane_min`` of ``min`` proves (the
+lane minimum is at or below the costs of the pixel that wrote it), but that
+the path buffer returns the word and the minimum of the same column is
+covered by no proof.
+
+The assertions whose names begin with ``h_`` are induction helpers. In
+``upper`` and ``loop`` they tie the harness pipeline to the valid bits of
+cnk_sgm_path, keep the groups of a pixel in order and bound the best term of
+each stage from below, by the carried row minimum or by the recorded
+predecessor costs. In ``min`` they keep a lane's pixels six cycles apart, mark
+the store words whose pixel has written the lane minimum, tie the recorded
+costs and the tree stages of cnk_sgm_min to the watched store word, and state
+that the lane minimum is at or below the watched cost of every marked word.
 
 Concurrent forms
 ~~~~~~~~~~~~~~~~
@@ -1324,12 +1388,17 @@ were run against a few faults applied by hand to a copy of the RTL (the idle
 flag of cnk_rdma, the status push of cnk_safe, a late stop, the presence test
 of the left-right check, the beat word of cnk_rdma, the release test and the
 written test of the row banks), and none of those proofs passed with its
-fault. The bound proof was run against mutant row 47 (the subtraction of the
-minimum turned into an addition) on a copy of the RTL. Its induction step
-failed on ``a_cost_bound``, and a bounded run of depth 12 from reset found the
-assertion false at step 8. The bound harness copies the glue of cnk_sgm
-instead of instantiating it, so a fault in that glue (a stage offset, the lane
-that selects the minimum, the path buffer addresses) is left to simulation.
+fault. The ``upper`` proof was run against mutant row 47 (the subtraction
+of the minimum turned into an addition) on a copy of the RTL. Its induction
+step failed on ``a_cost_bound``, and a bounded run of depth 12 from reset
+found the assertion false at step 8. The same mutant makes the induction step
+of ``loop`` fail on ``a_cost_bound``. A copy of cnk_sgm_min that takes the
+pixel minimum from the last group alone makes the induction step of ``min``
+fail on ``h_tree``, and a bounded run of depth 18 from reset with the helpers
+removed finds ``a_min_link`` false at step 13. The bound harnesses copy the
+glue of cnk_sgm instead of instantiating it, so a fault in that glue (a stage
+offset, the lane that selects the minimum, the path buffer addresses) is left
+to simulation.
 
 Coverage
 --------
