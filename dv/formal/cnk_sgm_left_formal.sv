@@ -125,10 +125,18 @@ module cnk_sgm_left_formal
     if (first_cycle) begin
       assume (!i_rst_n);
     end
+
+    // cnk_safe starts a job only from idle, after reset or after the clear
+    // that ended the previous job, and the descriptor check passed GROUPS
     assume (!i_start || (!running_r && !i_clear));
     assume (!i_start || (i_groups != '0 && 32'(i_groups) <= MAX_GROUPS));
+
+    // A lane never takes two slots in a row, as the even and odd slots of
+    // cnk_dsi give it six cycles per pixel
     assume (!issue || !(track_r[MAX_GROUPS].valid && track_r[MAX_GROUPS].group == '0
                         && track_r[MAX_GROUPS].lane == i_lane));
+
+    // A pixel off column 0 follows a pixel of its own lane in the same job
     assume (!issue || i_first || started_r[i_lane]);
   end
 
