@@ -1376,23 +1376,24 @@ a freely picked one. They are bound as follows.
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-That winners reach the left-right check
-at all, which depends on the credits between cnk_post, cnk_sel and cnk_dsi, is
-not proved. The left-right proof only shows that nothing but a missing winner
-holds the head back. The stop proof takes the watchdog and abort events at the
-sequencer, not at the APB port. None of the harnesses covers a reset of one
-unit alone in mid-traffic, because all units in a harness share one reset.
-The concurrent forms were run with every test list of ``dv/tests`` and none of
-them fired, but they have not been run against a planted fault. The proofs
-were run against a few faults applied by hand to a copy of the RTL (the idle
-flag of cnk_rdma, the status push of cnk_safe, a late stop, the presence test
-of the left-right check, the beat word of cnk_rdma, the release test and the
-written test of the row banks), and none of those proofs passed with its
-fault. The ``upper`` proof was run against mutant row 47 (the subtraction
-of the minimum turned into an addition) on a copy of the RTL. Its induction
-step failed on ``a_cost_bound``, and a bounded run of depth 12 from reset
-found the assertion false at step 8. The same mutant makes the induction step
-of ``loop`` fail on ``a_cost_bound``. A copy of cnk_sgm_min that takes the
+That winners reach the left-right check at all, which depends on the credits
+between cnk_post, cnk_sel and cnk_dsi, is not proved. The left-right proof
+only shows that nothing but a missing winner holds the head back. The stop
+proof takes the watchdog and abort events at the sequencer, not at the APB
+port. None of the harnesses covers a reset of one unit alone in mid-traffic,
+because all units in a harness share one reset. The concurrent forms were run
+with every test list of ``dv/tests`` and none of them fired, but they have not
+been run against a planted fault. The proofs were run against a few faults
+applied by hand to a copy of the RTL (the idle flag of cnk_rdma, the status
+push of cnk_safe, a late stop, the presence test of the left-right check, the
+beat word of cnk_rdma, the release test and the written test of the row
+banks), and none of those proofs passed with its fault. The ``upper`` proof
+was run against mutant row 47 (the subtraction of the minimum turned into an
+addition) on a copy of the RTL. Its induction step failed on ``a_cost_bound``,
+and a bounded run of depth 12 from reset found the assertion false at step 8.
+The same mutant makes the induction step of ``loop`` fail on ``a_cost_bound``,
+and a bounded run of ``loop`` of depth 17 from reset, with the link assumed,
+finds the assertion false at step 14. A copy of cnk_sgm_min that takes the
 pixel minimum from the last group alone makes the induction step of ``min``
 fail on ``h_tree``, and a bounded run of depth 18 from reset with the helpers
 removed finds ``a_min_link`` false at step 13. The bound harnesses copy the
