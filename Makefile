@@ -199,7 +199,7 @@ synth:
 # under a virtual memory cap, GLS_MEM_KB for the whole netlist and
 # GLS_SMALL_MEM_KB for the RTL and single units.
 SYNTH_DIR ?= $(BUILD)/synth
-GLS_MEM_KB ?= 7000000
+GLS_MEM_KB ?= 15500000
 GLS_SMALL_MEM_KB ?= 3500000
 
 gls:

@@ -1723,7 +1723,7 @@ models of those libraries and its ``empty.v``. The macros use the models in
 and Icarus ignores their specify blocks, so the simulation has zero delay. The
 run fails when a netlist, a model or a tool is missing, when a cell type of the
 netlists has no model, or when a step exceeds its memory cap. Every simulator
-step runs under ``ulimit -v``, with a cap of ``GLS_MEM_KB`` (7,000,000 KB by
+step runs under ``ulimit -v``, with a cap of ``GLS_MEM_KB`` (15,500,000 KB by
 default) for the whole netlist and ``GLS_SMALL_MEM_KB`` (3,500,000 KB) for the
 RTL and single units. A step whose cap is larger than the memory the machine
 has available is not started and counts as failed, so that ``make gls`` never
@@ -1769,12 +1769,11 @@ specification.
      - the AW fields, ``o_axi_wdata``, ``o_axi_wstrb``, ``o_axi_wlast``
 
 Icarus 13 needs about 12 KB of build memory per cell, so the whole netlist
-takes about 13.6 GB to build and 5.3 GB to run. ``make gls
-GLS_MEM_KB=15500000`` passes on the 24 GB build machine as long as no layout
-is in detailed route at the same time. Under the default cap of 7,000,000 KB the
-whole-netlist build stops with ``std::bad_alloc`` and the run fails. We ran it
-with the layout of ``sgm_pbuf`` still before its router, whose steps hold
-under 2.5 GB.
+takes about 13.6 GB to build and 5.3 GB to run. ``make gls`` passes on the
+24 GB build machine as long as no layout is in detailed route at the same
+time. Under the earlier default cap of 7,000,000 KB the whole-netlist build
+stopped with ``std::bad_alloc``. We ran it with the layout of ``sgm_pbuf``
+still before its router, whose steps hold under 2.5 GB.
 
 Verilator 5.052 accepts the cell UDPs and ignores the specify blocks, but it
 cannot stand in for Icarus on these netlists, for two reasons found by hand:
@@ -1836,7 +1835,7 @@ The first three drive every control port of cnk_top between them. cnk_dsi
 (419,253 cells) runs under the whole-netlist cap, the others under the small
 one.
 
-The figures below come from one run of ``make gls GLS_MEM_KB=15500000`` on
+The figures below come from one run of ``make gls`` (with the cap now its default) on
 the netlists of a ``make synth`` run of the same tree, with a layout and
 other builds sharing the machine. The whole run took about 1 h 40 min.
 
