@@ -45,10 +45,16 @@ with the test that covers each finding.
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
 bitwuzla for the formal and mutant proofs, Python 3 with NumPy and pytest, and for timing
-OpenSTA with the ASAP7 platform of the OpenROAD flow scripts. `.ci/run`
-installs NumPy and pytest into a virtual environment in build/venv, because
-Debian's system Python refuses pip installs into itself, and runs the CI
-command with that environment first on the path.
+OpenSTA with the ASAP7 platform of the OpenROAD flow scripts, and Icarus
+Verilog 13 for the gate-level run. `.ci/run` installs NumPy and pytest into a
+virtual environment in build/venv, because Debian's system Python refuses pip
+installs into itself, and runs the CI command with that environment first on
+the path. It also sets `TEST_COVERAGE=1`, so the test list runs only once in
+CI: `make test` then builds the coverage binary in build/cov instead of the
+plain one and runs the lists on it with the same seeds, plusargs and
+known-failure list, and `make coverage` reports on the data of that run. A
+developer's plain `make test` and `make coverage` each work on their own
+binary.
 
 ```
 make lint test elab mutants coverage formal   # the CI command
@@ -59,6 +65,7 @@ make accuracy                 # bad pixels and float SGM agreement of the model 
 make timing                   # every unit alone on ASAP7, slow corner, RAMs as black boxes
 make synth                    # the whole engine on ASAP7 with the RAMs on macros (not in CI)
 make gls                      # the make synth netlist from X in Icarus and one top-level job (not in CI)
+make test-layout              # the rect and mesh bench at the layout width (also run by make test)
 make pnr BLOCK=rect           # place and route of one block at the layout width (not in CI)
 ```
 
@@ -66,8 +73,12 @@ make pnr BLOCK=rect           # place and route of one block at the layout width
 and every unit bench, and runs the test lists in dv/tests with fixed seeds and
 random initial state. It ends with a line `tests: N passed, N failed`. Tests
 that fail for a reason listed under Known issues are named in
-dv/tests/known_failures.txt and do not fail the run. `make mutants` applies
-the 46 deliberate one-line faults of dv/mutants/mutants.tsv, each to a copy of
+dv/tests/known_failures.txt and do not fail the run. Before the main lists it
+runs `make test-layout`, which builds the rect and mesh bench alone at the
+layout width of 512 and runs the rect cases up to 512 pixels wide, because
+every other build is at 1920. `make lint` and `make elab` check the whole
+engine at both widths. `make mutants` applies
+the 47 deliberate one-line faults of dv/mutants/mutants.tsv, each to a copy of
 the tree, and fails unless every row is killed by its test, proved equivalent
 or one of the two waived rows (doc/verification.rst, Mutants). A row marked
 `survivor` is reported without failing the run and is listed under Known
@@ -79,9 +90,12 @@ when a proof fails, is undecided or runs past its time limit
 
 `make coverage` builds a second binary in build/cov with Verilator line and
 user coverage, runs the `make test` list on it with the same seeds and
-plusargs, merges the per-test data with verilator_coverage and prints a
-per-unit table of lines and branches and the count of every cover point
-(doc/verification.rst, Coverage). It fails below 90% of the RTL's lines or
+plusargs (under `TEST_COVERAGE=1` it takes the run of `make test`), merges
+the per-test data with verilator_coverage and prints a per-unit table of
+lines and branches and the count of every cover point (doc/verification.rst,
+Coverage). Every run of the list leaves a stamp with hashes of the binary,
+the lists and each test's data, and the report fails when the stamp is
+missing or does not match. It also fails below 90% of the RTL's lines or
 branches, on a cover point that was not hit, and on any line of the coverage
 data that it cannot parse.
 
@@ -265,14 +279,13 @@ weighs far more than in a full frame.
   units holds in its own body is in no block. A window of cnk_dsi (67,136
   cells) is above one layout run, and its body (group select and leaf
   registers, 75,256 cells) is in no block; both need RTL changes to be cut
-  (doc/architecture.rst, Synthesis and layout). cnk_mesh does not elaborate
-  at a `MAX_WIDTH` of 512, because a node row is then 5 RAM words and
-  cnk_mesh_nodes needs a power of two, so its block is laid out at 1920.
-  `make synth` times the macros at their only (typical) corner, leaves hold
+  (doc/architecture.rst, Synthesis and layout). Of the units only cnk_mesh
+  and cnk_rect are simulated at the layout width (`make test-layout`); the
+  others are checked there by lint, the elaboration check and the flow's
+  synthesis. `make synth` times the macros at their only (typical) corner, leaves hold
   to the clock tree (the worst hold slack before it is -9 ps, from an input
   port into a cnk_rdma flop) and uses ASAP7 cells that the flow's platform
-  configuration excludes. The synthesized netlist has not been simulated as
-  a whole (see the next item), and no routed netlist has been simulated.
+  configuration excludes. No routed netlist has been simulated.
 - In the floorplans of `cost_lane`, `post_emit`, `post_fill`,
   `cost_linebuf` and `wdma` the worst path runs from an input port straight
   to an output port (in `cost_lane` from i_height to o_right_read, -850 ps
@@ -280,20 +293,17 @@ weighs far more than in a full frame.
   inputs are descriptor fields that hold still for a whole job, and the SDC
   has no exception for them yet. In the engine the same paths are timed by
   `make synth`.
-- `make gls` fails. Icarus 13 cannot build the whole synthesized netlist
-  (1,140,134 cells, about 12 KB of build memory per cell). Under its 7 GB cap
-  the build stops with `std::bad_alloc` after 64 s, and a build by hand under
-  a 13 GB cap failed after 33 minutes. So the reset from X and the 16x1 job
-  have not run on the whole netlist. A Verilator build of it would need about
-  30 GB, and Verilator 5.052 simulates the ASAP7 flop model with a race (a
-  chain of three flops instantiated last to first passes a new value through
-  all three on one edge), the likely reason why `o_head_valid` of the cnk_csr
-  netlist never rises after a descriptor push in Verilator. Instead every
-  unit netlist has been reset from X on its own, with its inputs unknown
-  during reset and idle after it, except cnk_dsi, which needs more memory
-  than a layout run leaves (doc/verification.rst, Gate-level simulation).
-  The specification gives no minimum reset length, and `make gls` holds
-  reset for one clock edge.
+- `make gls` needs about 14 GB for the Icarus build of the whole netlist
+  (about 12 KB per cell) and 5.3 GB to run it, so it cannot share the 24 GB
+  build machine with a layout in detailed route. Its one job is the smallest
+  the specification allows (16x1 pixels at 64 levels), because the netlist
+  runs at about one cycle per second after about five minutes of loading,
+  and the specification gives no
+  minimum reset length, so reset is held for one clock edge. Verilator
+  cannot stand in for Icarus on the netlists: it simulates the ASAP7 flop
+  model with a race (a chain of three flops instantiated last to first
+  passes a new value through all three on one edge), and a build of the
+  whole netlist would need about 30 GB.
 - The fakeram macros have one liberty view, so the layout times them with
   their typical figures at both corners. The platform's fast-corner library of
   simple cells is a later release than its slow-corner one, and OpenSTA warns
@@ -306,10 +316,6 @@ weighs far more than in a full frame.
   insertion delay and the setup uncertainty also applied to hold, was stopped
   in detailed route. The other blocks have not been routed, so the path
   buffer of cnk_sgm (`sgm_pbuf`) has no layout yet.
-- At the layout width, Verilator and slang warn that cnk_sgm and
-  cnk_post_fill truncate a column number to a RAM address. Columns stay below
-  `MAX_WIDTH`, so the truncation is harmless, and `make lint` runs at the full
-  width only.
 - cnk_post keeps about 17 kbit of per-lane queues in flops (each array below
   4,096 bits). The pending queue of the left-right check is 256 deep where
   about 200 places are used at 192 levels.
@@ -344,13 +350,22 @@ weighs far more than in a full frame.
 - The sub-pixel rule for den = 0 is never used. The lowest-disparity tie rule
   makes c0 larger than c1, so den is at least 1, and no test can reach that
   case. The feature test generator counts such fits and finds none.
-- Mutant row 31 (cnk_sgm_pbuf, a clear that no longer cancels a path buffer
-  write) survives its test and has no proof. It is marked `survivor` in the
-  table, so `make mutants` reports it without failing. We believe it cannot
-  be seen at the ports, because the next job writes every column before it
-  reads it (Verification, Mutants, Survivors). A miter proof would need an
-  invariant over every word of the 1920-deep buffer banks, and prove.py
-  builds every miter at the full width. Rows 1 and 19 carry the two waivers.
+- Mutant row 31 (cnk_sgm_pbuf, a clear that no longer cancels a path
+  buffer write) cannot be seen at the ports, because the next job's first
+  row does not read the path buffer and every later row reads only columns
+  that the row before it wrote in the same job. `err_abort_mid_row` kills it
+  through the assertion of the unit's clear rule (`a_clear_drops_write`), not
+  through a wrong map. A miter proof at a width of 64 did not get past the
+  first cycle after reset within 5 minutes (Verification, Mutants,
+  Survivors). Rows 1 and 19 carry the two waivers.
+- Mutant row 47 was added by hand to put a fault into the path recurrence
+  (the subtraction of the minimum), because no drawn row touched it. It is
+  marked so in the table.
+- No assertion checks that group 0 of a pixel in cnk_sgm is followed by the
+  rest of its groups. `a_group_sequence` checks only the backward direction,
+  and the waiver of row 1 rests on the forward rule.
+- When a mutant proof of `make mutants` runs past its time limit, the Yosys
+  process that sby started can keep running after sby itself is ended.
 - Mutant rows 34, 38 and 42 lie in the macro view of cnk_ram_1p and
   cnk_ram_tiles, which only synthesis reads. Rows 34 and 42 are equivalent for
   the engine's own RAM sizes, shown by comparing the elaborated netlists. Row
@@ -373,6 +388,16 @@ weighs far more than in a full frame.
   signatures, the write row assemblers, the histogram, the median network and
   the row array RAMs into free cut points (doc/verification.rst, Formal
   proofs).
+- The path-cost bound (a path cost never exceeds 255 + P2) is proved for an
+  upper path and for the left path. The upper proof assumes that the path
+  buffer returns, for one column, the costs and the minimum that were written
+  together, which no proof covers. The left-path proof is compositional: one
+  proof shows that cnk_sgm_min gives each group a minimum at or below the
+  predecessor costs it used, and the other assumes exactly that and proves
+  the bound (Verification, Path-cost bound). The harnesses copy the glue of
+  cnk_sgm (stage offsets, left-path store, lane choice of the minimum, path
+  buffer addresses) instead of instantiating it, so a fault in that glue is
+  left to simulation.
 - The left-right proof shows only that nothing but a missing winner holds the
   head pixel back. That the winners always arrive, which rests on the credits
   between cnk_post, cnk_sel and cnk_dsi, is not proved formally.
