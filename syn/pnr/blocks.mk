@@ -10,7 +10,11 @@ rect_UTILIZATION := 40
 sgm_pbuf_TOP := cnk_sgm_pbuf
 sgm_pbuf_LISTS := rtl/common/common.f rtl/sgm/sgm.f
 sgm_pbuf_MACROS := fakeram7_256x256 fakeram7_256x32
-sgm_pbuf_UTILIZATION := 45
+sgm_pbuf_UTILIZATION := 40
+# A fakeram7_256x256 has about 530 signal pins on its left edge, more than the
+# vertical tracks of a 6 um gap carry, and the first global route with that gap
+# spent over 50 minutes on overflow
+sgm_pbuf_MACRO_GAP := 12.0
 
 # Recurrence of one aggregation path
 sgm_path_TOP := cnk_sgm_path

@@ -49,3 +49,4 @@ export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/corners.tcl
 
 # Macros in rows along the core edges, which RTLMP then leaves alone
 export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/macro_place.tcl
+export PNR_MACRO_GAP = $(or $($(PNR_BLOCK)_MACRO_GAP),6.0)

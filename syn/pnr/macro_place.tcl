@@ -3,8 +3,9 @@
 # are spaced wider than their halo to leave room for the pin escapes. Rows go
 # to the bottom and top in turn, and the standard cells fill the band between.
 # A top row keeps half a micron from the core edge, because place_macro snaps
-# to the row grid and may move a macro up.
-set macro_gap 6.0
+# to the row grid and may move a macro up. A block whose macros have many pins
+# names a wider gap in blocks.mk.
+set macro_gap $::env(PNR_MACRO_GAP)
 set snap_margin 0.5
 
 set block [ord::get_db_block]
