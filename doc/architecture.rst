@@ -739,7 +739,13 @@ simulated at 512 (``make test-layout``).
 
 The macros are placed by ``syn/pnr/macro_place.tcl`` in rows along the bottom
 and top edges of the core, 6 um apart so that the pins on each macro's left
-edge can escape, and the standard cells fill the band between the rows. The
+edge can escape, and the standard cells fill the band between the rows. A
+fakeram7_256x256 has about 530 signal pins on that edge, more than the
+vertical tracks of M3, M5 and M7 in a 6 um gap (about 385), and the global
+route of ``sgm_pbuf`` with that gap was still removing overflow after 17
+extra iterations and 55 minutes. Its macros are therefore 12 um apart
+(``sgm_pbuf_MACRO_GAP`` in ``syn/pnr/blocks.mk``), at 40% utilization so
+that eight macros still fit in a row. The
 flow's own macro placer ran for more than 15 minutes on the 40 line cache
 macros without a result and was stopped, while the rows take seconds and give
 a predictable floorplan.

@@ -134,14 +134,14 @@ corner their liberty files give.
 | worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +1201 ps, +861 ps | `make timing-rdma`, `make timing-wdma` |
 | worst setup slack, cnk_csr, cnk_safe | 0 or more | +336 ps, +748 ps | `make timing-csr`, `make timing-safe` |
 | worst setup slack of the whole engine, RAMs on macros | 0 or more | +204 ps | `make synth` |
-| standard cells and area of the whole engine | | 1,140,134 cells, 830,078 um2 | `make synth` |
+| standard cells and area of the whole engine | | 1,139,338 cells, 830,056 um2 | `make synth` |
 | macros | | 274 (199 fakeram7_2048x39, 60 fakeram7_256x32, 12 fakeram7_64x28, 3 fakeregfile_64x64), 689,340 um2 | `make synth` |
-| wall time and peak memory of `make synth`, 8 cores shared with a layout run | fits 24 GB, 2 to 8 cores | 13 min 56 s, 3.2 GB | `make synth` |
-| synthesized netlist: one top-level job, and reset from X in Icarus | the job passes, every control output known after reset | fails: the Icarus build of the whole netlist runs out of memory under its 7 GB cap after 64 s, so neither check ran on it. Every unit but cnk_dsi, reset from X on its own, has its control outputs known | `make gls` |
-| `make test` | every test passes | 376 passed, 0 failed, no known failure | `make test` |
-| `make mutants` | every row killed, proved equivalent or waived (at most two) | 46 rows: 35 killed, 8 equivalent by proof, 2 waived, 1 survivor listed as a known issue (row 31) | `make mutants` |
-| `make formal` | every proof passes | 10 full proofs pass | `make formal` |
-| RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1479 of 1481) | `make coverage` |
+| wall time and peak memory of `make synth`, 2 units at once, 8 cores shared with two layout runs and CI | fits 24 GB, 2 to 8 cores | 23 min 17 s, 3.2 GB | `make synth` |
+| synthesized netlist: one top-level job, and reset from X in Icarus | the job passes, every control output known after reset | both pass on the whole netlist (1,140,134 cells, 274 macros): every control port known from the end of reset, and the 16x1 job bit-exact in 484 cycles, as on the RTL. Every unit reset from X on its own has its control outputs known. Icarus build 25 min, 13.6 GB; whole run about 1 h 40 min. Run on the netlist of the tree before the last RTL changes (see Known issues) | `make gls` |
+| `make test` | every test passes | 22 passed at the layout width and 378 passed at 1920, 0 failed, no known failure | `make test` |
+| `make mutants` | every row killed, proved equivalent or waived (at most two) | 47 rows: 37 killed, 8 equivalent by proof, 2 waived, no survivor | `make mutants` |
+| `make formal` | every proof passes | 13 full proofs pass, among them the path-cost bound of an upper path and of the left path | `make formal` |
+| RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1478 of 1480) | `make coverage` |
 | RTL branches hit, after the exclusions | at least 90% | 99.3% (1639 of 1651) | `make coverage` |
 | test plan cover points hit | every point | 62 of 65, 3 excluded as unreachable | `make coverage` |
 | wall time of `.ci/run` (`make lint test elab mutants coverage formal`) in a clean clone with an empty HOME, 8 cores | about 30 minutes | 2170 s, of which mutants 367 s, the coverage tests and report 384 s and formal 50 s, with a layout run sharing the machine | `.ci/run` |
