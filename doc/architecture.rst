@@ -574,8 +574,8 @@ synthesis.
      - 165
    * - cnk_post
      - 1
-     - 111,131
-     - 20,624
+     - 110,797
+     - 20,613
      - 2
    * - cnk_cost
      - 1
@@ -594,8 +594,8 @@ synthesis.
      - 3
    * - cnk_rect
      - 2
-     - 35,702
-     - 57,755
+     - 35,471
+     - 57,749
      - 16
    * - cnk_csr
      - 1
@@ -619,8 +619,8 @@ synthesis.
      - 0
 
 The figures are per copy and the area includes the macros. The cell counts and
-areas are those of Yosys, before the resizer. In all the engine has 1,140,134
-standard cells and 274 macros (689,340 um2 of the 830,078 um2 total). The
+areas are those of Yosys, before the resizer. In all the engine has 1,139,338
+standard cells and 274 macros (689,340 um2 of the 830,056 um2 total). The
 worst setup slack is +204 ps, on the chip enable of path buffer macros in
 ``cnk_sgm``. Its register holds the write enable of one bank, and because the
 three upper paths write the same bank in the same cycle, synthesis merges
@@ -628,9 +628,13 @@ their three copies into one flop with 64 loads. The worst hold slack before
 the clock tree is -9 ps, from an input port straight into a ``cnk_rdma`` flop,
 and has no meaning until the clock tree is built.
 
-With ``SYNTH_JOBS=3`` the last ``make synth`` run took 13 min 56 s of wall
-time on an 8-core machine that was running a layout at the same time, and its
-largest process peaked at 3.2 GB.
+With ``SYNTH_JOBS=2`` the last ``make synth`` run took 23 min 17 s of wall
+time on an 8-core machine that was running two layouts and a CI run at the
+same time, and its largest process peaked at 3.2 GB. The gate-level run of
+Verification (Gate-level simulation) used the netlists of the run before it,
+made before the layout-width changes to cnk_rect, cnk_mesh, cnk_sgm and
+cnk_post_fill. That run had 1,140,134 standard cells, with cnk_post at 111,131
+and cnk_rect at 35,702, and the same slack figures.
 
 Each unit is also timed alone with ``make timing-<unit>``. The unit is
 synthesized with Yosys onto the same slow-corner cells, every RAM stays a black
@@ -663,10 +667,10 @@ did not keep. The largest run, ``cnk_dsi``, took 12 minutes on the shared
      - ``ctrl_p[2]``
      - ``g_path[1].u_path.best_r[441]``
    * - cnk_post
-     - 111,327
-     - +601.4
+     - 110,478
+     - +476.0
+     - port ``i_desc[561]``
      - a flop without a name
-     - ``g_fill[0].u_fill.u_lr.u_pending.entry_r[102][7]``
    * - cnk_cost
      - 86,760
      - +414.8
@@ -683,10 +687,10 @@ did not keep. The largest run, ``cnk_dsi``, took 12 minutes on the shared
      - ``g_row[0].u_row.i_map_stride[1]``
      - ``g_row[0].u_row.product_r[27]``
    * - cnk_rect
-     - 35,929
-     - +888.3
+     - 35,432
+     - +981.7
      - a flop without a name
-     - ``u_window.need_r[0]``
+     - a flop without a name
    * - cnk_csr
      - 31,528
      - +336.4

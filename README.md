@@ -129,8 +129,8 @@ corner their liberty files give.
 | worst setup slack, cnk_sgm | 0 or more | +566 ps | `make timing-sgm` |
 | worst setup slack, cnk_dsi | 0 or more | +474 ps | `make timing-dsi` |
 | worst setup slack, cnk_cost | 0 or more | +415 ps | `make timing-cost` |
-| worst setup slack, cnk_sel, cnk_post | 0 or more | +366 ps, +601 ps | `make timing-sel`, `make timing-post` |
-| worst setup slack, cnk_rect, cnk_mesh | 0 or more | +888 ps, +892 ps (cnk_mesh 13,756 cells, node RAM as a black box) | `make timing-rect`, `make timing-mesh` |
+| worst setup slack, cnk_sel, cnk_post | 0 or more | +366 ps, +476 ps | `make timing-sel`, `make timing-post` |
+| worst setup slack, cnk_rect, cnk_mesh | 0 or more | +982 ps, +892 ps (cnk_mesh 13,756 cells, node RAM as a black box) | `make timing-rect`, `make timing-mesh` |
 | worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +1201 ps, +861 ps | `make timing-rdma`, `make timing-wdma` |
 | worst setup slack, cnk_csr, cnk_safe | 0 or more | +336 ps, +748 ps | `make timing-csr`, `make timing-safe` |
 | worst setup slack of the whole engine, RAMs on macros | 0 or more | +204 ps | `make synth` |
