@@ -1835,9 +1835,13 @@ The first three drive every control port of cnk_top between them. cnk_dsi
 (419,253 cells) runs under the whole-netlist cap, the others under the small
 one.
 
-The figures below come from one run of ``make gls`` (with the cap now its default) on
-the netlists of a ``make synth`` run of the same tree, with a layout and
-other builds sharing the machine. The whole run took about 1 h 40 min.
+The figures below come from one run of ``make gls`` (with the cap now its
+default) on the netlists of a ``make synth`` run made before the layout-width
+changes to cnk_rect, cnk_mesh, cnk_sgm and cnk_post_fill. Those changes keep
+the logic at 1920 but give synthesis a slightly different netlist of
+cnk_rect (231 cells fewer per copy) and cnk_post (334 fewer), and the
+gate-level run has not been repeated on the new netlists. A layout and other
+builds shared the machine. The whole run took about 1 h 40 min.
 
 .. list-table::
    :header-rows: 1
