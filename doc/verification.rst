@@ -1837,8 +1837,9 @@ one.
 
 The figures below come from one run of ``make gls`` (with the cap now its
 default) on the netlists of a ``make synth`` run made before the layout-width
-changes to cnk_rect, cnk_mesh, cnk_sgm and cnk_post_fill. Those changes keep
-the logic at 1920 but give synthesis a slightly different netlist of
+changes to cnk_rect, cnk_mesh, cnk_sgm and cnk_post_fill. The whole test
+list passes before and after them at 1920, but synthesis gives a slightly
+different netlist of
 cnk_rect (231 cells fewer per copy) and cnk_post (334 fewer), and the
 gate-level run has not been repeated on the new netlists. A layout and other
 builds shared the machine. The whole run took about 1 h 40 min.
