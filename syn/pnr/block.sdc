@@ -22,23 +22,15 @@ set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 set unit_share [expr {($clk_period - $clock_uncertainty) / 2.0}]
 set soc_share 700.0
 
-# Every neighbour sits on a clock tree like this block's own, but a port
-# delay is counted from the ideal clock edge while the block's flops see the
-# propagated tree. Each output delay is therefore lowered by the insertion
-# delay that a block's tree has at the slow corner (the first cnk_rect layout
-# measured about 460 ps to its flops), and its hold side counts on half of
-# that.
-set tree_delay_max 400.0
-set tree_delay_min 200.0
+# Every neighbour sits on the same balanced clock tree as this block, so port
+# delays are counted from the clock pin of one of the block's own flops and
+# the neighbour's launch and capture follow the block's tree at every corner.
+# A fixed figure from the ideal edge cannot do that. The tree of sgm_pbuf
+# reaches about 700 ps at the slow corner and about half of that at the fast
+# one, so an input hold figure of 250 ps asked for thousands of hold buffers
+# there, and the 200 ps output hold figure failed mesh, whose tree is 110 ps at
+# the fast corner. Before clock tree synthesis the pin sits on the ideal clock.
 set clock_to_output_min 50.0
-
-# Input delays are counted from the clock pin of one of the block's own
-# flops, so the neighbour's launch follows this block's tree at every corner.
-# A fixed figure cannot do that for hold: the tree of sgm_pbuf reaches about
-# 700 ps at the slow corner and about half of that at the fast one, so one
-# number is either optimistic at the fast corner or asks for thousands of
-# hold buffers at the slow one. Before clock tree synthesis the pin sits on
-# the ideal clock.
 set tree_reference {}
 foreach pin [all_registers -edge_triggered -clock_pins] {
   if {![string match fake* [get_property [get_cells -of_objects $pin] ref_name]]} {
@@ -47,7 +39,7 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
   }
 }
 if {$tree_reference eq {}} {
-  error "block.sdc: no flop clock pin to count the input delays from"
+  error "block.sdc: no flop clock pin to count the port delays from"
 }
 
 proc input_delays {ports share} {
@@ -59,8 +51,8 @@ proc input_delays {ports share} {
 
 proc output_delays {ports share} {
   if {[llength $ports] > 0} {
-    set_output_delay -max [expr {$share - $::tree_delay_max}] -clock clk $ports
-    set_output_delay -min [expr {-$::tree_delay_min}] -clock clk $ports
+    set_output_delay -max $share -clock clk -reference_pin $::tree_reference $ports
+    set_output_delay -min 0.0 -clock clk -reference_pin $::tree_reference $ports
   }
 }
 
