@@ -757,36 +757,36 @@ a predictable floorplan.
 Port delays follow where a block sits in the engine. A port between two units
 splits the cycle after the 50 ps uncertainty evenly, 1151.5 ps on each side,
 so the neighbour keeps the same share as the block. The AXI4 and APB4 ports
-leave the SoC 700 ps, as in ``make synth``. The block's flops see its
-propagated clock tree, and in the engine the neighbour's flops sit on the same
-balanced tree. Input delays are therefore counted from the clock pin of one of
-the block's own flops (``-reference_pin``), so the neighbour's launch moves
-with the block's tree at each corner. An input between two units arrives
+leave the SoC 700 ps, as in ``make synth``. In the engine every unit sits on
+one balanced clock tree, so the neighbour's flops see the same insertion
+delay as the block's own. Port delays are therefore counted from the clock
+pin of one of the block's flops (``-reference_pin``), which moves with the
+block's propagated tree at each corner. An input between two units arrives
 1151.5 ps after that pin's clock for setup and 50 ps after it for hold (the
-neighbour's fastest clock-to-output). Output delays are still counted from the
-ideal edge and lowered by 400 ps, about the insertion delay of a block's tree
-at the slow corner (the first ``cnk_rect`` layout measured about 460 ps), so
-an output between two units has 751.5 ps of output delay and must not change
-before 200 ps. The reset is synchronous and is timed like any other input,
-because the first timing repair that can touch it runs after placement has
-buffered its tree. The clock uncertainty is 50 ps for setup and 20 ps for
-hold. A hold check compares two edges of the same cycle, so cycle jitter does
-not enter it, and with the setup figure for hold the first ``cnk_rect`` layout
-placed about 7,000 hold buffers, most of them between flops on the same clock
-leaf. The second run placed 1,790.
+neighbour's fastest clock-to-output), and an output must arrive 1151.5 ps
+before the next edge at that pin and must not change before the edge itself.
+Before clock tree synthesis the pin sits on the ideal clock. The reset is
+synchronous and is timed like any other input, because the first timing
+repair that can touch it runs after placement has buffered its tree. The
+clock uncertainty is 50 ps for setup and 20 ps for hold. A hold check
+compares two edges of the same cycle, so cycle jitter does not enter it, and
+with the setup figure for hold the first ``cnk_rect`` layout placed about
+7,000 hold buffers, most of them between flops on the same clock leaf.
 
-The input delays were first counted from the ideal edge like the outputs,
-with 400 ps added for setup and 200 ps for hold. That held for ``rect``, whose
-tree is about 460 ps at the slow corner, but the tree of ``sgm_pbuf`` grows to
-about 700 ps there (eight buffer levels, balanced against its 20 macros). In
-its first run the hold repair after clock tree synthesis found 3,669
-endpoints, most of them path buffer inputs that go straight into a flop or
-macro pin, with -478 ps at worst, and stopped at its buffer limit after 11,256
-hold buffers. A fixed figure cannot serve both corners, because the same tree
-is about half as long at the fast corner. With the reference pin the repair
-in the second run placed 55 hold buffers. The second run reused the synthesis
-and placement of the first, which read the same setup budgets apart from the
-400 ps added to the input delays, and no hold figure.
+The port delays were first counted from the ideal edge, with 400 ps added to
+each input delay and taken from each output delay for the block's tree at
+the slow corner, and 200 ps for hold. The ``rect`` layout in the table was
+made that way, with a tree of about 460 ps at the slow corner. The tree of
+``sgm_pbuf`` grows to about 700 ps there (eight buffer levels, balanced
+against its 20 macros). In its first run the hold repair after clock tree
+synthesis found 3,669 endpoints, most of them path buffer inputs that go
+straight into a flop or macro pin, with -478 ps at worst, and stopped at its
+buffer limit after 11,256 hold buffers. With the input delays counted from
+the reference pin the same placement needed 55 hold buffers. The first
+``mesh`` run then failed hold at the fast corner by 26 ps on an output,
+because its tree there is 110 ps against the 200 ps that the fixed output
+figure assumed for the neighbour, and the output delays moved to the
+reference pin as well.
 
 The ``rect`` block is the first to pass ``make pnr``. Its detailed router
 needed six iterations (9,490 violations after the first, mostly end-of-line
