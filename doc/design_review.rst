@@ -335,13 +335,15 @@ first clock tree of the path buffer block and from the release checks.
      - ``.ci/run`` pinned to two cores in a clean clone; see the README for
        the figure
    * - 26
-     - The block SDC counted input delays from the ideal clock edge with one
+     - The block SDC counted port delays from the ideal clock edge with one
        fixed tree figure. The tree of ``sgm_pbuf`` is about 700 ps at the
        slow corner and about half that at the fast one, so the hold repair
        after clock tree synthesis found 3,669 failing endpoints (-478 ps) and
-       stopped at its buffer limit.
+       stopped at its buffer limit. The tree of ``mesh`` is 110 ps at the fast
+       corner, and an output failed the 200 ps output hold figure by 26 ps.
      - major
-     - Input delays are counted from the clock pin of one of the block's own
-       flops, so the neighbour's launch follows the block's tree at each
-       corner.
-     - ``make pnr BLOCK=sgm_pbuf``; see the README Layout table
+     - Input and output delays are counted from the clock pin of one of the
+       block's own flops, so the neighbour's launch and capture follow the
+       block's tree at each corner.
+     - ``make pnr BLOCK=mesh`` and ``make pnr BLOCK=sgm_pbuf``; see the README
+       Layout table
