@@ -39,7 +39,7 @@ with the test that covers each finding.
 | uniqueness test, parabolic sub-pixel fit through a pipelined divider, confidence codes | built |
 | right-view winners along the diagonal, left-right check, 3x3 median | built |
 | every array above 4,096 bits on ASAP7 fakeram or fakeregfile macros, whole-engine synthesis and timing | built (`make synth`) |
-| place and route of single blocks at a reduced width | flow built (`make pnr`); `rect` routed and passing, the other blocks floorplanned only, see Layout |
+| place and route of single blocks at a reduced width | flow built (`make pnr`); see Layout for which blocks are routed. The path buffer block is not routed yet |
 
 ## Running
 
@@ -166,11 +166,35 @@ flow as /usr/bin/time reports them.
 | `rect` (cnk_rect) | 41,848 | 40 fakeram7_256x32 | 47,771 | 41.8% | +199.6 ps | +40.8 ps | +497.0 ps | +7.7 ps | 0, no unrouted net | 3 h 12 min | 19.4 GB | `make pnr BLOCK=rect` |
 
 The figures are those that syn/pnr/check.py reads from the final reports.
-The standard cells include the buffers that the flow adds, among them 1,790
-hold buffers. The detailed router took 2 h 27 min and six iterations, and it
-held about 18 GB for most of that time. Targets are those of the
-requirements (every net routed, no router violation, no negative setup or
+The standard cells include the buffers that the flow adds. The `rect` run
+placed 1,790 hold buffers, and its detailed router took 2 h 27 min and six
+iterations and held about 18 GB for most of that time. Targets are those of
+the requirements (every net routed, no router violation, no negative setup or
 hold slack at either corner, at 2353 ps).
+
+The `rect` row is of an earlier tree. Since then the line cache address of
+cnk_rect was fixed for the layout width (it had placed its half rows 60 words
+apart at every width, which at 512 wraps the bank address), and the block
+SDC now counts every port delay from a flop clock pin of the block. The
+routed `rect` therefore no longer matches the RTL and SDC and has to be run
+again.
+
+MESH_PARAGRAPH
+
+`sgm_pbuf` has no layout yet. Its first run stopped in clock tree synthesis,
+where the hold repair found 3,669 failing endpoints (-478 ps at the slow
+corner) under the fixed input hold figure of the SDC of that time and
+reached its buffer limit. The second run took the same placement on to
+clock tree synthesis with the input delays counted from a flop clock pin (55
+hold buffers) and was stopped in global route after 55 minutes and 17 extra
+iterations to remove overflow, because the 530 signal pins on each
+fakeram7_256x256 edge do not escape through a 6 um gap. A third run with
+the macros 12 um apart at 40% utilization (now in syn/pnr/blocks.mk) passed
+clock tree synthesis with 1,291 hold buffers and was still removing overflow
+in global route after 8 extra iterations when it was stopped, so that the
+second `mesh` run could have the machine, because its detailed router could
+not have finished within the working session. None of the three reached the
+detailed router, so we do not count them as attempts at the block's targets.
 
 The blocks that have not been laid out are listed below with the
 standard cells and macros of the flow's synthesis and the core area at the
@@ -180,9 +204,8 @@ or of the left image.
 
 | block | top module | copies | standard cells | macros | core, um2 | floorplan |
 |---|---|---|---|---|---|---|
-| `sgm_pbuf` | cnk_sgm_pbuf | 3 | 28,000 | 18 fakeram7_256x256, 2 fakeram7_256x32 | 121,200 at 45% | passed |
+| `sgm_pbuf` | cnk_sgm_pbuf | 3 | 28,000 | 18 fakeram7_256x256, 2 fakeram7_256x32 | 136,347 at 40% | passed, global route not finished (see above) |
 | `sgm_path` | cnk_sgm_path | 4 | 27,759 | none | 6,934 at 55% | passed |
-| `mesh` | cnk_mesh | 2 | 15,702 | 6 fakeram7_64x28 | 4,800 at 55% | passed, at a width of 1920 |
 | `wdma` | cnk_wdma | 1 | 60,880 | 3 fakeregfile_64x64 | 16,193 at 55% | passed |
 | `cost_linebuf` | cnk_cost_linebuf | 2 | 18,166 | 30 fakeram7_64x28 | 11,863 at 40% | passed |
 | `cost_lane` | cnk_cost_lane | 2 | 28,215 | none | 7,124 at 55% | passed |
@@ -196,16 +219,16 @@ or of the left image.
 | `dsi_pe` | cnk_cost_pe | 64 | 4,643 | none | 1,053 at 55% | passed |
 | `dsi_window` | cnk_dsi_window | 2 | 67,136 | none | 20,819 at 55% | passed, above one layout run |
 
-`sgm_pbuf` is next. `csr`, `safe` and `rdma` are in the block table and
-have not been run, for lack of time, because one layout of this size takes a
-whole working session on the build machine.
+`csr`, `safe` and `rdma` are in the block table and have not been run, for
+lack of time, because one layout of this size takes a whole working session
+on the build machine.
 
 cnk_cost (89,574 cells and 60 macros at the layout width), cnk_sel (87,084
 cells) and cnk_post (122,833 cells and 8 macros) are cut into the blocks
 above at their submodules. What
 each unit holds in its own body is in no block, and neither are the left
 path, the sums and the row-minimum selection between the paths of cnk_sgm.
-cnk_mesh does not build at 512 and is laid out at the full width. cnk_wdma is
+cnk_wdma is
 just above the size of one layout run and is kept whole for now. cnk_dsi
 cannot be cut below that size without changes to its RTL, and only its cost
 leaves fit as they are. doc/architecture.rst (Synthesis and layout) gives the
@@ -310,12 +333,15 @@ weighs far more than in a full frame.
   that some arcs of the half adder, XOR and XNOR cells in the former have no
   match in the latter (STA-1111). Those arcs may go untimed at the fast
   corner, which has not been examined further.
-- The `rect` layout passes with a thin fast-corner hold margin (+7.7 ps) and
+- The `rect` layout passed with a thin fast-corner hold margin (+7.7 ps) and
   a detailed router that peaked at 19.4 GB, close to the 24 GB of the build
-  machine. Its first run, with port delays that left out the clock tree's
-  insertion delay and the setup uncertainty also applied to hold, was stopped
-  in detailed route. The other blocks have not been routed, so the path
-  buffer of cnk_sgm (`sgm_pbuf`) has no layout yet.
+  machine. It was made from an earlier tree whose line cache aliased rows at
+  the layout width and with the SDC of that time, so it has to be run again
+  (see Layout). The path buffer block `sgm_pbuf` has no layout: three runs
+  stopped before the detailed router, the last two in global route, whose
+  overflow from the pins of the 18 fakeram7_256x256 had not cleared after 17
+  and 8 extra iterations. Release 1.0 needs both blocks routed, so it is not
+  stated yet.
 - cnk_post keeps about 17 kbit of per-lane queues in flops (each array below
   4,096 bits). The pending queue of the left-right check is 256 deep where
   about 200 places are used at 192 levels.
@@ -410,10 +436,12 @@ weighs far more than in a full frame.
   the assemblers hold finished rows, which `wdma_row_pileup_s1` and `_s2`
   produce. Source 4 of the ECC counters has no RAM behind it (cnk_sel keeps
   its state in flops), so its two cover points are excluded as unreachable.
-- The CI run took 2170 s, longer than the half hour aimed at, mostly because
-  `make coverage` builds a second Verilator binary. A layout run shared the
-  machine for the whole of that run, so the figure is higher than on a quiet
-  machine.
+- CI runs the test list on the coverage binary only (`TEST_COVERAGE=1`), so
+  the plain binary of `make test`, `make perf` and `make gls` is not built or
+  run in CI. The two differ by the coverage counters, the cover point modules
+  of dv/coverage and the start-up code at `-O0`. The coverage stamp hashes the
+  binary, the lists and the data, but not the test generators or the model,
+  so a report run by hand after a generator change would take the old data.
 - The job phase of an error event in the cover points is taken from the AXI
   ports, and the read and write phase needs a read burst outstanding or
   presented in the event's cycle. A job between two source row reads counts
