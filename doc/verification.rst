@@ -1052,13 +1052,13 @@ old text with the reset branch, which is nearer to the recorded numbers, so
 their line numbers were moved by hand to the start and row-end branches they
 were drawn from.
 
-The last ``make mutants`` run, in the clean-clone CI run on 8 cores (four
-rows at once, next to a layout run), took 367 s. It killed 35 rows and proved
-8 equivalent (rows 10, 25, 27, 39, 43 and 45 by miter, rows 34 and 42 by
-elaboration). Rows 1 and 19 survived with their waivers, and row 31 survived
-as a known issue. Row 38 is killed by ``ram_tiles``: the 300 x 65 RAM gets no
-macro under the fault. ``dv/mutants/results.tsv`` holds the outcome table of
-that run, written by ``run.py``.
+The last ``make mutants`` run, in the clean-clone CI run pinned to two cores
+(one row at a time, next to a layout run), took 1209 s. It killed 37 rows and
+proved 8 equivalent (rows 10, 25, 27, 39, 43 and 45 by miter, rows 34 and 42
+by elaboration). Rows 1 and 19 survived with their waivers. Row 31 is killed
+by ``err_abort_mid_row`` through ``a_clear_drops_write``, row 38 by
+``ram_tiles`` and row 47 by ``sgm_g3_96x9``. ``dv/mutants/results.tsv`` holds
+the outcome table of that run, written by ``run.py``.
 
 Formal proofs
 -------------
@@ -1471,9 +1471,9 @@ each value its own point.
 Results
 ~~~~~~~
 
-The figures below are from ``make coverage`` on the 376 tests of the lists,
-after the exclusions of the next section, run in a clean clone on the shared
-8-core machine as part of the CI run. The target is 90% of the lines and 90% of the branches of the
+The figures below are from the coverage report on the 377 simulation tests
+of the lists, after the exclusions of the next section, run in a clean clone
+pinned to two cores of the shared machine as part of the CI run. The target is 90% of the lines and 90% of the branches of the
 whole RTL. The top unit holds only instances and continuous assignments,
 which Verilator does not instrument, so it has no points.
 
@@ -1506,7 +1506,7 @@ which Verilator does not instrument, so it has no points.
      - 108 of 108
      - 100.0%
    * - rect
-     - 194 of 194
+     - 193 of 193
      - 100.0%
      - 102 of 102
      - 100.0%
@@ -1551,7 +1551,7 @@ which Verilator does not instrument, so it has no points.
      - 0 of 0
      - 100.0%
    * - total
-     - 1,479 of 1,481
+     - 1,478 of 1,480
      - 99.9%
      - 1,639 of 1,651
      - 99.3%
