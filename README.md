@@ -144,7 +144,8 @@ corner their liberty files give.
 | RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1478 of 1480) | `make coverage` |
 | RTL branches hit, after the exclusions | at least 90% | 99.3% (1639 of 1651) | `make coverage` |
 | test plan cover points hit | every point | 62 of 65, 3 excluded as unreachable | `make coverage` |
-| wall time of `.ci/run` (`make lint test elab mutants coverage formal`) in a clean clone with an empty HOME, 8 cores | about 30 minutes | 2170 s, of which mutants 367 s, the coverage tests and report 384 s and formal 50 s, with a layout run sharing the machine | `.ci/run` |
+| wall time of `.ci/run` (`make lint test elab mutants coverage formal`) in a clean clone with an empty HOME, 8 cores | about 30 minutes, within CI's 120 | 1652 s (mutants 461 s, coverage report 24 s, formal 47 s), with `make synth` and two layout runs on the machine, on the tree before the two left-path proofs | `.ci/run` |
+| the same pinned to 2 cores | within CI's 120 minutes, 75 aimed at | 3756 s (62.6 min): lint about 40 s, the layout-width bench 40 s, coverage binary build 526 s, the test list 1658 s, elab 167 s, mutants 1209 s, coverage report 27 s, formal 109 s, with a layout run and other builds on the other six cores | `.ci/run` |
 
 ### Layout
 
@@ -164,6 +165,7 @@ flow as /usr/bin/time reports them.
 | block | standard cells | macros | core, um2 | utilization | setup WC | hold WC | setup BC | hold BC | router violations | wall time | peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `rect` (cnk_rect) | 41,848 | 40 fakeram7_256x32 | 47,771 | 41.8% | +199.6 ps | +40.8 ps | +497.0 ps | +7.7 ps | 0, no unrouted net | 3 h 12 min | 19.4 GB | `make pnr BLOCK=rect` |
+| `mesh` (cnk_mesh), fails hold BC | 15,480 | 6 fakeram7_64x28 | 4,826 | 56.6% | +583.3 ps | +36.1 ps | +844.6 ps | -5.4 ps | 0, no unrouted net | 39 min | 5.5 GB | `make pnr BLOCK=mesh` |
 
 The figures are those that syn/pnr/check.py reads from the final reports.
 The standard cells include the buffers that the flow adds. The `rect` run
@@ -179,7 +181,15 @@ SDC now counts every port delay from a flop clock pin of the block. The
 routed `rect` therefore no longer matches the RTL and SDC and has to be run
 again.
 
-MESH_PARAGRAPH
+`mesh` is laid out at 512 like every other block and misses one target
+after two runs. The first, with the output hold figure of the SDC of that
+time, routed cleanly but failed hold at the fast corner by 26.3 ps on an
+output. The second, with every port delay counted from a flop clock pin of
+the block, routed with no violation and passes setup at both corners and hold
+at the slow one, but fails hold at the fast corner by 5.4 ps, from the input
+`i_beat[4]` into the data pin of a node RAM macro, whose clock arrives 16 ps
+later than the reference flop's and whose liberty hold time is 50 ps. The row
+above is the second run.
 
 `sgm_pbuf` has no layout yet. Its first run stopped in clock tree synthesis,
 where the hold repair found 3,669 failing endpoints (-478 ps at the slow
@@ -316,6 +326,11 @@ weighs far more than in a full frame.
   inputs are descriptor fields that hold still for a whole job, and the SDC
   has no exception for them yet. In the engine the same paths are timed by
   `make synth`.
+- `make gls` ran on the netlists of a `make synth` run of the tree before the
+  layout-width changes to cnk_rect, cnk_mesh, cnk_sgm and cnk_post_fill. The
+  whole test list passes before and after them, but the current netlist has
+  796 standard cells fewer (in cnk_post and cnk_rect) and has not been
+  simulated at gate level.
 - `make gls` needs about 14 GB for the Icarus build of the whole netlist
   (about 12 KB per cell) and 5.3 GB to run it, so it cannot share the 24 GB
   build machine with a layout in detailed route. Its one job is the smallest
@@ -342,6 +357,10 @@ weighs far more than in a full frame.
   overflow from the pins of the 18 fakeram7_256x256 had not cleared after 17
   and 8 extra iterations. Release 1.0 needs both blocks routed, so it is not
   stated yet.
+- `make pnr BLOCK=mesh` fails hold at the fast corner by 5.4 ps (its best of
+  two runs), from an input port into a node RAM data pin (see Layout). The
+  flow's hold repair runs with no margin, and the macro's clock arrives later
+  than the flop the port delays are counted from.
 - cnk_post keeps about 17 kbit of per-lane queues in flops (each array below
   4,096 bits). The pending queue of the left-right check is 256 deep where
   about 200 places are used at 192 levels.
