@@ -273,9 +273,10 @@ first clock tree of the path buffer block and from the release checks.
      - minor
      - Each slot is padded to a power-of-two number of words. The RAM stays
        64 x 156 at 1920 and is 32 x 156 at 512.
-     - ``make lint`` and ``make elab`` at 512, ``make pnr-floorplan
-       BLOCK=mesh`` at 512, ``make test-layout``, and at 1920
-       ``rect_rate_1920`` and the ``err_ecc_mesh_`` tests; pass
+     - ``make lint`` and ``make elab`` at 512, ``make test-layout``, and at
+       1920 ``rect_rate_1920`` and the ``err_ecc_mesh_`` tests; pass.
+       ``make pnr BLOCK=mesh`` at 512 routes with no violation but fails
+       hold at the fast corner by 5.4 ps (README, Known issues)
    * - 21
      - The line cache of cnk_rect placed its half rows 60 words apart at
        every width. At 512 a half row is 16 words, and the 9-bit bank
