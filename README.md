@@ -203,7 +203,7 @@ the macros 12 um apart at 40% utilization (now in syn/pnr/blocks.mk) passed
 clock tree synthesis with 1,291 hold buffers and was still removing overflow
 in global route after 8 extra iterations when it was stopped, so that the
 second `mesh` run could have the machine, because its detailed router could
-not have finished within the working session. None of the three reached the
+not have finished in the time that was left. None of the three reached the
 detailed router, so we do not count them as attempts at the block's targets.
 
 The blocks that have not been laid out are listed below with the
@@ -230,8 +230,8 @@ or of the left image.
 | `dsi_window` | cnk_dsi_window | 2 | 67,136 | none | 20,819 at 55% | passed, above one layout run |
 
 `csr`, `safe` and `rdma` are in the block table and have not been run, for
-lack of time, because one layout of this size takes a whole working session
-on the build machine.
+lack of time, because one layout of this size takes several hours on the
+build machine.
 
 cnk_cost (89,574 cells and 60 macros at the layout width), cnk_sel (87,084
 cells) and cnk_post (122,833 cells and 8 macros) are cut into the blocks
