@@ -20,10 +20,11 @@ TB_SRC := $(shell find dv/tb -name '*.sv' -o -name '*.c' -o -name '*.f') \
 SIM := $(BUILD)/sim/Vcnk_tb
 
 VERILATOR_BASE_FLAGS := --binary --timing --assert -j $(JOBS) \
-  --top-module cnk_tb -Wno-fatal -Wno-lint -Wno-style \
+  -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique \
   -LDFLAGS "-lpthread"
-VERILATOR_SIM_FLAGS := $(VERILATOR_BASE_FLAGS) -CFLAGS "-O1 -I$(CURDIR)/sw" \
+VERILATOR_CFLAGS := -CFLAGS "-O1 -I$(CURDIR)/sw"
+VERILATOR_SIM_FLAGS := $(VERILATOR_BASE_FLAGS) --top-module cnk_tb $(VERILATOR_CFLAGS) \
   --Mdir $(BUILD)/sim -o Vcnk_tb
 
 .PHONY: all lint lint-verilator lint-slang elab sim test test-layout coverage \
@@ -85,8 +86,8 @@ LAYOUT_SIM := $(BUILD)/sim_layout/Vtb_rect
 
 $(LAYOUT_SIM): $(RTL_SRC) $(TB_SRC)
 	mkdir -p $(BUILD)/sim_layout
-	$(VERILATOR) $(subst --top-module cnk_tb,--top-module tb_rect,$(VERILATOR_BASE_FLAGS)) \
-	  -CFLAGS "-O1 -I$(CURDIR)/sw" +define+$(LAYOUT_DEFINE) --Mdir $(BUILD)/sim_layout -o Vtb_rect \
+	$(VERILATOR) $(VERILATOR_BASE_FLAGS) --top-module tb_rect $(VERILATOR_CFLAGS) \
+	  +define+$(LAYOUT_DEFINE) --Mdir $(BUILD)/sim_layout -o Vtb_rect \
 	  -f $(RTL_F) -f $(TB_F) $(C_SRC) \
 	  > $(BUILD)/sim_layout/build.log 2>&1 || { tail -50 $(BUILD)/sim_layout/build.log; exit 1; }
 
@@ -108,7 +109,7 @@ VERILATOR_COVERAGE ?= verilator_coverage
 
 $(COV_SIM): $(RTL_SRC) $(TB_SRC) $(COV_SRC)
 	mkdir -p $(COV_BUILD)
-	$(VERILATOR) $(VERILATOR_BASE_FLAGS) --coverage-line --coverage-user \
+	$(VERILATOR) $(VERILATOR_BASE_FLAGS) --top-module cnk_tb --coverage-line --coverage-user \
 	  -CFLAGS "-I$(CURDIR)/sw" -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" \
 	  --Mdir $(COV_BUILD) -o Vcnk_tb -f $(RTL_F) -f $(TB_F) $(COV_SRC) $(C_SRC) \
 	  > $(COV_BUILD)/build.log 2>&1 || { tail -50 $(COV_BUILD)/build.log; exit 1; }
