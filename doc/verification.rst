@@ -1239,6 +1239,10 @@ at one disparity, picked freely and held, which covers every disparity. The
 same assertion over all 64 disparities at once also passed on the upper path,
 at depth 6 after 428 s of solver time, which is too long for CI.
 
+Both harnesses take the job, the slot order and the track of groups beside
+the path pipeline from ``cnk_sgm_slots_formal``, which also holds the job
+contract as assumptions and the shape of the track as assertions.
+
 In ``cnk_sgm_bound_formal`` the predecessor words, the neighbour from the next
 group and the row minimum are free inputs, and a free uncorrectable-read flag
 turns the check off for the rest of the job as the ``i_bound_check`` input of

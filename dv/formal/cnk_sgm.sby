@@ -9,9 +9,11 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS --top cnk_sgm_bound_formal rtl/common/cnk_pkg.sv rtl/sgm/cnk_sgm_pkg.sv rtl/sgm/cnk_sgm_path.sv cnk_sgm_bound_formal.sv
+read_slang -D SYNTHESIS --top cnk_sgm_bound_formal rtl/common/cnk_pkg.sv rtl/sgm/cnk_sgm_pkg.sv rtl/sgm/cnk_sgm_path.sv cnk_sgm_formal_pkg.sv cnk_sgm_slots_formal.sv cnk_sgm_bound_formal.sv
 prep -top cnk_sgm_bound_formal
 
 [files]
 ../../rtl
+cnk_sgm_formal_pkg.sv
+cnk_sgm_slots_formal.sv
 cnk_sgm_bound_formal.sv

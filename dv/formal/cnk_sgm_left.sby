@@ -11,10 +11,12 @@ loop: depth 3
 smtbmc bitwuzla
 
 [script]
-min: read_slang -D SYNTHESIS -G MIN_PART=1 --top cnk_sgm_left_formal rtl/common/cnk_pkg.sv rtl/sgm/cnk_sgm_pkg.sv rtl/sgm/cnk_sgm_path.sv rtl/sgm/cnk_sgm_min.sv cnk_sgm_left_formal.sv
-loop: read_slang -D SYNTHESIS -G MIN_PART=0 --top cnk_sgm_left_formal rtl/common/cnk_pkg.sv rtl/sgm/cnk_sgm_pkg.sv rtl/sgm/cnk_sgm_path.sv rtl/sgm/cnk_sgm_min.sv cnk_sgm_left_formal.sv
+min: read_slang -D SYNTHESIS -G MIN_PART=1 --top cnk_sgm_left_formal rtl/common/cnk_pkg.sv rtl/sgm/cnk_sgm_pkg.sv rtl/sgm/cnk_sgm_path.sv rtl/sgm/cnk_sgm_min.sv cnk_sgm_formal_pkg.sv cnk_sgm_slots_formal.sv cnk_sgm_left_formal.sv
+loop: read_slang -D SYNTHESIS -G MIN_PART=0 --top cnk_sgm_left_formal rtl/common/cnk_pkg.sv rtl/sgm/cnk_sgm_pkg.sv rtl/sgm/cnk_sgm_path.sv rtl/sgm/cnk_sgm_min.sv cnk_sgm_formal_pkg.sv cnk_sgm_slots_formal.sv cnk_sgm_left_formal.sv
 prep -top cnk_sgm_left_formal
 
 [files]
 ../../rtl
+cnk_sgm_formal_pkg.sv
+cnk_sgm_slots_formal.sv
 cnk_sgm_left_formal.sv

@@ -7,6 +7,7 @@
 module cnk_sgm_left_formal
   import cnk_pkg::*;
   import cnk_sgm_pkg::*;
+  import cnk_sgm_formal_pkg::*;
 #(
     parameter bit MIN_PART = 1'b0
 ) (
@@ -25,23 +26,14 @@ module cnk_sgm_left_formal
     input logic          [ PATH_W-1:0] i_min
 );
 
-  localparam logic [GROUP_W-1:0] LAST_PHASE = GROUP_W'(MAX_GROUPS - 1);
   localparam int unsigned MIN_STAGES = 2;
   localparam int unsigned TRACK_STAGES = STAGE_SUM + MIN_STAGES;
   localparam int unsigned PICK_W = $clog2(GROUP_DISP);
   localparam logic [PATH_W-1:0] PATH_MAX = '1;
   localparam logic [AP_W-1:0] AP_NEVER = AP_W'((1 << PATH_W) - 1);
   localparam int unsigned TREE_WAYS = 8;
-  localparam int unsigned SPACING = 2 * MAX_GROUPS;
   localparam int unsigned SIDES = 3;
 
-  typedef struct packed {
-    logic valid;
-    logic lane;
-    logic [GROUP_W-1:0] group;
-    logic last;
-    logic first;
-  } track_t;
 
   typedef logic [SIDES-1:0][PATH_W-1:0] near_t;
 
@@ -54,89 +46,49 @@ module cnk_sgm_left_formal
     return (32'(group) < MAX_GROUPS) ? group : '0;
   endfunction
 
-  // Reset in the first cycle, free afterwards
-  logic first_cycle = 1'b1;
-  always_ff @(posedge i_clk) first_cycle <= 1'b0;
-
   // Disparity picked freely and held
   logic [PICK_W-1:0] pick;
   always_ff @(posedge i_clk) pick <= pick;
 
   // Job and slots
-  logic running_r;
-  logic [GROUP_W-1:0] groups_r;
-  logic [GROUP_W-1:0] phase_r;
-  logic slot_valid_r;
-  logic slot_lane_r;
-  logic slot_first_r;
-  logic [LANES-1:0] started_r;
+  logic first_cycle;
   logic issue;
+  logic [GROUP_W-1:0] groups_r;
   track_t beat;
   track_t [TRACK_STAGES:1] track_r;
+  logic [LANES-1:0] lane_busy;
+  logic [LANES-1:0] started_r;
 
-  assign issue = running_r && (phase_r == '0) && i_issue;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      running_r    <= 1'b0;
-      phase_r      <= '0;
-      slot_valid_r <= 1'b0;
-      started_r    <= '0;
-    end else if (i_start) begin
-      running_r    <= 1'b1;
-      groups_r     <= i_groups;
-      phase_r      <= '0;
-      slot_valid_r <= 1'b0;
-      started_r    <= '0;
-    end else begin
-      phase_r <= (phase_r == LAST_PHASE) ? '0 : phase_r + 1'b1;
-      if (phase_r == '0) begin
-        slot_valid_r <= issue;
-        slot_lane_r  <= i_lane;
-        slot_first_r <= i_first;
-      end
-      if (issue) begin
-        started_r[i_lane] <= 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    beat.valid = ((phase_r == '0) ? issue : slot_valid_r) && (phase_r < groups_r);
-    beat.lane  = (phase_r == '0) ? i_lane : slot_lane_r;
-    beat.group = phase_r;
-    beat.last  = (phase_r == groups_r - 1'b1);
-    beat.first = (phase_r == '0) ? i_first : slot_first_r;
-  end
+  cnk_sgm_slots_formal #(
+      .TRACK_STAGES (TRACK_STAGES),
+      .SHAPE_HELPERS(MIN_PART)
+  ) u_slots (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (i_start),
+      .i_clear      (i_clear),
+      .i_groups     (i_groups),
+      .i_issue      (i_issue),
+      .i_lane       (i_lane),
+      .i_first      (i_first),
+      .o_first_cycle(first_cycle),
+      .o_issue      (issue),
+      .o_groups     (groups_r),
+      .o_beat       (beat),
+      .o_track      (track_r),
+      .o_lane_busy  (lane_busy)
+  );
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      track_r <= '0;
-    end else begin
-      track_r[1] <= beat;
-      for (int unsigned stage = 2; stage <= TRACK_STAGES; stage++) begin
-        track_r[stage] <= track_r[stage-1];
-      end
+    if (!i_rst_n || i_clear || i_start) begin
+      started_r <= '0;
+    end else if (issue) begin
+      started_r[i_lane] <= 1'b1;
     end
   end
 
-  // Job contract
+  // A pixel off column 0 follows a pixel of its own lane in the same job
   always_comb begin
-    if (first_cycle) begin
-      assume (!i_rst_n);
-    end
-
-    // cnk_safe starts a job only from idle, after reset or after the clear
-    // that ended the previous job, and the descriptor check passed GROUPS
-    assume (!i_start || (!running_r && !i_clear));
-    assume (!i_start || (i_groups != '0 && 32'(i_groups) <= MAX_GROUPS));
-
-    // A lane never takes two slots in a row, as the even and odd slots of
-    // cnk_dsi give it six cycles per pixel
-    assume (!issue || !(track_r[MAX_GROUPS].valid && track_r[MAX_GROUPS].group == '0
-                        && track_r[MAX_GROUPS].lane == i_lane));
-
-    // A pixel off column 0 follows a pixel of its own lane in the same job
     assume (!issue || i_first || started_r[i_lane]);
   end
 
@@ -202,53 +154,6 @@ module cnk_sgm_left_formal
   // predecessor cost it used at the pick
   assign floor_l = min_of(min_of(near_l_r[0], near_l_r[1]), near_l_r[2]);
   assign link_ok = !ctrl_l.valid || ctrl_l.first || (min_l <= floor_l);
-
-  // Track shape
-  logic [LANES-1:0] lane_busy;
-  logic track_ordered;
-  logic track_spaced;
-
-  always_comb begin
-    track_t [TRACK_STAGES:0] chain;
-    chain = {track_r, beat};
-    lane_busy = '0;
-    track_ordered = (phase_r <= LAST_PHASE)
-        && (!running_r || (groups_r != '0 && 32'(groups_r) <= MAX_GROUPS));
-    track_spaced = 1'b1;
-    for (int unsigned stage = 0; stage <= TRACK_STAGES; stage++) begin
-      if (chain[stage].valid) begin
-        if (stage != 0) begin
-          lane_busy[chain[stage].lane] = 1'b1;
-        end
-        if (!running_r || chain[stage].group >= groups_r
-            || chain[stage].last != (chain[stage].group == groups_r - 1'b1)
-            || 32'(chain[stage].group) != (32'(phase_r) + MAX_GROUPS * TRACK_STAGES - stage) % MAX_GROUPS) begin
-          track_ordered = 1'b0;
-        end
-        if (stage < TRACK_STAGES && chain[stage].group != '0) begin
-          if (!chain[stage+1].valid || chain[stage+1].group != chain[stage].group - 1'b1
-              || chain[stage+1].lane != chain[stage].lane
-              || chain[stage+1].first != chain[stage].first) begin
-            track_ordered = 1'b0;
-          end
-        end
-        if (stage > 0 && !chain[stage].last) begin
-          if (!chain[stage-1].valid || chain[stage-1].group != chain[stage].group + 1'b1
-              || chain[stage-1].lane != chain[stage].lane
-              || chain[stage-1].first != chain[stage].first) begin
-            track_ordered = 1'b0;
-          end
-        end
-        for (int unsigned older = stage + 1; older <= TRACK_STAGES; older++) begin
-          if (chain[older].valid && chain[older].lane == chain[stage].lane
-              && (older + 32'(chain[older].group)) != (stage + 32'(chain[stage].group))
-              && (older + 32'(chain[older].group)) < (stage + 32'(chain[stage].group)) + SPACING) begin
-            track_spaced = 1'b0;
-          end
-        end
-      end
-    end
-  end
 
   if (MIN_PART) begin : g_min
     logic [LANES-1:0][PATH_W-1:0] lane_min;
@@ -447,9 +352,6 @@ module cnk_sgm_left_formal
 
     always_comb begin
       if (i_rst_n && !first_cycle) begin
-        h_track_ordered : assert (track_ordered);
-        h_track_spaced : assert (track_spaced);
-        h_idle_empty : assert (running_r || (!slot_valid_r && lane_busy == '0));
         h_ready : assert (!ctrl_l.valid || ctrl_l.first || marked(ctrl_l));
         h_pending : assert (pending_ok);
         h_near : assert (near_ok);
@@ -524,7 +426,6 @@ module cnk_sgm_left_formal
         assert (u_path.best_valid_r == ctrl_a.valid
                 && u_path.a_valid_r == ctrl_l.valid
                 && u_path.l_valid_r == ctrl_s.valid);
-        h_track_ordered : assert (track_ordered);
         h_prev : assert (!ctrl_p.valid || ctrl_p.group == '0 || u_path.prev_last_r == last_pred_r);
         h_best : assert (!ctrl_a.valid || ctrl_a.first || best_ok);
         h_apply : assert (!ctrl_l.valid || apply_ok);
