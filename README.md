@@ -144,7 +144,7 @@ corner their liberty files give.
 | RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1478 of 1480) | `make coverage` |
 | RTL branches hit, after the exclusions | at least 90% | 99.3% (1639 of 1651) | `make coverage` |
 | test plan cover points hit | every point | 62 of 65, 3 excluded as unreachable | `make coverage` |
-| wall time of `.ci/run` (`make lint test elab mutants coverage formal`) in a clean clone with an empty HOME, 8 cores | about 30 minutes, within CI's 120 | 1652 s (mutants 461 s, coverage report 24 s, formal 47 s), with `make synth` and two layout runs on the machine, on the tree before the two left-path proofs | `.ci/run` |
+| wall time of `.ci/run` (`make lint test elab mutants coverage formal`) in a clean clone with an empty HOME, 8 cores | about 30 minutes, within CI's 120 | 1437 s (mutants 454 s, formal 96 s) on this tree with nothing else running; 1652 s on the tree before the two left-path proofs with `make synth` and two layouts on the machine | `.ci/run` |
 | the same pinned to 2 cores | within CI's 120 minutes, 75 aimed at | 3756 s (62.6 min): lint about 40 s, the layout-width bench 40 s, coverage binary build 526 s, the test list 1658 s, elab 167 s, mutants 1209 s, coverage report 27 s, formal 109 s, with a layout run and other builds on the other six cores | `.ci/run` |
 
 ### Layout
