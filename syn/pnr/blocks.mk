@@ -11,10 +11,14 @@ sgm_pbuf_TOP := cnk_sgm_pbuf
 sgm_pbuf_LISTS := rtl/common/common.f rtl/sgm/sgm.f
 sgm_pbuf_MACROS := fakeram7_256x256 fakeram7_256x32
 sgm_pbuf_UTILIZATION := 40
-# A fakeram7_256x256 has about 530 signal pins on its left edge, more than the
-# vertical tracks of a 6 um gap carry, and the first global route with that gap
-# spent over 50 minutes on overflow
-sgm_pbuf_MACRO_GAP := 12.0
+# A fakeram7_256x256 has 525 signal pins on its left edge. In rows they did not
+# escape through the gap between two macros (global route overflow with gaps
+# of 6 and 12 um), so the macros stand in two facing column pairs, pins towards
+# the cells, in a core 1.6 times as high as wide
+sgm_pbuf_MACRO_STYLE := columns
+sgm_pbuf_MACRO_COLUMNS := 4
+sgm_pbuf_MACRO_GAP := 4.0
+sgm_pbuf_ASPECT_RATIO := 1.6
 
 # Recurrence of one aggregation path
 sgm_path_TOP := cnk_sgm_path

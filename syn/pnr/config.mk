@@ -40,7 +40,7 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
 export CORE_UTILIZATION = $($(PNR_BLOCK)_UTILIZATION)
-export CORE_ASPECT_RATIO = 1
+export CORE_ASPECT_RATIO = $(or $($(PNR_BLOCK)_ASPECT_RATIO),1)
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
@@ -50,3 +50,5 @@ export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/corners.tcl
 # Macros in rows along the core edges, which RTLMP then leaves alone
 export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/macro_place.tcl
 export PNR_MACRO_GAP = $(or $($(PNR_BLOCK)_MACRO_GAP),6.0)
+export PNR_MACRO_STYLE = $(or $($(PNR_BLOCK)_MACRO_STYLE),rows)
+export PNR_MACRO_COLUMNS = $(or $($(PNR_BLOCK)_MACRO_COLUMNS),2)
