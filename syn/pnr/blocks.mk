@@ -5,6 +5,9 @@ rect_TOP := cnk_rect
 rect_LISTS := rtl/common/common.f rtl/rect/rect.f
 rect_MACROS := fakeram7_256x32
 rect_UTILIZATION := 40
+# Its first routed run kept +7.7 ps of hold at the fast corner, and mesh lost
+# 5.4 ps of hold between global and detailed route
+rect_HOLD_MARGIN := 20
 
 # Path buffer of one upper aggregation path
 sgm_pbuf_TOP := cnk_sgm_pbuf

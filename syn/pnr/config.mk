@@ -52,3 +52,7 @@ export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/macro_place.tcl
 export PNR_MACRO_GAP = $(or $($(PNR_BLOCK)_MACRO_GAP),6.0)
 export PNR_MACRO_STYLE = $(or $($(PNR_BLOCK)_MACRO_STYLE),rows)
 export PNR_MACRO_COLUMNS = $(or $($(PNR_BLOCK)_MACRO_COLUMNS),2)
+
+# Hold repair aims this many ps above zero in blocks that name a margin,
+# because detailed route can still take a few ps off a fast-corner hold path
+export HOLD_SLACK_MARGIN = $(or $($(PNR_BLOCK)_HOLD_MARGIN),0)
