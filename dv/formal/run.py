@@ -6,12 +6,13 @@ import concurrent.futures
 import os
 import re
 import shutil
-import signal
-import subprocess
 import sys
 import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.dirname(HERE))
+import process_session  # noqa: E402
+
 PROOFS = os.path.join(HERE, "proofs.tsv")
 COLUMNS = ["name", "sby", "task", "timeout", "known"]
 
@@ -54,7 +55,7 @@ def sby_option(path, task, key):
     return value
 
 
-def run_one(proof, build):
+def run_one(proof, build, sby_timeout=None):
     sby = os.path.join(HERE, proof["sby"])
     task = proof["task"]
     folder = os.path.join(build, proof["name"])
@@ -65,16 +66,14 @@ def run_one(proof, build):
     command = ["sby", "-f", "-d", folder, sby] + ([task] if task else [])
     start = time.time()
     log_path = folder + ".log"
-    with open(log_path, "w", encoding="utf-8") as log:
-        process = subprocess.Popen(command, cwd=HERE, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            process.wait(timeout=int(proof["timeout"]))
-        except subprocess.TimeoutExpired:
-            # sby starts its solvers as children, so end the whole group
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return proof, mode, depth, "TIMEOUT", time.time() - start, ""
+    limit = int(proof["timeout"]) if sby_timeout is None else sby_timeout
+    try:
+        with open(log_path, "w", encoding="utf-8") as log:
+            returncode = process_session.run(command, log, limit, cwd=HERE)
+    except (RuntimeError, OSError) as error:
+        return proof, mode, depth, "ERROR", time.time() - start, str(error)
+    if returncode is None:
+        return proof, mode, depth, "TIMEOUT", time.time() - start, f"undecided after {limit} s"
     spent = time.time() - start
     with open(log_path, encoding="utf-8") as handle:
         output = handle.read()
@@ -92,6 +91,9 @@ def main():
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--only", help="run only the proofs whose name contains this")
+    parser.add_argument("--sby-timeout", type=int,
+                        help="time limit of every proof in seconds, instead of the one in"
+                        " proofs.tsv")
     args = parser.parse_args()
 
     for tool in ("sby", "yosys", "yosys-smtbmc"):
@@ -110,7 +112,7 @@ def main():
     start = time.time()
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, proof, build) for proof in proofs]
+        futures = [pool.submit(run_one, proof, build, args.sby_timeout) for proof in proofs]
         for future in concurrent.futures.as_completed(futures):
             proof, mode, depth, status, spent, detail = future.result()
             results[proof["name"]] = (proof, mode, depth, status, spent, detail)

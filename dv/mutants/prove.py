@@ -6,12 +6,14 @@ import json
 import os
 import re
 import shutil
-import signal
-import subprocess
+import sys
 import threading
 import time
 
 REPO = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(REPO, "dv"))
+import process_session  # noqa: E402
+
 EQUIV = os.path.join(REPO, "dv", "mutants", "equiv")
 PROOFS = os.path.join(EQUIV, "proofs.tsv")
 PROOF_COLUMNS = ["id", "context", "mode", "engine", "depth", "timeout", "invariants", "unequal"]
@@ -116,9 +118,11 @@ def mutant_copies(row, number, context, folder):
 def yosys(script, folder, name, timeout):
     log = os.path.join(folder, f"{name}.log")
     command = ["yosys", "-q", "-l", log, "-p", script]
-    result = subprocess.run(command, cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                            timeout=timeout, check=False)
-    if result.returncode != 0:
+    with open(os.path.join(folder, f"{name}.out"), "w", encoding="utf-8") as output:
+        returncode = process_session.run(command, output, timeout, cwd=folder)
+    if returncode is None:
+        raise RuntimeError(f"yosys {name} time-out after {timeout} s")
+    if returncode != 0:
         raise RuntimeError(f"yosys {name} failed, see {name}.log")
 
 
@@ -266,7 +270,7 @@ def prove_elaboration(row, number, proof, folder, start):
         digest, modules = elab_original[(top, view)]
         mutant_sources = [copy if path == mutated else path for path in sources]
         mutant_digest, mutant_modules = elaborate(top, mutant_sources, view, folder, "mutant", timeout)
-    except (RuntimeError, subprocess.TimeoutExpired, OSError) as error:
+    except (RuntimeError, OSError) as error:
         return "error", f"elaboration: {error}", time.time() - start
     spent = time.time() - start
     if mutant_digest == digest:
@@ -276,11 +280,12 @@ def prove_elaboration(row, number, proof, folder, start):
     return "not equivalent", f"{len(changed)} modules differ in the {view} view, first {changed[0]}", spent
 
 
-def prove(row, number, proof, folder):
+def prove(row, number, proof, folder, sby_timeout=None):
     """Run the row's proof; returns (verdict, detail, seconds).
 
     The verdict is 'equivalent' only when sby reports PASS. A counterexample
-    gives 'not equivalent', and anything else is an error or a time-out.
+    gives 'not equivalent', a time-out of sby 'undecided', and anything else
+    is an error. sby_timeout replaces the row's time limit for the sby run.
     """
     start = time.time()
     if os.path.exists(folder):
@@ -310,7 +315,7 @@ def prove(row, number, proof, folder):
         if missing:
             raise RuntimeError(f"unequal registers not in the design: {', '.join(missing)}")
         write_miter(top, ports, state, unequal, miter, read_invariants(proof["invariants"]))
-    except (RuntimeError, SystemExit, subprocess.TimeoutExpired, OSError, KeyError) as error:
+    except (RuntimeError, SystemExit, OSError, KeyError) as error:
         return "error", f"miter: {error}", time.time() - start
     depth = f"depth {proof['depth']}\n" if proof["depth"] else ""
     config = os.path.join(folder, "miter.sby")
@@ -319,16 +324,14 @@ def prove(row, number, proof, folder):
                      f"[script]\nread_slang -D SYNTHESIS --top {top}_miter "
                      + " ".join(sources + copies + [miter]) + f"\nprep -top {top}_miter\n")
     log = os.path.join(folder, "sby.log")
-    # sby starts its solvers as children, so a time-out ends the whole group
-    with open(log, "w", encoding="utf-8") as handle:
-        process = subprocess.Popen(["sby", "-f", config], cwd=folder, stdout=handle,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            returncode = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "time-out", f"sby time-out after {timeout} s", time.time() - start
+    limit = timeout if sby_timeout is None else sby_timeout
+    try:
+        with open(log, "w", encoding="utf-8") as handle:
+            returncode = process_session.run(["sby", "-f", config], handle, limit, cwd=folder)
+    except (RuntimeError, OSError) as error:
+        return "error", f"sby: {error}", time.time() - start
+    if returncode is None:
+        return "undecided", f"sby time-out after {limit} s, see sby.log", time.time() - start
     spent = time.time() - start
     with open(log, encoding="utf-8") as handle:
         output = handle.read()

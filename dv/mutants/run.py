@@ -17,8 +17,10 @@ import time
 
 REPO = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(1, os.path.join(REPO, "dv"))
 import draw  # noqa: E402
 import prove  # noqa: E402
+import process_session  # noqa: E402
 
 # How far from its recorded number a row's line is looked for
 SEARCH_WINDOW = 60
@@ -111,14 +113,14 @@ def build(tree, bench, folder, build_jobs, timeout):
         environment["OBJCACHE"] = "ccache"
     start = time.time()
     log = os.path.join(folder, "build.log")
+    # The compiler processes that Verilator starts end with it on a time-out
     with open(log, "w", encoding="utf-8") as handle:
         try:
-            result = subprocess.run(command, cwd=tree, stdout=handle, stderr=subprocess.STDOUT,
-                                    env=environment, timeout=timeout, check=False)
-            ok = result.returncode == 0 and os.access(binary, os.X_OK)
-        except subprocess.TimeoutExpired:
-            handle.write(f"\nbuild time-out after {timeout} s\n")
-            ok = False
+            returncode = process_session.run(command, handle, timeout, cwd=tree, env=environment)
+        except RuntimeError as error:
+            handle.write(f"\n{error}\n")
+            returncode = None
+        ok = returncode == 0 and os.access(binary, os.X_OK)
     return ok, time.time() - start, binary
 
 
@@ -164,6 +166,9 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=2400)
     parser.add_argument("--only", help="comma-separated row ids")
     parser.add_argument("--results", help="also write the outcome table here")
+    parser.add_argument("--sby-timeout", type=int,
+                        help="time limit of every sby run in seconds, instead of the one in"
+                        " the proof table")
     args = parser.parse_args()
 
     start = time.time()
@@ -248,7 +253,8 @@ def main():
     def mutant(row):
         if row["outcome"] == "equivalent":
             folder = os.path.join(scratch, f"m{int(row['id']):03d}")
-            verdict, detail, seconds = prove.prove(row, numbers[row["id"]], proofs[row["id"]], folder)
+            verdict, detail, seconds = prove.prove(row, numbers[row["id"]], proofs[row["id"]], folder,
+                                                   args.sby_timeout)
             return row["id"], (verdict, detail), 0.0, seconds
         test = tests[row["test"]]
         verdict, detail, seconds = reference[row["test"]]
