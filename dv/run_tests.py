@@ -7,6 +7,7 @@ import glob
 import hashlib
 import json
 import os
+import re
 import shlex
 import subprocess
 import sys
@@ -14,6 +15,9 @@ import time
 import zlib
 
 REPO = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+MODEL = os.path.join(REPO, "dv", "model")
+CASES = os.path.join(REPO, "dv", "tests", "cases")
+IMPORT = re.compile(r"^\s*(?:from\s+(\w+)\s+import|import\s+(\w+))", re.MULTILINE)
 
 
 def read_lists(paths):
@@ -129,7 +133,52 @@ def list_digests(lists):
     return {os.path.relpath(os.path.abspath(path), REPO): file_digest(path) for path in lists}
 
 
-def write_stamp(path, sim, lists, results, unexpected, coverage, out_root):
+def folder_files(folder, suffix=""):
+    found = []
+    for root, folders, names in os.walk(folder):
+        folders[:] = [name for name in folders if name != "__pycache__"]
+        found += [os.path.join(root, name) for name in names if name.endswith(suffix)]
+    return found
+
+
+def generator_files(tests):
+    """Files named on the generator and check commands of the tests, the
+    modules of their own folder that those scripts import, and the scene
+    parameters in dv/tests/cases, which some generators read unnamed."""
+    pending = []
+    for test in tests:
+        for command in (test["gen"], test["check"]):
+            if command in ("", "-"):
+                continue
+            for token in shlex.split(command):
+                path = os.path.normpath(os.path.join(REPO, token))
+                if "{" not in token and path.startswith(REPO + os.sep) and os.path.isfile(path):
+                    pending.append(path)
+    found = set(folder_files(CASES))
+    while pending:
+        path = pending.pop()
+        if path in found:
+            continue
+        found.add(path)
+        if path.endswith(".py"):
+            with open(path, encoding="utf-8") as handle:
+                text = handle.read()
+            for match in IMPORT.finditer(text):
+                name = match.group(1) or match.group(2)
+                module = os.path.join(os.path.dirname(path), name + ".py")
+                if os.path.isfile(module):
+                    pending.append(module)
+    return sorted(found)
+
+
+def source_digests(tests):
+    """Digests of what the expected values come from: every module of the
+    reference model and what the tests' generators run and read."""
+    return {"model": list_digests(folder_files(MODEL, ".py")),
+            "generators": list_digests(generator_files(tests))}
+
+
+def write_stamp(path, sim, lists, sources, results, unexpected, coverage, out_root):
     """Record what a finished run used and left, for a later step that reuses its data."""
     data = {}
     if coverage:
@@ -140,6 +189,8 @@ def write_stamp(path, sim, lists, results, unexpected, coverage, out_root):
     stamp = {
         "sim": file_digest(sim),
         "lists": list_digests(lists),
+        "model": sources["model"],
+        "generators": sources["generators"],
         "tests": sorted(name for name, _, _ in results if name != "model-selfcheck"),
         "unexpected_failures": sorted(unexpected),
         "coverage": data,
@@ -193,9 +244,12 @@ def main():
     if not tests and not args.pytest:
         raise SystemExit("no tests selected")
 
-    # An old stamp goes first, so an interrupted or partial run leaves none
+    # An old stamp goes first, so an interrupted or partial run leaves none.
+    # The model and generators are hashed before any test runs, so a change
+    # made while the list runs also shows in the report's check.
     if args.stamp and os.path.exists(args.stamp):
         os.remove(args.stamp)
+    sources = source_digests(tests) if args.stamp and not args.only else None
 
     results = []
     if args.pytest:
@@ -228,7 +282,7 @@ def main():
     print(f"known failures: {len(failed) - len(unexpected)}, unexpected failures: {len(unexpected)}")
     print(f"tests: {len(passed)} passed, {len(failed)} failed")
     if args.stamp and not args.only:
-        write_stamp(args.stamp, sim, lists, results, unexpected, args.coverage, out_root)
+        write_stamp(args.stamp, sim, lists, sources, results, unexpected, args.coverage, out_root)
     return 1 if unexpected else 0
 
 

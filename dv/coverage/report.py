@@ -203,9 +203,14 @@ def rule_lines(rule, path, sources):
     return set(range(low, high + 1))
 
 
-def check_stamp(path, sim, lists, folder, tests):
+SOURCE_KINDS = (("model", "reference model"), ("generators", "test generator"))
+
+
+def check_stamp(path, sim, lists, folder, listed):
     """Stop unless the data in the test folders is from one whole run of this
-    binary over these lists, with every test's file as the run left it."""
+    binary over these lists, with every test's file as the run left it and
+    the reference model and test generators as they were when it started."""
+    tests = [test["name"] for test in listed]
     if not os.path.exists(path):
         raise SystemExit(f"coverage: no stamp {path}, so the test run did not finish")
     with open(path, encoding="utf-8") as handle:
@@ -219,6 +224,21 @@ def check_stamp(path, sim, lists, folder, tests):
         faults.append("the run used other test lists")
     if stamp.get("tests") != sorted(tests):
         faults.append("the run did not cover exactly the tests of the lists")
+    sources = run_tests.source_digests(listed)
+    for kind, label in SOURCE_KINDS:
+        recorded = stamp.get(kind)
+        if not isinstance(recorded, dict) or not recorded:
+            faults.append(f"the stamp holds no digests of the {label} files, so the run is older"
+                          f" than this check")
+            continue
+        for name in sorted(set(recorded) | set(sources[kind])):
+            if name not in sources[kind]:
+                faults.append(f"{label} file {name} is gone since the test run")
+            elif name not in recorded:
+                faults.append(f"{label} file {name} is new since the test run")
+            elif recorded[name] != sources[kind][name]:
+                faults.append(f"{label} file {name} changed after the test run, so the"
+                              f" expected values may differ from the ones the tests checked")
     if stamp.get("unexpected_failures"):
         faults.append(f"the run had unexpected failures: {', '.join(stamp['unexpected_failures'])}")
     recorded = stamp.get("coverage", {})
@@ -230,7 +250,9 @@ def check_stamp(path, sim, lists, folder, tests):
             faults.append(f"the coverage data of {name} changed after the run")
     if faults:
         raise SystemExit("\n".join(f"coverage: FAIL {fault}" for fault in faults))
-    print(f"coverage: data of one run of {len(tests)} tests on {sim}")
+    print(f"coverage: data of one run of {len(tests)} tests on {sim}, with the"
+          f" {len(sources['model'])} model files and {len(sources['generators'])} generator files"
+          f" unchanged")
 
 
 def percent(hit, total):
@@ -262,7 +284,7 @@ def main():
     tests = [test["name"] for test in listed]
     benches = {test["name"]: (re.findall(r"\+bench=(\w+)", test["args"]) or [""])[0]
                for test in listed}
-    check_stamp(args.stamp, args.sim, lists, args.tests, tests)
+    check_stamp(args.stamp, args.sim, lists, args.tests, listed)
     files = {}
     for name in tests:
         path = os.path.join(args.tests, name, "coverage.dat")
