@@ -875,6 +875,20 @@ counterexample, an undecided proof, a crash or the time-out in that file fails
 the row. eqy does not fit these faults, because it starts both designs from any
 matched state rather than from reset.
 
+A proof that runs past its time limit is reported as ``undecided`` and fails
+the run like any other row that was neither killed nor proved. sby starts each
+of its tools (Yosys, yosys-smtbmc and the solver) in a process group of its
+own, so ending the process group of sby would leave them running. We start sby
+as the leader of a new session instead (``dv/process_session.py``). On a
+time-out it gets SIGTERM and five seconds to stop its tools, and then every
+process still in the session is sent SIGKILL, because all descendants stay in
+the session. The run reports an error when any of them outlives that. The
+Yosys runs that build the miter and the mutant builds, whose compiler
+processes Verilator starts, are ended in the same way. ``dv/mutants/run.py
+--sby-timeout <seconds>`` replaces the time limit of every sby run, so the
+time-out path can be tried on one row (for example ``--only 43 --sby-timeout
+5``).
+
 Three rows of the second draw lie in code that only synthesis reads (the
 macro tiling under ``CNK_RAM_MACROS``). Row 38 is now killed by the tiling
 bench (Survivors). For rows 34 and 42 ``prove.py`` elaborates the
@@ -1073,7 +1087,10 @@ in ``prove`` mode is a full proof by k-induction, and its depth is the
 induction length. A proof in ``bmc`` mode is bounded: it only shows that no
 counterexample exists within that many cycles from reset. No proof is bounded
 today. The run fails when a proof fails, is undecided, does not finish inside
-its time limit in ``dv/formal/proofs.tsv`` or cannot run. Only a
+its time limit in ``dv/formal/proofs.tsv`` or cannot run. A proof past its
+limit is shown as ``TIMEOUT``, and its sby session is ended as for the mutant
+proofs (Mutants, Equivalence proofs). ``dv/formal/run.py --sby-timeout
+<seconds>`` replaces the limit of every proof. Only a
 counterexample of a proof that ``proofs.tsv`` lists as a known failure, with
 its reason, leaves the run passing, and no proof is listed so today.
 
@@ -1430,12 +1447,23 @@ binary in ``build/sim`` and ``make coverage`` runs the list itself.
 Because the report can be handed data of an older run, each run of the list
 writes ``stamp.json`` into ``build/cov/tests`` when it finishes. The stamp
 holds the SHA-256 of the binary, of every test list and of every test's
-``coverage.dat``, the names of the tests run and any unexpected failure. The
-run deletes the old stamp before its first test and writes no stamp for a
-partial list (``--only``). The report fails when the stamp is missing, when
-the binary or a list has changed, when the tests differ from those of the
-lists, when a data file differs from the one recorded, or when the run had an
-unexpected failure.
+``coverage.dat``, the names of the tests run and any unexpected failure. It
+also holds the SHA-256 of the files that the expected values come from:
+every ``.py`` file under ``dv/model``, and for the generators the scripts and
+files named on the generator and check commands of the lists, the modules of
+``dv/tests`` that those scripts import, and the scene parameters in
+``dv/tests/cases``. These are hashed before the first test runs. The run
+deletes the old stamp before its first test and writes no stamp for a partial
+list (``--only``). The report fails when the stamp is missing, when the binary
+or a list has changed, when the tests differ from those of the lists, when a
+data file differs from the one recorded, when a model or generator file has
+changed, appeared or gone since the run started, or when the run had an
+unexpected failure. Each fault names the file, for example::
+
+   coverage: FAIL reference model file dv/model/cnk_model.py changed after the test run, so the expected values may differ from the ones the tests checked
+
+A stamp written before these digests existed has none, and the report rejects
+it, so the list has to be run again.
 
 Verilator 5.052 writes one record per coverage point, ``C '<fields>' <count>``,
 where the fields are name and value pairs such as the file (``f``), the line
