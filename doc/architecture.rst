@@ -165,6 +165,11 @@ can follow in the cycle after ``i_clear``.
        ``o_done`` (cnk_wdma) stays set from the last response of the map
        and histogram until clear.
 
+cnk_sel drains a finished row's right-view winners to cnk_post between the
+lane's own pixels, and that only works because a lane's pixels are at least
+two cycles apart. The slot schedule of cnk_dsi guarantees that and assertions
+check it, but nothing in cnk_sel enforces it.
+
 ``i_stop_issue`` tells both DMA units to start no new burst. A raised valid
 stays up until its handshake, and cnk_wdma completes every burst whose address
 or any data beat was presented.
@@ -307,7 +312,22 @@ the share of the macro bits that hold a code bit, depth and width together.
 All together the engine holds 199 fakeram7_2048x39, 60 fakeram7_256x32,
 12 fakeram7_64x28 and 3 fakeregfile_64x64 macros, 274 in all. The
 fakeregfile pins are taken from their liberty files (separate read and write
-clocks, enables and addresses, and a write mask that we tie high).
+clocks, enables and addresses, and a write mask that we tie high). The
+liberty files give no polarity and the platform's Verilog model of the
+fakeregfile does not compile, so we connect the enables as active high. The
+tiling bench runs the histogram tiling on our own macro models, written from
+the liberty files (Verification, Macro models and the tiling bench), so the
+connection is simulated, but only against the polarity we assumed.
+
+The disparity row array of cnk_post is single-port. Writes win over the
+emitters' reads, and two emitters at full output rate together with both
+lanes' row-end writes can briefly want more than the port gives. The
+measured rates (``top_perf_feat_1920x32``) show no loss.
+
+An uncorrectable read in cnk_sgm turns the path-cost bound assertion
+``a_cost_bound`` off for the rest of the job (``i_bound_check`` of
+cnk_sgm_path), because the corrupted minimum makes the recurrence
+meaningless. Such a job reports ``CORRUPT``.
 
 The row minimum is the one poor fit. It is read at column x + 1 by the up-right
 path and at column x by the other two, so the three paths cannot share a word,
@@ -538,6 +558,10 @@ read at its input and its end. A circular buffer in a two-port RAM would do
 the same, but six words of 795 bits would take 18 fakeregfile_32x46 macros
 for 4,770 bits, which is why it has been left in flops.
 
+The per-lane queues of cnk_post (input queue, left-right pending queue and
+ring) are each below the limit and together hold about 17 kbit of flops. The
+pending queue is 256 deep, where about 200 places are used at 192 levels.
+
 Synthesis and layout
 --------------------
 
@@ -636,6 +660,10 @@ made before the layout-width changes to cnk_rect, cnk_mesh, cnk_sgm and
 cnk_post_fill. That run had 1,140,134 standard cells, with cnk_post at 111,131
 and cnk_rect at 35,702, and the same slack figures.
 
+The Yosys mapping of ``make synth`` can use ASAP7 cells that the platform's
+configuration excludes, because only the resizer step applies the platform's
+list of cells to avoid (``set_dont_use``).
+
 Each unit is also timed alone with ``make timing-<unit>``. The unit is
 synthesized with Yosys onto the same slow-corner cells, every RAM stays a black
 box whose read data arrives 500 ps after the clock, and OpenSTA times the
@@ -724,10 +752,11 @@ in both. ``syn/pnr/check.py`` then fails the run on a missing report or
 figure, any unrouted net, any router violation and any negative setup or hold
 slack.
 
-A whole-engine layout is out of reach at 1.3 million cells, since 60,000
-cells already take 18 GB. The layout builds are therefore made at a reduced
-image width. ``MAX_WIDTH`` in ``cnk_pkg`` stays 1920 in every other build, and
-the layout flow sets it to 512 through the define ``CNK_LAYOUT_MAX_WIDTH``. We
+A whole-engine layout is out of reach at 1.14 million cells (``make
+synth``), since 60,000 cells already take 18 GB. The layout builds are
+therefore made at a reduced image width. ``MAX_WIDTH`` in ``cnk_pkg`` stays
+1920 in every other build, and the layout flow sets it to 512 through the
+define ``CNK_LAYOUT_MAX_WIDTH``. We
 chose 512 because every depth derived from the width is then a power of two
 and tiles exactly onto 256-word macros. The line cache of ``cnk_rect`` becomes
 40 ``fakeram7_256x32`` (four banks of 512 words by 156 bits), and the path
@@ -741,18 +770,25 @@ and again at the layout width, so a unit that does not build at 512 is caught
 there and not in the layout flow. Only ``cnk_mesh`` and ``cnk_rect`` are also
 simulated at 512 (``make test-layout``).
 
-The macros are placed by ``syn/pnr/macro_place.tcl`` in rows along the bottom
-and top edges of the core, 6 um apart so that the pins on each macro's left
-edge can escape, and the standard cells fill the band between the rows. A
-fakeram7_256x256 has about 530 signal pins on that edge, more than the
-vertical tracks of M3, M5 and M7 in a 6 um gap (about 385), and the global
-route of ``sgm_pbuf`` with that gap was still removing overflow after 17
-extra iterations and 55 minutes. Its macros are therefore 12 um apart
-(``sgm_pbuf_MACRO_GAP`` in ``syn/pnr/blocks.mk``), at 40% utilization so
-that eight macros still fit in a row. The
-flow's own macro placer ran for more than 15 minutes on the 40 line cache
-macros without a result and was stopped, while the rows take seconds and give
-a predictable floorplan.
+The macros are placed by ``syn/pnr/macro_place.tcl`` in one of two styles,
+chosen per block in ``syn/pnr/blocks.mk``. By default they stand in rows
+along the bottom and top edges of the core, 6 um apart so that the pins on
+each macro's left edge can escape, and the standard cells fill the band
+between the rows. A fakeram7_256x256 has 525 signal pins on that edge, more
+than the vertical tracks of M3, M5 and M7 in a 6 um gap (about 385), and the
+global route of ``sgm_pbuf`` in rows did not clear its overflow with gaps of
+6 or 12 um (Layout runs). ``sgm_pbuf`` therefore uses the ``columns`` style.
+Its macros stand in four columns in facing pairs, 4 um apart
+(``sgm_pbuf_MACRO_GAP``). The left column of a pair is mirrored, so the pin
+edges of both columns face the band of standard cells between them and every
+pin leaves on its own horizontal track. The core is 1.6 times as high as it
+is wide (``sgm_pbuf_ASPECT_RATIO``), at 40% utilization. This floorplan has
+not been run yet.
+
+We place the macros with a script because the flow's own macro placer, in an
+earlier ``make pnr BLOCK=rect`` run, worked for more than 15 minutes on the 40
+line cache macros without a result and was stopped. The script takes seconds
+and gives a predictable floorplan.
 
 Port delays follow where a block sits in the engine. A port between two units
 splits the cycle after the 50 ps uncertainty evenly, 1151.5 ps on each side,
@@ -788,16 +824,10 @@ because its tree there is 110 ps against the 200 ps that the fixed output
 figure assumed for the neighbour, and the output delays moved to the
 reference pin as well.
 
-The ``rect`` block is the first to pass ``make pnr``. Its detailed router
-needed six iterations (9,490 violations after the first, mostly end-of-line
-keep-out on M2, 1,102 after the second, 665 after the third, none after the
-sixth) and 2 h 27 min of the run's 3 h 12 min. It held about 18 GB from the
-middle of the first iteration and peaked at 19.4 GB, so a block of this size
-leaves little of a 24 GB machine to anything else.
-
 Units above about 60,000 cells are laid out in parts cut at a submodule
 boundary. One upper path of ``cnk_sgm`` with its path buffer and minimum tree
-came to 61,514 cells in the flow's synthesis at the layout width, so
+came to 61,514 cells in the flow's synthesis at the layout width, in a block
+that held that path whole and has since left ``syn/pnr/blocks.mk``, so
 ``cnk_sgm`` is cut one level lower, into the path buffer (``cnk_sgm_pbuf``,
 block ``sgm_pbuf``) and the recurrence (``cnk_sgm_path``, block
 ``sgm_path``). For the ports of these blocks that come from ``cnk_sgm``
@@ -851,8 +881,13 @@ output port of a block is charged both budgets. The floorplan timing, before
 any placement or repair, has such a path as the worst one in five blocks:
 from the image height into a read request or a credit (``cost_lane``,
 ``post_emit``, ``post_fill``), from the row limit into the pixel ready of
-``cost_linebuf``, and from the reset into ``o_opix_ready`` of ``wdma``. They
-have not been examined further.
+``cost_linebuf``, and from the reset into ``o_opix_ready`` of ``wdma``. In
+``cost_lane`` the path from ``i_height`` to ``o_right_read`` has -850 ps in
+``make pnr-floorplan BLOCK=cost_lane``. In the first four blocks the input is
+a descriptor field that holds still for a whole job, and the SDC has no
+exception for it yet. The ``wdma`` path starts at the reset, which is timed
+like any other input. In the engine the same paths are timed by ``make
+synth``. They have not been examined further.
 
 The ``mesh`` block is built at 512 like the other blocks. Its node RAM is
 then 32 x 156 bits, still above the 4,096 bits kept in flops, and tiles onto
@@ -877,9 +912,184 @@ changes would allow the cut. The window can be split into one module for the
 flops). The group selection and the leaf registers can move into a module
 that serves a slice of the leaves, instantiated for each half of the 64,
 because a leaf reads only its own census word and five columns. The whole of
-``cnk_dsi`` was not synthesized by the flow at the layout width, because
-about 420,000 cells would have needed more time and memory than the machine
-had beside a running layout. The results are in the README (Layout).
+``cnk_dsi`` has not been synthesized by the flow at the layout width. At
+1920 it has 419,253 cells (``make synth``), far above one layout run.
+
+Layout runs
+~~~~~~~~~~~
+
+The README (Layout) holds the table of routed blocks. Its figures are those
+that ``syn/pnr/check.py`` reads from the final reports, and the standard cells
+include the buffers that the flow adds. Every run uses 4 cores
+(``PNR_CORES``), and its wall time and peak memory are those of the whole flow
+as ``/usr/bin/time`` reports them.
+
+``rect`` was the first block to pass ``make pnr``, on an earlier RTL and SDC.
+The run placed 1,790 hold buffers. Its detailed router needed six iterations
+(9,490 violations after the first, mostly end-of-line keep-out on M2, 1,102
+after the second, 665 after the third, none after the sixth) and 2 h 27 min
+of the run's 3 h 12 min. It held about 18 GB from the middle of the first
+iteration and peaked at 19.4 GB, so a block of this size leaves little of a
+24 GB machine to anything else. The fast-corner hold margin is thin
+(+7.7 ps). Since that run the line cache address of ``cnk_rect`` was fixed
+for the layout width (it placed its half rows 60 words apart at every width,
+which at 512 wraps the bank address), and the block SDC now counts every
+port delay from a flop clock pin of the block. The routed ``rect`` therefore
+no longer matches the RTL and SDC and has to be run again.
+
+``mesh`` has had two runs. The first, with the output hold figure of the SDC
+of that time, routed cleanly but failed hold at the fast corner by 26.3 ps on
+an output. The second, with every port delay counted from a flop clock pin,
+routed with no violation and passes setup at both corners and hold at the
+slow one. It fails hold at the fast corner by 5.4 ps, from the input
+``i_beat[4]`` into the data pin of a node RAM macro, whose clock arrives
+16 ps later than that of the reference flop and whose liberty hold time is
+50 ps. The flow's hold repair works with no margin. The README row is the
+second run.
+
+``sgm_pbuf`` has no layout yet. Its first run stopped in clock tree
+synthesis, where the hold repair found 3,669 failing endpoints (-478 ps at
+the slow corner) under the fixed input hold figure of the SDC of that time
+and reached its buffer limit. The second run took the same placement through
+clock tree synthesis with the input delays counted from a flop clock pin (55
+hold buffers) and was stopped in global route after 55 minutes and 17 extra
+iterations to remove overflow, because the pins on each fakeram7_256x256 edge
+do not escape through a 6 um gap. A third run, with the macros in rows 12 um
+apart at 40% utilization, passed clock tree synthesis with 1,291 hold buffers
+and was stopped in global route after 8 extra iterations with the overflow
+not cleared. None of the three reached the detailed router, so we do not
+count them as attempts at the block's targets. The ``columns`` floorplan
+described above replaces the rows and has not been run.
+
+``csr``, ``safe`` and ``rdma`` are in the block table and have not been run.
+The blocks below have passed synthesis and floorplan only. The figures are
+the standard cells and macros of the flow's synthesis and the core area at
+the block's utilization, from ``make pnr-floorplan BLOCK=<name>``. The
+``sgm_pbuf`` row is of the floorplan with the macros in rows and a square
+core. A block with several copies in the engine is laid out once, with the
+parameters of lane A or of the left image.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - top module
+     - copies
+     - standard cells
+     - macros
+     - core, um2
+     - floorplan
+   * - ``sgm_pbuf``
+     - cnk_sgm_pbuf
+     - 3
+     - 28,000
+     - 18 fakeram7_256x256, 2 fakeram7_256x32
+     - 136,347 at 40%
+     - passed, global route not finished
+   * - ``sgm_path``
+     - cnk_sgm_path
+     - 4
+     - 27,759
+     - none
+     - 6,934 at 55%
+     - passed
+   * - ``wdma``
+     - cnk_wdma
+     - 1
+     - 60,880
+     - 3 fakeregfile_64x64
+     - 16,193 at 55%
+     - passed
+   * - ``cost_linebuf``
+     - cnk_cost_linebuf
+     - 2
+     - 18,166
+     - 30 fakeram7_64x28
+     - 11,863 at 40%
+     - passed
+   * - ``cost_lane``
+     - cnk_cost_lane
+     - 2
+     - 28,215
+     - none
+     - 7,124 at 55%
+     - passed
+   * - ``sel_argmin``
+     - cnk_sel_argmin
+     - 1
+     - 5,292
+     - none
+     - 1,092 at 55%
+     - passed
+   * - ``sel_second``
+     - cnk_sel_second
+     - 1
+     - 8,634
+     - none
+     - 1,788 at 55%
+     - passed
+   * - ``sel_refine``
+     - cnk_sel_refine
+     - 1
+     - 2,608
+     - none
+     - 694 at 55%
+     - passed
+   * - ``sel_rwin``
+     - cnk_sel_rwin
+     - 2
+     - 33,860
+     - none
+     - 8,289 at 55%
+     - passed
+   * - ``post_fill``
+     - cnk_post_fill
+     - 2
+     - 50,145
+     - none
+     - 12,410 at 55%
+     - passed
+   * - ``post_emit``
+     - cnk_post_emit
+     - 2
+     - 8,925
+     - none
+     - 2,137 at 55%
+     - passed
+   * - ``post_rows``
+     - cnk_post_rows
+     - 1
+     - 1,975
+     - 8 fakeram7_128x64
+     - 7,819 at 40%
+     - passed
+   * - ``dsi_pe``
+     - cnk_cost_pe
+     - 64
+     - 4,643
+     - none
+     - 1,053 at 55%
+     - passed
+   * - ``dsi_window``
+     - cnk_dsi_window
+     - 2
+     - 67,136
+     - none
+     - 20,819 at 55%
+     - passed, above one layout run
+
+The requirements name 40,000 cells as the size past which a block is laid
+out at reduced size or unit by unit. The cut above follows the size of one
+layout run instead, so ``rect`` (41,848 cells as routed), ``post_fill``,
+``wdma`` and ``dsi_window`` are above the requirements' figure. This is an
+open point of the layout, listed in the README (Known issues).
+
+The fakeram macros have one liberty view, so the layout times them with their
+typical figures at both corners. The platform's fast-corner library of simple
+cells is a later release than its slow-corner one, and OpenSTA warns that
+some arcs of the half adder, XOR and XNOR cells in the former have no match in
+the latter (STA-1111). Those arcs may go untimed at the fast corner, which
+has not been examined further.
 
 Budget of a 1920x32 job at 192 levels
 -------------------------------------
@@ -901,3 +1111,38 @@ Budget of a 1920x32 job at 192 levels
      - + 600
    * - total
      - 189,200, or 3.08 cycles per pixel
+
+Source tree
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - folder
+     - contents
+   * - rtl/
+     - one folder per unit with its file list, rtl/common for the shared
+       leaves, rtl/cnk_top.f for the whole design
+   * - dv/tb
+     - testbench root, unit benches, top-level testbench, AXI4 memory model,
+       APB host and its C glue
+   * - dv/model
+     - bit-exact reference model, floating-point SGM, scene generator and
+       their self-checks
+   * - dv/tests
+     - test lists, generators, the performance and accuracy reports, scene
+       parameters in dv/tests/cases
+   * - dv/mutants
+     - mutant table, draw script, runner, the reset miter proofs and the
+       elaboration check
+   * - dv/coverage
+     - coverage build configuration, cover point bindings, exclusions and the
+       coverage report
+   * - doc/
+     - specification, architecture, verification plan, design review
+   * - syn/
+     - elaboration check, unit timing flow, whole-engine synthesis with macro
+       tiling and its SDC, and in syn/pnr the layout flow (one ORFS config,
+       one SDC, the block table, the macro placement and the report check)
+   * - sw/
+     - register header and driver
