@@ -1,14 +1,14 @@
 Verification
 ============
 
-The engine is checked against one transaction-level reference model written
-in Python from the specification. The model takes a descriptor, the two source
+The engine is checked against one transaction-level reference model written in
+Python from the specification. The model takes a descriptor, the two source
 images and the two meshes and returns the map, the histogram, the three CRCs
 and the status word. Its intermediate arrays (rectified images, cost volume,
-path costs and sums) are the expected values of the unit benches. The model and
-the tests were written from doc/interface.rst and the top's ports, without
-reading the RTL bodies. Where the model and the RTL disagree, the specification
-decides which one is fixed.
+path costs and sums) are the expected values of the unit benches. The model
+and the tests were written from the Chinook-SGM interface specification and
+the top's ports, without reading the RTL bodies. Where the model and the RTL
+disagree, the specification decides which one is fixed.
 
 Everything runs in one Verilator build. The root module ``cnk_tb`` holds the
 top-level testbench and every unit bench, and a bench runs only when its
@@ -30,7 +30,8 @@ specification without the model's code, and the bad-pixel metric measure the
 accuracy on the scene set of ``make accuracy``, whose scenes come from
 ``dv/model/scenes.py`` with parameters in ``dv/tests/cases``, like the scenes
 of the feature tests below. Other test inputs are made at test time from fixed
-seeds by ``dv/model/cnk_inputs.py``.
+seeds by ``dv/model/cnk_inputs.py``. The model's self-check holds one expected
+failure, a slanted plane with a textureless quarter (Accuracy).
 
 Testbench components
 --------------------
@@ -58,6 +59,11 @@ Testbench components
    * - ``dv/run_tests.py``
      - runs the test lists in dv/tests, each line a name, a generator
        command and the plusargs, and prints ``tests: N passed, N failed``
+
+The top-level testbench is not a pure port-level bench. It observes five
+internal nets of cnk_top (start, descriptor, queue pop, status push and status
+entry), and the ECC tests flip bits through fixed instance paths of the RAM
+models, so a change of hierarchy needs the bench changed with it.
 
 Test lists
 ----------
@@ -164,7 +170,16 @@ RAM model in the binary takes from ``$urandom`` and a RAM added to any other
 bench would shift that stream. With ``+min_burst`` the first output stall of a
 job is held until both lanes have run out of credits or pixels, and ready then
 stays high until that many pixels have left on consecutive cycles or the output
-runs dry, so the long drain run is placed rather than left to chance.
+runs dry, so the long drain run is placed rather than left to chance. With the
+median on, the post benches accept between one and three ECC events per
+injected error, because every read counts and the number of reads of a row
+word depends on where the row meets the others.
+
+When the four post row banks merged into one array, the tests
+``err_ecc_post0_feat`` to ``err_ecc_post3_feat``, which flipped bits in one
+bank each and were then known failures because the features were not yet
+built, were replaced by ``err_ecc_post_feat`` and ``err_ecc_post_feat_late``,
+which flip the merged array.
 
 Every list runs on the one build at the full width. ``make test-layout``
 builds ``tb_rect`` alone at the layout width of 512 and runs
@@ -515,14 +530,14 @@ fakeram7_64x256, because a tiling of fakeram7_64x28 is smaller at every size,
 so the bench runs that model on its own against the same kind of array model.
 The two smaller fakeregfile shapes can only ever get one row of macros.
 
-Two faults were put by hand into copies of the tilings to see that the bench
-fails on them, and it did: a write mask of a single bit in
+Two faults were applied to copies of the tilings, outside the make targets, to
+see that the bench fails on them, and it did: a write mask of a single bit in
 ``cnk_ram_2p_tiles`` (failed at the 24 x 171 RAM) and a read row register held
 at row 0 in ``cnk_ram_tiles`` (failed at the 96 x 65 RAM). The bench does not
 reach the macro branch of ``cnk_ram_1p`` and ``cnk_ram_2p`` themselves (the
-4,096-bit threshold and their port connections), and it cannot show X,
-because Verilator has two states. How far the models match the real macros
-rests on the liberty files alone.
+4,096-bit threshold and their port connections), and it cannot show X, because
+Verilator has two states. How far the models match the real macros rests on
+the liberty files alone.
 
 Feature tests on scenes
 -----------------------
@@ -744,6 +759,80 @@ fit acting on 75 pixels or more, and every offset and every confidence level
 occurring, except in ``top_feat_conf_r192``, where confidence levels 4 and 5
 never occur and levels 3 and 6 occur once.
 
+Accuracy
+--------
+
+``make accuracy`` runs the bit-exact model with all five features on and the
+recommended settings of the specification over 36 synthetic scenes of 640x120
+pixels, and over one more scene outside the target set. Each scene is a set
+of textured planes with a known disparity, rendered into both source images
+so that rectification through each camera's mesh gives the intended pair,
+with Gaussian noise added to the source images. The set crosses three
+geometries (one fronto-parallel plane, one slanted plane, and four planes at
+different depths with occlusion edges), two noise levels (2 and 8 grey levels
+on a texture of about 16 grey levels standard deviation), identity and warped
+meshes for both cameras, and ranges of 64 levels from 8, 128 from 0 and 192
+from 0. The scene outside the target set has a textureless box in front of a
+textured plane. The generator is ``dv/model/scenes.py``, and its parameters
+are in ``dv/tests/cases``. The README (Accuracy) gives the results. The run
+with 37 scenes in two processes took 339 s on 8 cores shared with a layout
+run and other builds.
+
+A pixel is bad when its disparity is more than one pixel from the truth. We
+measure on non-occluded pixels only, that is pixels whose match is not hidden
+by a nearer plane, not left of the right image and inside both source images.
+A non-occluded pixel that the engine marks invalid (no match, uniqueness or
+left-right check) counts as bad. Rejecting a pixel then never improves the
+figure, so a map cannot pass by giving up on hard pixels. The share of valid
+pixels and the bad share among valid pixels are printed next to it. A scene
+that misses a limit is printed with MISS and stays in the set. The run fails
+only when a scene cannot be run or a figure cannot be computed.
+
+The floating-point SGM in ``dv/model/float_sgm.py`` is written from the
+specification and shares no code with the model. It keeps the algorithm
+(census and SAD, four paths with P1 and the P2 table, the lowest-disparity
+tie rule, uniqueness, left-right check, median) and drops the fixed-point
+arithmetic. Mesh positions and samples are real, the cost blend has no floor
+and no 255 ceiling, path costs are real and unbounded, and the sub-pixel
+offset is the real vertex of the parabola. Its agreement with the model
+therefore measures what the fixed-point choices cost, not how good the
+algorithm is. The float SGM has no line-cache window, so a mesh that moves
+the window would make it differ from the engine by more than rounding. No
+accuracy scene does this.
+
+``top_accuracy_ci`` in ``make test`` runs one scene of
+``dv/tests/cases/accuracy_ci.json`` (a background plane and a nearer
+full-height box, warped meshes, noise 2) through the RTL at 160x32 and 64
+levels, compares the map with the model bit for bit, then reads the map back
+from the testbench's memory model and checks both figures against the same
+limits. The engine's map is bit-exact with the model's and gives 2.49% bad
+pixels and 100.00% agreement. The box spans the full height because a
+horizontal depth edge in a 32-row image weighs far more than in a full frame.
+
+``planes_n8_warp_192`` misses the bad-pixel limit with 4.57% (limit 4%) at the
+recommended settings, 322 bad pixels too many. Three quarters of its bad
+pixels lie within 5 pixels of a depth edge, 45% in the row of a horizontal
+depth edge and the four rows below it, and 13% in the top three rows, where
+the downward paths have no history. Two thirds of them are pixels rejected
+by the uniqueness test or the left-right check. We searched the cost blend
+and the P2 table together over 32 settings of the model (census weights 1 to
+15, shifts 1 to 5, flat tables and tables falling with the intensity step
+from 24 to 96), and the best gave 4.57% with ``WC`` 3, ``WS`` 1, ``SHIFT`` 3
+and the recommended table. Tables that start lower or higher or fall more
+steeply were worse, and a flat table of 56 gave 4.60%. The table cannot
+single out the depth edges of these scenes, because the intensity step
+across them is hardly larger than inside a plane (P2 index 0 for 65% of the
+steps across a vertical depth edge against 75% overall). ``P1`` of 8 or 16
+or a left-right threshold of 2 gave 4.55% to 4.70%, and switching the
+uniqueness test off gave 4.28%. The other settings were run with the
+``--set`` option of ``dv/tests/accuracy.py``, the script behind ``make
+accuracy``, which itself keeps the recommended settings.
+
+The self-check of the model includes a slanted plane with a textureless
+quarter, on which the model gives 7.6% bad pixels. It is marked there as an
+expected failure, because the 4% figure of the requirements applies to
+textured scenes.
+
 Mutants
 -------
 
@@ -808,18 +897,21 @@ macro tiling code in ``rtl/common``. It was made with ``draw.py --top-up
 --seed 2609 --control 8 --data 8 --units <the eleven units> common --since
 <commit of the first draw> --exclude rtl/mesh/ --exclude
 rtl/wdma/cnk_wdma_hist.sv``. The mesh unit and the histogram writer were left
-out because they were being rewritten at the time, and a later draw covers
-them. The rows were committed before any of them was run.
+out because they were being rewritten at the time. No later draw has been
+made, so ``rtl/mesh`` and ``cnk_wdma_hist.sv`` have no mutant row, which is an
+open point listed in the README (Known issues). The rows were committed
+before any of them was run.
 
 Row 47 was not drawn. Neither draw reached the recurrence of cnk_sgm_path, so
-we added one fault there by hand, with an operator from the list
+we added one fault there outside the draws, with an operator from the list
 (``swap_plus_minus`` on the subtraction of the predecessor minimum), and a
 comment line in the table says so. ``sgm_g3_96x9`` kills it, because the sums
 no longer match the model.
 
-The test of a row is chosen by hand from the unit's bench after the draw.
-Rows only leave the table when their fault does not build or their line is
-gone, and later draws only add rows.
+The script does not pick the tests. Each row's test was chosen from the unit's
+bench after the draw and written into the table. Rows only leave the table
+when their fault does not build or their line is gone, and later draws only
+add rows.
 
 ``dv/mutants/run.py`` finds each row's line by its old text within 60 lines
 of the recorded number, so edits above it do not matter. It builds every bench
@@ -841,9 +933,11 @@ survivor gets a new or stronger test, or an equivalence proof, and at most two
 rows may carry a waiver with its reason. A survivor that has neither yet is
 marked ``survivor``. It is an open known issue, listed in the README, and it
 does not fail the run, in the same way as a test in
-``dv/tests/known_failures.txt``. The ``outcome`` column of the table is empty
-for a row that its test must kill, and ``waived``, ``equivalent`` or
-``survivor`` for the others, each with its reason in the ``reason`` column.
+``dv/tests/known_failures.txt``. When a proof runs past its time limit, sby is
+ended, but the Yosys process that it started can keep running. The ``outcome``
+column of the table is empty for a row that its test must kill, and
+``waived``, ``equivalent`` or ``survivor`` for the others, each with its
+reason in the ``reason`` column.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -861,6 +955,11 @@ state these equalities outside the first-cycle test on purpose, because the
 solver can then substitute one copy's registers for the other's. Inside it,
 the multipliers of the descriptor check had to be solved twice and the
 induction step of row 25 did not finish in 5 minutes.
+
+The requirements ask for survivors to be proved equivalent with eqy or mcy.
+``prove.py`` follows the method of mcy (a miter of the original and the
+mutated module, proved by sby) without running mcy itself, and rows 34 and 42
+are shown by netlist comparison, so neither tool is used.
 
 Where the mutated register differs between the copies after reset, the row
 names an invariant file in ``dv/mutants/equiv``. Its expressions relate the two
@@ -882,7 +981,7 @@ whole engine with Yosys and read_slang in the view of ``make synth``
 (``SYNTHESIS`` and ``CNK_RAM_MACROS`` defined, the fakeram black boxes, the
 hierarchy kept), once without and once with the fault, and compares the
 netlists module by module with source positions left out. The row is
-equivalent when all 982 modules are the same, so the engine that would be
+equivalent when all 1030 modules are the same, so the engine that would be
 taped out does not change. That says nothing about other sizes. A RAM that
 picked the 256x34 shape, for example, would get no macro at all under row 38.
 
@@ -896,34 +995,35 @@ picked the 256x34 shape, for example, would get no macro at all under row 38.
    * - 10
      - cnk_safe
      - full proof, 2-induction with bitwuzla
-     - PASS in 14 s
+     - PASS in 10 s
    * - 25
      - cnk_csr_desc_queue in ``cnk_desc_head_gate``
      - full proof, 2-induction with bitwuzla, invariant on ``ok_r`` of
        checked slots
-     - PASS in 13 s
+     - PASS in 7 s
    * - 27
      - cnk_rdma, all four streams mutated
      - full proof, 2-induction with bitwuzla, invariant on ``word_r`` of
        active streams
-     - PASS in 12 s
+     - PASS in 6 s
    * - 39
      - cnk_sel_refine
      - full proof, 2-induction with bitwuzla, invariants on ``numer_r`` and
        the divider stages whose pixel asks for a fit
-     - PASS in 2 s
+     - PASS in 1 s
    * - 45
      - cnk_sel_divider
      - full proof, 2-induction with bitwuzla, invariants on the decided
        quotient bits of each stage
-     - PASS in 3 s
+     - PASS in 1 s
    * - 34, 42
      - cnk_top, ``make synth`` view
      - same elaborated netlist
-     - same 982 modules, 23 to 48 s
+     - same 1030 modules, 20 s and 10 s
 
-The times are those of the last ``make mutants`` run. The first elaboration
-row also elaborates the engine without the fault, which the other two reuse.
+The times are those of the last ``make mutants`` run, as
+``dv/mutants/results.tsv`` records them. The first elaboration row also
+elaborates the engine without the fault, which the other one reuses.
 
 For rows 25 and 27 the miter of the mutated module alone fails in the first
 cycle after reset. The register drives an output directly (``o_head_ok`` and
@@ -938,8 +1038,9 @@ proved rows 25 and 27 only to depth 8 and 12 with bmc. With the invariants
 both close by 2-induction, and without them the induction step of each of
 rows 25, 27, 39 and 45 fails (sby reports UNKNOWN).
 
-The miters were also run by hand in bmc with a fault that an output can see,
-to show that they are not vacuous, and each gave a counterexample:
+The miters were also run in bmc, outside the make targets, with a fault that
+an output can see, to show that they are not vacuous, and each gave a
+counterexample:
 
 .. list-table::
    :header-rows: 1
@@ -1036,7 +1137,10 @@ signed type) and elaborated the reads of drain entries 128 to 191 as
 undefined. Verilator reads a part-select as unsigned, as the language defines
 it, so simulation was not affected, but synthesis was. cnk_sel_rwin now reads
 the drain window through an unsigned net, and row 43 is proved equivalent by
-2-induction in 64 s.
+2-induction (27 s in the last ``make mutants`` run). A search of the RTL for
+other part-selects used as an index found only unsigned vectors. The
+``make synth`` figures in Chinook-SGM architecture (Synthesis and layout)
+come from a run with that change.
 
 Rows 1 and 19 carry the two waivers. Row 1 changes a load enable rather than
 a reset value, and its waiver rests on the input contract of cnk_sgm, so no
@@ -1049,8 +1153,8 @@ Row 12 was killed only after the ``edge`` rectifier mesh and the
 ``rect_right_edge`` test were added for it. The rewrite of cnk_post_fill moved
 the lines of rows 21, 26 and 30 down by 37 lines. Rows 21 and 30 share their
 old text with the reset branch, which is nearer to the recorded numbers, so
-their line numbers were moved by hand to the start and row-end branches they
-were drawn from.
+their recorded line numbers were edited in the table to point at the start
+and row-end branches they were drawn from.
 
 The last ``make mutants`` run, in the clean-clone CI run pinned to two cores
 (one row at a time, next to a layout run), took 1209 s. It killed 37 rows and
@@ -1063,19 +1167,20 @@ the outcome table of that run, written by ``run.py``.
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on the harnesses in ``dv/formal`` and prints
-one line per proof with its mode, depth, result and time. Each harness
-instantiates the unit, drives its inputs freely under the unit's input
-contract (written as ``assume``) and holds the properties as immediate
-assertions, because Yosys takes only those or a clocked ``assert property``
-of one expression. All harnesses use the smtbmc engine with bitwuzla. A proof
-in ``prove`` mode is a full proof by k-induction, and its depth is the
-induction length. A proof in ``bmc`` mode is bounded: it only shows that no
-counterexample exists within that many cycles from reset. No proof is bounded
-today. The run fails when a proof fails, is undecided, does not finish inside
-its time limit in ``dv/formal/proofs.tsv`` or cannot run. Only a
-counterexample of a proof that ``proofs.tsv`` lists as a known failure, with
-its reason, leaves the run passing, and no proof is listed so today.
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``, three
+proofs at a time unless ``FORMAL_JOBS`` says otherwise, and prints one line
+per proof with its mode, depth, result and time. Each harness instantiates the
+unit, drives its inputs freely under the unit's input contract (written as
+``assume``) and holds the properties as immediate assertions, because Yosys
+takes only those or a clocked ``assert property`` of one expression. All
+harnesses use the smtbmc engine with bitwuzla. A proof in ``prove`` mode is a
+full proof by k-induction, and its depth is the induction length. A proof in
+``bmc`` mode is bounded: it only shows that no counterexample exists within
+that many cycles from reset. No proof is bounded today. The run fails when a
+proof fails, is undecided, does not finish inside its time limit in
+``dv/formal/proofs.tsv`` or cannot run. Only a counterexample of a proof that
+``proofs.tsv`` lists as a known failure, with its reason, leaves the run
+passing, and no proof is listed so today.
 
 Most harnesses follow the usual argument for queues. A counter of what
 entered minus what left is kept at the ports, and one entry, picked by a free
@@ -1212,7 +1317,9 @@ an error beat, the B handshake of an error response, and the cycles in which
 the sequencer sees a watchdog expiry or a matching abort. cnk_csr raises the
 abort in the APB access phase without a register, so the last of these is the
 access phase of the ABORT write. After the event the harness stays armed until
-the sequencer clears the datapath.
+the sequencer clears the datapath. The write DMA and stop harnesses turn the
+row assemblers (``cnk_wdma_row``) and the histogram (``cnk_wdma_hist``) into
+cut points, and the stop harness also the ECC counters and the signatures.
 
 The post harnesses bound the job. The bank harness takes widths of 16 to 24
 pixels in whole words and 1 to 12 rows, and the descriptor changes only
@@ -1346,10 +1453,12 @@ that the lane minimum is at or below the watched cost of every marked word.
 Concurrent forms
 ~~~~~~~~~~~~~~~~
 
-Every property is also written as concurrent SVA in a bind module under
-``dv/tb/sva``, compiled into the Verilator build, so every test that reaches
-the unit checks it. The simulation forms follow each entry in turn instead of
-a freely picked one. They are bound as follows.
+Every property but one is also written as concurrent SVA in a bind module
+under ``dv/tb/sva``, compiled into the Verilator build, so every test that
+reaches the unit checks it. The exception is the left-path link ``a_min_link``
+of task ``min``, which has no simulation form in rtl/ or ``dv/tb/sva``. The
+simulation forms follow each entry in turn instead of a freely picked one.
+They are bound as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1376,6 +1485,9 @@ a freely picked one. They are bound as follows.
    * - none, ``a_cost_bound`` is in cnk_sgm_path
      - every cnk_sgm_path
      - path-cost bound on every disparity of every valid group
+   * - none
+     - nothing
+     - the left-path link ``a_min_link`` has no simulation form
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1388,22 +1500,22 @@ port. None of the harnesses covers a reset of one unit alone in mid-traffic,
 because all units in a harness share one reset. The concurrent forms were run
 with every test list of ``dv/tests`` and none of them fired, but they have not
 been run against a planted fault. The proofs were run against a few faults
-applied by hand to a copy of the RTL (the idle flag of cnk_rdma, the status
-push of cnk_safe, a late stop, the presence test of the left-right check, the
-beat word of cnk_rdma, the release test and the written test of the row
-banks), and none of those proofs passed with its fault. The ``upper`` proof
-was run against mutant row 47 (the subtraction of the minimum turned into an
-addition) on a copy of the RTL. Its induction step failed on ``a_cost_bound``,
-and a bounded run of depth 12 from reset found the assertion false at step 8.
-The same mutant makes the induction step of ``loop`` fail on ``a_cost_bound``,
-and a bounded run of ``loop`` of depth 17 from reset, with the link assumed,
-finds the assertion false at step 14. A copy of cnk_sgm_min that takes the
-pixel minimum from the last group alone makes the induction step of ``min``
-fail on ``h_tree``, and a bounded run of depth 18 from reset with the helpers
-removed finds ``a_min_link`` false at step 13. The bound harnesses copy the
-glue of cnk_sgm instead of instantiating it, so a fault in that glue (a stage
-offset, the lane that selects the minimum, the path buffer addresses) is left
-to simulation.
+applied to a copy of the RTL outside the make targets (the idle flag of
+cnk_rdma, the status push of cnk_safe, a late stop, the presence test of the
+left-right check, the beat word of cnk_rdma, the release test and the written
+test of the row banks), and none of those proofs passed with its fault. The
+``upper`` proof was run against mutant row 47 (the subtraction of the minimum
+turned into an addition) on a copy of the RTL. Its induction step failed on
+``a_cost_bound``, and a bounded run of depth 12 from reset found the assertion
+false at step 8. The same mutant makes the induction step of ``loop`` fail on
+``a_cost_bound``, and a bounded run of ``loop`` of depth 17 from reset, with
+the link assumed, finds the assertion false at step 14. A copy of cnk_sgm_min
+that takes the pixel minimum from the last group alone makes the induction
+step of ``min`` fail on ``h_tree``, and a bounded run of depth 18 from reset
+with the helpers removed finds ``a_min_link`` false at step 13. The bound
+harnesses copy the glue of cnk_sgm instead of instantiating it, so a fault in
+that glue (a stage offset, the lane that selects the minimum, the path buffer
+addresses) is left to simulation.
 
 Coverage
 --------
@@ -1418,14 +1530,19 @@ and ``dv/coverage/report.py`` reads the merged file, prints the tables below
 and checks the targets. The configuration file ``dv/coverage/coverage.vlt``
 turns line coverage off for the testbench, so only files under rtl/ are
 counted. The report also adds up the per-test files itself and fails when its
-sums differ from the merged file.
+sums differ from the merged file. Verilator instruments statements and
+branches only, not continuous assignments or declarations, so the 1,480
+lines counted are a small part of the about 12,900 lines of the RTL files.
 
 CI runs the test list only once. ``.ci/run`` sets ``TEST_COVERAGE=1``, which
 makes ``make test`` build the coverage binary instead of the plain one and run
 the list on it with ``--coverage``. Pass and fail come from the same checks,
 seeds and known-failure list as before, and ``make coverage`` then reports on
 the data that run left. Without the variable, ``make test`` uses the plain
-binary in ``build/sim`` and ``make coverage`` runs the list itself.
+binary in ``build/sim`` and ``make coverage`` runs the list itself. The
+plain binary of ``make test``, ``make perf`` and ``make gls`` is therefore
+not built or run in CI. The two binaries differ by the coverage counters, the
+cover point modules of ``dv/coverage`` and the start-up code at ``-O0``.
 
 Because the report can be handed data of an older run, each run of the list
 writes ``stamp.json`` into ``build/cov/tests`` when it finishes. The stamp
@@ -1435,7 +1552,9 @@ run deletes the old stamp before its first test and writes no stamp for a
 partial list (``--only``). The report fails when the stamp is missing, when
 the binary or a list has changed, when the tests differ from those of the
 lists, when a data file differs from the one recorded, or when the run had an
-unexpected failure.
+unexpected failure. The stamp does not hash the test generators or the
+model, so a report made after a generator change, without a new run of the
+list, would take the old data.
 
 Verilator 5.052 writes one record per coverage point, ``C '<fields>' <count>``,
 where the fields are name and value pairs such as the file (``f``), the line
@@ -1629,12 +1748,13 @@ each row removes and fails on a row that removes nothing.
 Cover points
 ~~~~~~~~~~~~
 
-The test plan's cover points are cover properties. All but one are in
+The test plan's cover points are cover properties. All but two are in
 ``dv/coverage/cnk_cover.sv``, which binds small modules into cnk_top, cnk_post,
 cnk_sel_refine, cnk_post_lr, cnk_post_median, cnk_csr_desc_queue and cnk_safe
 for the coverage build only. The wait of both lanes at a row end cannot be
 seen from any port, so that one is written at the end of the assertion
-section of cnk_post. Counts are added over every instance, so a point bound
+section of cnk_post, and ``c_third_row_waits`` is written at the end of
+cnk_wdma. Counts are added over every instance, so a point bound
 into cnk_post counts the post bench and the top-level bench together. The row
 end wait must be hit by ``top_feat_lr_stall_row_end`` itself, and the report
 counts it in that test's own data. A lane counts as waiting at its row end
@@ -1642,7 +1762,8 @@ when its left-right check holds a pixel of the row's last R columns, whose
 winner only comes as the row ends, and that winner has not arrived. Holding
 the row's last pixel alone was never seen in any test, because cnk_sel
 drains a finished row's winners before that pixel reaches the check.
-``make coverage`` fails when any point has a count of zero.
+``make coverage`` fails when any point has a count of zero. No test or cover
+point counts idle slots at row starts.
 
 The job phase of an event is taken at the cycle in which the sequencer sees
 it. A job is in its read-only phase until its first AW is presented. It is in
@@ -1651,7 +1772,9 @@ outstanding or presented, and in its last write burst from the AW of the
 burst that ends at the end of the histogram until the cycle after that
 burst's response (a write error reaches the sequencer one cycle after its B
 handshake). A bad descriptor is refused as it is taken, before any phase, so
-it has one point.
+it has one point. Because the read and write phase needs a read burst
+outstanding or presented in the event's cycle, an event in a job that is
+between two source row reads counts as write only.
 
 .. list-table::
    :header-rows: 1
@@ -1753,6 +1876,8 @@ through DPI-C, which Icarus cannot run. It makes two checks:
   the status word, error address and the three CRCs, and then compares every
   map and histogram word with the model.
 
+No routed netlist has been simulated, only the netlists of ``make synth``.
+
 Before the netlist runs, the same bench and vectors run on the RTL in a
 Verilator build, so that a failure on the netlist cannot come from the bench
 or the generator. The job passes there in 484 cycles.
@@ -1775,12 +1900,15 @@ specification.
 Icarus 13 needs about 12 KB of build memory per cell, so the whole netlist
 takes about 13.6 GB to build and 5.3 GB to run. ``make gls`` passes on the
 24 GB build machine as long as no layout is in detailed route at the same
-time. Under the earlier default cap of 7,000,000 KB the whole-netlist build
+time. After about five minutes of loading, the whole netlist runs at about one
+cycle per second, which is why the job is the smallest that the specification
+allows. Under the earlier default cap of 7,000,000 KB the whole-netlist build
 stopped with ``std::bad_alloc``. We ran it with the layout of ``sgm_pbuf``
 still before its router, whose steps hold under 2.5 GB.
 
 Verilator 5.052 accepts the cell UDPs and ignores the specify blocks, but it
-cannot stand in for Icarus on these netlists, for two reasons found by hand:
+cannot stand in for Icarus on these netlists, for two reasons found in runs
+outside the make targets:
 
 * It simulates the flop model with a race. Three ``DFFHQx4`` in a chain,
   instantiated last to first, all take the new input on the first clock edge
@@ -1791,9 +1919,9 @@ cannot stand in for Icarus on these netlists, for two reasons found by hand:
   after a descriptor push Icarus raises ``o_head_valid`` two cycles later and
   Verilator never does, and in the RTL engine with this netlist in place of
   the RTL cnk_csr the job stays in the queue (``STATUS`` stays 0x12).
-* Verilating cnk_csr alone took 72 s and 0.89 GB before any C++ was compiled,
-  which scales to about 30 GB for the whole engine, so no Verilator build of
-  the whole netlist was attempted.
+* Verilating the cnk_csr netlist alone, outside the make targets, took 72 s
+  and 0.89 GB before any C++ was compiled, which scales to about 30 GB for the
+  whole engine, so no Verilator build of the whole netlist was attempted.
 
 ``make gls`` also resets every unit netlist from X on its own in Icarus, with
 the macro models. ``dv/gls/unit_bench.py`` writes a bench for each from the
@@ -1916,4 +2044,53 @@ Both benches can fail. On the RTL, a changed map byte or CRC in the expected
 values makes ``tb_gls`` fail, and in Icarus, against a ``cnk_top`` whose
 outputs are undriven, it reports all eight control ports as Z. The unit bench
 reports ``o_irq`` of cnk_csr as unknown when reset is never asserted. These
-three runs were made by hand.
+three runs were made outside the make targets.
+
+CI run
+------
+
+``.ci/run`` runs ``make lint test elab mutants coverage formal`` in a clean
+clone with an empty HOME. It installs ``make``, ``g++``, ``git``, ``ccache``
+and ``python3`` with apt when they are missing, and NumPy and pytest into a
+virtual environment in ``build/venv``, because Debian's system Python refuses
+pip installs into itself. The venv goes first on the path, so the test lists
+start their generators with it. Verilator, ``verilator_coverage``, slang,
+Yosys and sby are expected in the machine image, and the run stops when one
+of them is missing. bitwuzla, which every proof uses, is not checked before
+the run, so a machine without it fails at the first proof instead.
+Installing everything CI uses from the script is a rule of the project that
+these tools do not meet yet.
+
+The README (Measured results) gives the wall time on 8 and on 2 cores. The
+8-core figure, 1437 s (mutants 454 s, formal 96 s), is of commit 43fe5c2,
+after which only documents and the layout flow changed, with nothing else
+running on the machine. An earlier run on 8 cores, on the tree before the two
+left-path proofs and with ``make synth`` and two layouts on the machine, took
+1652 s. The 2-core run was pinned to two cores while a layout run and other
+builds used the other six cores, on a tree before 8b97e83 (the C flags of the
+simulation builds) and 43fe5c2 (the formal harnesses), and it has not been
+repeated since. Its steps took:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - wall time
+   * - ``make lint``
+     - about 40 s
+   * - ``make test-layout`` (the layout-width bench)
+     - 40 s
+   * - coverage binary build
+     - 526 s
+   * - the test list on the coverage binary
+     - 1658 s
+   * - ``make elab``
+     - 167 s
+   * - ``make mutants``
+     - 1209 s
+   * - coverage report
+     - 27 s
+   * - ``make formal``
+     - 109 s
+   * - total
+     - 3756 s (62.6 min)
