@@ -5,7 +5,8 @@ The plan was reviewed before any RTL was written by engineers who had no part
 in it, working concrete cases through it step by step. Every finding that held
 is listed here with the fix that went into the plan and the test or run that
 covers it. The status column says whether that test exists and passes in this
-repository today; the known-issues list in the README repeats every open row.
+repository today, and the known-issues list of the README repeats every open
+row.
 
 Findings on the plan
 --------------------
@@ -80,9 +81,8 @@ Findings on the plan
      - major
      - The plan states the four-cycle budget.
      - ``sgm_g1_full`` to ``sgm_g3_full`` (one pixel per lane every 6
-       cycles, bit-exact) and ``make timing-sgm`` (every register stage of
-       the left-path loop has at least 1.1 ns of slack before placement,
-       read from its netlist with OpenSTA); pass
+       cycles, bit-exact) and ``make timing-sgm`` (worst setup slack of the
+       unit +566 ps before placement, so no stage of the loop fails); pass
    * - 7
      - A zooming mesh frees cache rows late, so a read issued 650 cycles
        before the last write response returns in the next job on the same
@@ -124,15 +124,15 @@ Findings on the plan
      - major
      - The abort names the job's tag and the status says whether it was
        applied.
-     - ``csr_abort`` and ``err_abort_race`` (abort from two cycles before
-       to three after the last write response); pass
+     - ``csr_abort`` and ``err_abort_race`` (aborts at -2 to +3, +5 and +8
+       cycles from the last write response); pass
    * - 12
      - Six simulator builds compile the 64-wide datapath twice and a full
        frame is 7.4 million cycles.
      - major
      - One Verilator build for all benches, full frame derived from strips.
-     - One build in ``make test``; CI wall time of ``make lint test elab``
-       is in the README
+     - One build in ``make test``. The wall time of the whole CI command is
+       in the README (Measured results)
 
 Second review of the plan
 -------------------------
@@ -181,8 +181,24 @@ Second review of the plan
      - minor
      - A job counts as running until its status push, and an abort written
        up to that cycle applies and wins.
-     - ``err_abort_race`` (abort from two cycles before to eight after the
+     - ``err_abort_race`` (aborts at -2 to +3, +5 and +8 cycles from the
        last write response); passes
+
+Findings from test runs
+-----------------------
+
+This row comes from a test run, not from a review of the plan. A test found
+the fault in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test, status
    * - 17
      - A watchdog ends a three-group job while a lane B group is between the
        penalty and minimum stages of cnk_sgm. The clear empties the control
@@ -228,8 +244,8 @@ accesses meet on one RAM port.
        spans in flight and counts its pairs against its span queue, so the
        arbiter never waits on a walker. The rectifier rate is measured at
        1920 wide.
-     - ``rect_rate_1920`` (1.937 and 1.895 samples per cycle against the
-       specification's 1.8), ``top_perf_1920x32`` and
+     - ``rect_rate_1920`` (1.937 and 1.895 samples per cycle, and the test
+       fails below 1.8), ``top_perf_1920x32`` and
        ``top_perf_feat_1920x32``, ``err_ecc_mesh_l`` and ``err_ecc_mesh_r``;
        pass
    * - 19
@@ -346,5 +362,5 @@ first clock tree of the path buffer block and from the release checks.
      - Input and output delays are counted from the clock pin of one of the
        block's own flops, so the neighbour's launch and capture follow the
        block's tree at each corner.
-     - ``make pnr BLOCK=mesh`` and ``make pnr BLOCK=sgm_pbuf``; see the README
-       Layout table
+     - ``make pnr BLOCK=mesh`` and ``make pnr BLOCK=sgm_pbuf``; open, see the
+       README (Known issues)
