@@ -2081,10 +2081,8 @@ and ``python3`` with apt when they are missing, and NumPy and pytest into a
 virtual environment in ``build/venv``, because Debian's system Python refuses
 pip installs into itself. The venv goes first on the path, so the test lists
 start their generators with it. Verilator, ``verilator_coverage``, slang,
-Yosys and sby are expected in the machine image, and the run stops when one
-of them is missing. bitwuzla, which every proof uses, is not checked before
-the run, so a machine without it fails at the first proof instead.
-Installing everything CI uses from the script is a rule of the project that
+Yosys, sby and bitwuzla are expected in the machine image, and the run
+stops when one of them is missing. Installing everything CI uses from the script is a rule of the project that
 these tools do not meet yet.
 
 The README (Measured results) gives the wall time on 8 and on 2 cores. The

@@ -229,11 +229,12 @@ Verification, detailed in the section of Verification that each item names:
   path recurrence.
 - No assertion checks that group 0 of a pixel is followed by its other
   groups, and the waiver of row 1 rests on that rule.
-- A timed-out mutant proof can leave its Yosys process running (Mutants).
 - Coverage counts the 1,480 lines that Verilator instruments, of about 12,900
   lines of RTL (Coverage).
-- CI runs the list on the coverage binary only, and the coverage stamp does
-  not hash the generators or the model (Coverage).
+- CI runs the list on the coverage binary only, so the plain binary of
+  `make test`, `make perf` and `make gls` is not built there (Coverage).
+- The coverage stamp sees a change of cnk_pkg.sv, which two generators read,
+  only once the binary is rebuilt (Coverage).
 - The two cover points of ECC source 4 are excluded, because cnk_sel has no
   RAM behind that source.
 - The job phase of an error event comes from the AXI ports, so a job between
@@ -249,7 +250,7 @@ Verification, detailed in the section of Verification that each item names:
 - Yosys' slang front end read a signed index in cnk_sel_rwin wrongly, and the
   RTL now avoids the construct (Survivors).
 - `.ci/run` expects Verilator, slang, Yosys, sby and bitwuzla in the machine
-  image, and does not check for bitwuzla (CI run).
+  image and fails when one is missing, but does not install them (CI run).
 - The 2-core CI figure predates the last two code commits (CI run).
 - `planes_n8_warp_192` misses the 4% limit with 4.57%, mostly near depth
   edges, and no cost blend or P2 table that was tried reaches it (Accuracy).
