@@ -423,6 +423,21 @@ module cnk_sgm
       && ctrl_r[1].group + 1'b1 == i_dsi.group && ctrl_r[1].lane == i_dsi.lane
       && ctrl_r[1].row == i_dsi.row && ctrl_r[1].col == i_dsi.col);
 
+  // cnk_sgm_min writes the lane minimum only with a pixel's last group, so a
+  // pixel cut short would leave the next pixel's left path a stale minimum.
+  a_group_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      ctrl_r[1].valid && !ctrl_r[1].last |-> i_dsi.valid
+      && i_dsi.group == ctrl_r[1].group + 1'b1 && i_dsi.lane == ctrl_r[1].lane
+      && i_dsi.row == ctrl_r[1].row && i_dsi.col == ctrl_r[1].col)
+  else
+    $error(
+        "row %0d column %0d group %0d not followed by its next group",
+        ctrl_r[1].row,
+        ctrl_r[1].col,
+        ctrl_r[1].group
+    );
+
   a_lane_parity :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       i_dsi.valid |-> i_dsi.lane == i_dsi.row[0]);
