@@ -1008,9 +1008,12 @@ model after 13 minutes and 2.4 GB. A copy without the comparisons of whole RAMs
 was built in 54 s, and bitwuzla had not finished the first cycle after reset
 after 5 minutes. A k-induction of that miter would need ghost bits for the
 words written since the last clear and the cnk_dsi schedule as assumptions,
-far beyond the time-outs of the other proofs. ``a_group_sequence`` of cnk_sgm
-checks that a group other than 0 follows its predecessor, but no assertion
-checks that group 0 is followed by the rest of its pixel's groups.
+far beyond the time-outs of the other proofs. In simulation cnk_sgm checks the
+group order of that schedule in both directions. ``a_group_sequence`` checks
+that a group other than 0 comes in the cycle right after the previous group of
+its pixel, and ``a_group_follows`` checks that a group other than the pixel's
+last is followed in the next cycle by the next group of the same lane, row and
+column.
 
 Row 38 (cnk_ram_tiles) turns the test for the 256x34 macro shape into its
 negation. It was proved equivalent by comparing the elaborated netlists while
@@ -1040,10 +1043,17 @@ the drain window through an unsigned net, and row 43 is proved equivalent by
 
 Rows 1 and 19 carry the two waivers. Row 1 changes a load enable rather than
 a reset value, and its waiver rests on the input contract of cnk_sgm, so no
-proof was tried. For row 19 the same miter was tried on cnk_mesh. It fails in
-the cycle after reset on the helper assertions for ``node_top_r`` and
-``node_bottom_r`` of ``u_scan``, not on an output. The cause was not looked
-into, so row 19 keeps its waiver.
+proof was tried. The waiver needs only the backward half of that contract,
+because ``prev_last_r`` is used only by a valid group other than 0 and
+``best_r`` only in the cycle after a valid group. That half is checked by
+``a_group_sequence``. Row 1 still survives ``sgm_g3_96x9`` with
+``a_group_follows`` in place (``run.py --only 1``), as expected, because the
+fault leaves the cost stream unchanged.
+
+For row 19 the same miter was tried on cnk_mesh. It fails in the cycle after
+reset on the helper assertions for ``node_top_r`` and ``node_bottom_r`` of
+``u_scan``, not on an output. The cause was not looked into, so row 19 keeps
+its waiver.
 
 Row 12 was killed only after the ``edge`` rectifier mesh and the
 ``rect_right_edge`` test were added for it. The rewrite of cnk_post_fill moved
