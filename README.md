@@ -227,8 +227,8 @@ Verification, detailed in the section of Verification that each item names:
   shows its fault (Survivors).
 - Mutant row 47 was added outside the draws, because no drawn row touched the
   path recurrence.
-- No assertion checks that group 0 of a pixel is followed by its other
-  groups, and the waiver of row 1 rests on that rule.
+- Within one pixel, nothing checks that the P2 index stays the same from
+  group to group in cnk_sgm.
 - Coverage counts the 1,480 lines that Verilator instruments, of about 12,900
   lines of RTL (Coverage).
 - CI runs the list on the coverage binary only, so the plain binary of
