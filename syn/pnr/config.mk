@@ -53,6 +53,9 @@ export PNR_MACRO_GAP = $(or $($(PNR_BLOCK)_MACRO_GAP),6.0)
 export PNR_MACRO_STYLE = $(or $($(PNR_BLOCK)_MACRO_STYLE),rows)
 export PNR_MACRO_COLUMNS = $(or $($(PNR_BLOCK)_MACRO_COLUMNS),2)
 
+# Clock tree options of a block that names them, else the flow's own
+export CTS_ARGS = $($(PNR_BLOCK)_CTS_ARGS)
+
 # Hold repair aims this many ps above zero in blocks that name a margin,
 # because detailed route can still take a few ps off a fast-corner hold path
 export HOLD_SLACK_MARGIN = $(or $($(PNR_BLOCK)_HOLD_MARGIN),0)
