@@ -22,10 +22,12 @@ sgm_pbuf_MACRO_STYLE := columns
 sgm_pbuf_MACRO_COLUMNS := 4
 sgm_pbuf_MACRO_GAP := 4.0
 sgm_pbuf_ASPECT_RATIO := 1.6
-# With the flow's macro clustering defaults (groups of 4, 168 um) the H-tree
-# of the 20 macro clock pins did not leave its k-means step in 22 minutes on
-# this floorplan. Clusters of up to 10 within 400 um take 30 s
-sgm_pbuf_CTS_ARGS := -sink_clustering_enable -repair_clock_nets -macro_clustering_size 10 -macro_clustering_max_diameter 400
+# With the flow's sink clustering the H-tree of the 20 macro clock pins did not
+# leave its k-means step in 22 minutes on this floorplan, and with wider macro
+# clusters a register tree buffer landed on the seam of two macro columns and
+# could not be legalized. Without sink clustering and around the macros the
+# tree takes 25 s
+sgm_pbuf_CTS_ARGS := -repair_clock_nets -obstruction_aware
 
 # Recurrence of one aggregation path
 sgm_path_TOP := cnk_sgm_path
