@@ -837,7 +837,7 @@ Mutants
 -------
 
 ``make mutants`` checks that the tests can see a fault. The table
-``dv/mutants/mutants.tsv`` holds 47 one-line faults, and each row names the
+``dv/mutants/mutants.tsv`` holds 55 one-line faults, and each row names the
 test that must fail when its fault is present. These are deliberate test bugs,
 and they are only ever applied to a copy of the tree under the build folder.
 
@@ -870,8 +870,8 @@ apply to it:
    * - ``swap_ternary``
      - ``c ? a : b`` becomes ``c ? b : a``
 
-The table was drawn twice, and each draw records its seed and scope in a
-comment line above its rows:
+The table was drawn three times, and each draw records its seed and scope in
+a comment line above its rows:
 
 .. list-table::
    :header-rows: 1
@@ -889,6 +889,11 @@ comment line above its rows:
      - lines added or changed after the first draw, in the eleven units and
        ``rtl/common``, without ``rtl/mesh`` and ``rtl/wdma/cnk_wdma_hist.sv``
      - 8, 8
+   * - 48 to 55
+     - 1221
+     - lines of ``rtl/mesh`` and ``rtl/wdma/cnk_wdma_hist.sv`` added or changed
+       after the first draw
+     - 4, 4
 
 The second draw covers what was built after the first one: the rebuilt
 cnk_sel with its uniqueness, sub-pixel and right-winner modules, the post
@@ -897,13 +902,21 @@ macro tiling code in ``rtl/common``. It was made with ``draw.py --top-up
 --seed 2609 --control 8 --data 8 --units <the eleven units> common --since
 <commit of the first draw> --exclude rtl/mesh/ --exclude
 rtl/wdma/cnk_wdma_hist.sv``. The mesh unit and the histogram writer were left
-out because they were being rewritten at the time. No later draw has been
-made, so ``rtl/mesh`` and ``cnk_wdma_hist.sv`` have no mutant row, which is an
-open point listed in the README (Known issues). The rows were committed
-before any of them was run.
+out because they were being rewritten at the time.
 
-Row 47 was not drawn. Neither draw reached the recurrence of cnk_sgm_path, so
-we added one fault there outside the draws, with an operator from the list
+The third draw covers them with the rule of the second one, so it takes the
+lines of ``rtl/mesh`` and ``cnk_wdma_hist.sv`` that were added or changed after
+the first draw. Its pool held 60 control and 31 data lines, 46 of them in
+cnk_wdma_hist, 34 in cnk_mesh_nodes and 11 in cnk_mesh_walk. The other
+statement lines of the mesh have not changed since the first draw, whose pool
+held them. It was made with ``draw.py --top-up --seed 1221 --control 4 --data
+4 --units mesh wdma --since <commit of the first draw> --exclude
+rtl/wdma/cnk_wdma.sv --exclude rtl/wdma/cnk_wdma_pkg.sv --exclude
+rtl/wdma/cnk_wdma_row.sv``. The rows of each draw were committed before any
+of them was run.
+
+Row 47 was not drawn. No draw reached the recurrence of cnk_sgm_path, so we
+added one fault there outside the draws, with an operator from the list
 (``swap_plus_minus`` on the subtraction of the predecessor minimum), and a
 comment line in the table says so. ``sgm_g3_96x9`` kills it, because the sums
 no longer match the model.
@@ -1030,14 +1043,33 @@ picked the 256x34 shape, for example, would get no macro at all under row 38.
      - full proof, 2-induction with bitwuzla, invariants on the decided
        quotient bits of each stage
      - PASS in 1 s
+   * - 54
+     - cnk_wdma_hist
+     - full proof, 2-induction with bitwuzla, invariants on the picks and
+       forwarded words that a valid pixel uses
+     - PASS in 101 s
    * - 34, 42
      - cnk_top, ``make synth`` view
      - same elaborated netlist
      - same 1030 modules, 20 s and 10 s
 
 The times are those of the last ``make mutants`` run, as
-``dv/mutants/results.tsv`` records them. The first elaboration row also
-elaborates the engine without the fault, which the other one reuses.
+``dv/mutants/results.tsv`` records them, except the one of row 54, which comes
+from the run of rows 48 to 55 alone (Survivors). The first elaboration row
+also elaborates the engine without the fault, which the other one reuses.
+
+Row 54 sets the picks of the histogram's decode stage to all ones at reset and
+clear. The decode stage holds no pixel then, so the fault only changes the
+next ``write_data_r``, which is not written to the RAM, and that word moves
+down ``held_data_r`` without being picked. A pick is set only for a word that a
+valid pixel ahead in the pipeline wrote. The invariants in
+``row54_invariants.txt`` say that a valid decode stage has the same picks in
+both copies, that ``write_data_r`` agrees while ``write_valid_r`` is set and
+that each held word agrees while a valid pixel picks it. Three more, on the
+original copy alone, tie each pick to the valid bit of the stage it points
+at. Without these three the induction step fails on the invariant for
+``write_data_r`` (sby reports UNKNOWN), because it can then start from a pick
+that points at an empty stage.
 
 For rows 25 and 27 the miter of the mutated module alone fails in the first
 cycle after reset. The register drives an output directly (``o_head_ok`` and
@@ -1078,6 +1110,9 @@ counterexample:
    * - 34, 38, 42
      - ``MACRO_ADDR_W'(i_addr + 1'b1)`` as the tiling address
      - 42 modules differ
+   * - 54
+     - ``array_pick_r | 3'b001`` as the decode stage's picks
+     - step 4 on the invariant, step 6 on the bin RAM without the invariants
 
 In prove mode the faults of rows 25 and 27 end as UNKNOWN, not PASS. For row
 10, ``err_addr_r <= '1;`` in place of the fault address (cnk_safe line 225)
@@ -1180,13 +1215,65 @@ old text with the reset branch, which is nearer to the recorded numbers, so
 their recorded line numbers were edited in the table to point at the start
 and row-end branches they were drawn from.
 
-The last ``make mutants`` run, in the clean-clone CI run pinned to two cores
-(one row at a time, next to a layout run), took 1209 s. It killed 37 rows and
-proved 8 equivalent (rows 10, 25, 27, 39, 43 and 45 by miter, rows 34 and 42
-by elaboration). Rows 1 and 19 survived with their waivers. Row 31 is killed
-by ``err_abort_mid_row`` through ``a_clear_drops_write``, row 38 by
-``ram_tiles`` and row 47 by ``sgm_g3_96x9``. ``dv/mutants/results.tsv`` holds
-the outcome table of that run, written by ``run.py``.
+The rows of the third draw got their tests from the lists after the draw.
+The mesh rows start from ``rect_random`` and the histogram rows from
+``wdma_latency_range_s1``, the defaults of ``default_tests.txt``. Row 50,
+which drops the clear of a walker's count of pairs in flight, names
+``rect_clear``, rows 52 and 55, which set the ECC event counts of the node
+store, name ``rect_mesh_ecc_single`` and ``rect_mesh_ecc_double``, and row 54,
+a reset value, names ``wdma_reset_s1``. When a row survived, further tests
+from the lists were tried on it through a scratch copy of the table, and the
+table keeps the first test.
+
+Rows 48, 49 and 50 survived every test tried and are marked ``survivor``, so
+they are open known issues and do not fail the run. The reason column of each
+row gives the argument in full.
+
+* Row 48 (cnk_mesh_nodes) gives the node store's grant to the walker that was
+  served last when both ask. A walker stops asking once its four span places
+  are claimed, so the other one is served a few pairs later. We expect only
+  the cycle of a position to move, and ``rect_rate_1920`` (at least 1.8
+  samples per cycle) and ``top_perf_1920x32`` (at most 3.2 cycles per pixel)
+  still pass. The fault changes ``o_req_ready``, so no proof was tried. It
+  survived nine rect tests and ``top_perf_1920x32``.
+* Row 49 (cnk_wdma_hist) drops the take stage from ``o_busy``. cnk_wdma uses
+  that output only in its test that the map is flushed, which also waits for
+  the last row's burst. That burst is in the handover register in the cycle in
+  which the job's last pixel is in the take stage, because the descriptor
+  check allows only widths that are a multiple of 16. The argument rests on
+  the input contract of cnk_wdma and was not proved. It survived nine wdma
+  tests, ``err_ecc_hist`` and ``err_wr_hist``.
+* Row 50 (cnk_mesh_walk) keeps the walker's count of pairs in flight across a
+  clear. A clear that meets a fetch leaves the count too high, so the walker
+  keeps fewer span places in later jobs, and a count of four or more left this
+  way would stop it until the next reset. A probe copy of the tree (not part
+  of the tests) printed the count of every walker at every clear. It was zero
+  at every clear of ``rect_clear`` and ``rect_clear_early``. Of the 76 counts
+  that ``err_abort_mid_row`` printed, two were one, and that test still
+  passed.
+  The row survived five rect tests with clears, resets or ECC errors and six
+  top-level abort, watchdog and stop tests. Killing it would take a test that
+  clears many times while fetches are in flight and checks the rate after.
+
+Rows 48 to 55 were run alone with ``run.py --only 48,49,50,51,52,53,54,55
+--jobs 1 --build-jobs 2``, pinned to four cores of a loaded eight-core
+machine. Rows 51, 52, 53 and 55 were killed, row 54 was proved equivalent in
+101 s, and rows 48, 49 and 50 survived as known issues. The run took 359 s.
+Of that, 106 s built the rect and wdma benches and 3 s ran ``rect_random``
+unmutated, which a whole ``make mutants`` run does anyway. The rows add about
+250 s (seven mutant builds and tests of 17 to 23 s each, the proof, and four
+new unmutated test runs of 2 to 3 s). That figure was not measured on a
+two-core machine. The whole table has not been run since these rows were
+added.
+
+The last ``make mutants`` run of the whole table, then rows 1 to 47, in the
+clean-clone CI run pinned to two cores (one row at a time, next to a layout
+run), took 1209 s. It killed 37 rows and proved 8 equivalent (rows 10, 25,
+27, 39, 43 and 45 by miter, rows 34 and 42 by elaboration). Rows 1 and 19
+survived with their waivers. Row 31 is killed by ``err_abort_mid_row``
+through ``a_clear_drops_write``, row 38 by ``ram_tiles`` and row 47 by
+``sgm_g3_96x9``. ``dv/mutants/results.tsv`` holds the outcome table of that
+run, written by ``run.py``, and so has no line for rows 48 to 55.
 
 Formal proofs
 -------------
