@@ -12,6 +12,7 @@ dv/tb/tb_sel.sv
 dv/tb/tb_post.sv
 dv/tb/tb_safe.sv
 dv/tb/tb_ram_tiles.sv
+dv/tb/cnk_axi_burst_monitor.sv
 dv/tb/tb_top.sv
 dv/tb/sva/cnk_fifo_sva.sv
 dv/tb/sva/cnk_skid_sva.sv

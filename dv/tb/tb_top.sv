@@ -428,6 +428,25 @@ module tb_top;
       .o_bresp  (bresp)
   );
 
+  // Burst rules and outstanding peaks, seen from the engine's side of the holds
+  cnk_axi_burst_monitor u_burst_monitor (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_cycle  (cycle),
+      .i_arvalid(arvalid),
+      .i_arready(arready),
+      .i_rvalid (rvalid),
+      .i_rready (rready),
+      .i_rlast  (rlast),
+      .i_awvalid(awvalid),
+      .i_awready(awready),
+      .i_wvalid (wvalid),
+      .i_wready (wready),
+      .i_wlast  (wlast),
+      .i_bvalid (bvalid),
+      .i_bready (bready)
+  );
+
   cnk_apb_host u_apb (
       .i_clk    (clk),
       .i_rst_n  (host_rst_n),
@@ -2326,6 +2345,7 @@ module tb_top;
     int mem_seed;
     int sequence_errors;
     string dump_path;
+    string burst_problem;
     int write_stall_min;
     int write_stall_max;
     int write_open_min;
@@ -2427,6 +2447,9 @@ module tb_top;
         "AXI: %0d read bursts, %0d write bursts, memory model peak outstanding reads %0d, writes %0d",
         read_bursts_total, write_bursts_total, u_mem.max_reads_outstanding,
         u_mem.max_writes_outstanding);
+
+    burst_problem = u_burst_monitor.report();
+    if (burst_problem != "") fail(burst_problem);
 
     if (error_count == 0) $display("TEST PASSED top %s", vectors);
     else $display("TEST FAILED top %s: %s (%0d errors)", vectors, first_error, error_count);
