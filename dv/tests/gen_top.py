@@ -822,6 +822,11 @@ def case_jobs(case, height_arg):
         # The first job is taller than the line cache, so source rows are
         # still being read when its map writes start
         return [Job(36, 64, 8, groups=1)], [Job(35, 128, 96, groups=1)]
+    if case == "outstanding":
+        # A map row of 16 pixels is one two-beat burst, so a write burst leaves
+        # every few dozen cycles and eight fit inside the write latency. Wide rows
+        # take 384 cycles per 16-beat burst, too slow for eight in 850 cycles.
+        return [Job(80, 16, height_arg, groups=1)], []
     if case == "perf":
         return [Job(37, 1920, height_arg, groups=3, dmin=0, lmesh="shift:0.25", rmesh="shift:-0.25")], []
     raise SystemExit(f"unknown case {case}")
