@@ -46,6 +46,10 @@ Testbench components
        backpressure on every channel from a fixed seed, SLVERR and DECERR by
        address range, W beats before their AW, and protocol checks (stable
        valid and payload, burst length, 4 KB and 256-byte crossings, WLAST)
+   * - ``cnk_axi_burst_monitor``
+     - beside the memory model of tb_top, on the engine's side of the
+       channel holds: W bursts without a gap, and the peak numbers of
+       outstanding read and write bursts (AXI burst rules)
    * - ``cnk_apb_host``
      - APB4 master that runs the C test sequences through DPI-C; the C side
        runs in its own thread and hands each register access to the
@@ -131,8 +135,9 @@ Test lists
        feature alone and all five at 64, 128 and 192 levels, ties with
        uniqueness and the left-right check, minimum disparity plus range of
        256, outside meshes and queues of mixed feature sets; the left-right
-       wait against long AWREADY and WREADY stalls; every feature alone and
-       all five on rendered scenes, each with floors on what the feature
+       wait against long AWREADY and WREADY stalls; eight read and eight
+       write bursts outstanding; every feature alone and all five on
+       rendered scenes, each with floors on what the feature
        does (Feature tests on scenes)
    * - err.tests
      - tb_top
@@ -201,7 +206,8 @@ check them. A test is listed only where it compares the behaviour with the
 reference model or with a value that the specification gives, so that it
 fails when the behaviour is wrong. Every top-level test has the port monitor
 of tb_top, which checks the bus rules, the job and status counts and the
-stop after an event on every job it sees. These tests are called "every top
+stop after an event on every job it sees, and the burst monitor (AXI burst
+rules). These tests are called "every top
 test" below. The unit benches of csr.tests and safe.tests run cnk_csr and
 cnk_safe against a stand-in datapath, with expected values from the
 specification. The table was made by reading the test lists, the generators
@@ -243,12 +249,13 @@ and the benches. The ``spec_`` tests were added for the rows that had no test.
      - every top test
      -
    * - at least eight read and eight write bursts outstanding
-     - rdma and wdma tests with a minimum outstanding count
-     - unit level only. No top-level test asserts the count
+     - top_outstanding, top_outstanding_lat_random, rdma and wdma tests
+       with a minimum outstanding count
+     - every top test prints its peaks (AXI burst rules)
    * - AWVALID and WVALID only for a burst whose data is complete
-     - none
-     - gap. The testbench accepts W beats before their AW but does not check
-       that a burst, once started, is presented without a gap
+     - every top test
+     - only the gap-free W burst is checked. The specification gives no
+       bound from an AW to its first W beat (AXI burst rules)
    * - outputs in reset, first access after reset
      - every top test (power-up), top_reset_mid, top_reset_idle, csr_reset
      -
@@ -416,6 +423,98 @@ can be taken in the next cycle, which no APB access can meet, so for a push
 into a full queue the four entries wait behind a running job and ``D_PUSH`` is
 written every other cycle until one is taken. Six jobs give six trials. Each
 rule fails when no trial meets its event.
+
+AXI burst rules
+~~~~~~~~~~~~~~~
+
+The specification says that ``awvalid`` and ``wvalid`` are raised only for a
+burst whose data is complete in the engine. That is a statement about the
+engine's state, and the ports show only part of it. Once a beat of a burst
+has been taken, the rest of the burst is in the engine and nothing can hold
+the next beat back. ``cnk_axi_burst_monitor`` therefore fails a top-level test
+when ``WVALID`` is low in any cycle from the handshake of a burst's first beat
+to the handshake of its ``WLAST`` beat, whatever ``WREADY`` does. Until that
+first handshake the beat is held up by the rule that a raised valid stays
+high, which tb_top checks. The monitor watches the engine's side of the
+channel holds of tb_top, so a held AW still counts as presented.
+
+The wording gives no bound on the time from an AW to the first beat of its
+data, so that time is measured and printed but not checked. We tried the
+stricter rule that ``WVALID`` is high in every cycle after the AW of a burst
+is presented, and the engine breaks it in every burst of
+``top_outstanding``, where it raises the first beat one cycle after its AW.
+Over top.tests, err.tests, phase.tests and spec.tests the longest wait
+printed was 3 cycles. If a bound is wanted, the specification has to state
+it. The monitor also counts the bursts whose first beat was taken before their
+AW was presented. The engine did not do that in any test run,
+so only the wdma bench, which feeds the memory model W beats ahead of their
+AW on purpose, covers that path of the model.
+
+A read burst is outstanding from its AR handshake to the handshake of its last
+R beat, and a write burst from its AW handshake to its B handshake. The monitor
+prints both peaks at the end of every top-level test, and with
+``+min_outstanding_reads=N`` or ``+min_outstanding_writes=N`` the test fails
+when a peak stays below N. Two tests set both to the specification's eight:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - job
+     - memory
+   * - ``top_outstanding``
+     - 16x128, 64 levels
+     - 850 cycles on reads and writes, 85% ready
+   * - ``top_outstanding_lat_random``
+     - 16x96, 64 levels
+     - 400 to 850 cycles on reads and writes, 70% ready
+
+The map is 16 pixels wide because writes come too slowly from a wide map. The
+engine takes three cycles per pixel, so a 1920-pixel row gives one 16-beat
+burst about every 384 cycles, and no more than three fit into the 850 cycles
+of latency that the memory model allows. A 16-pixel row is one burst of two
+beats, written about every 130 cycles, and the four histogram bursts follow
+the last map burst closely. Reads need no special shape, because the line
+caches ask for up to 64 rows of each image as a job starts.
+
+The job of ``top_outstanding`` was also run at other write latencies, with
+850 cycles of read latency and every ready at 100%, outside the make targets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - write latency (cycles)
+     - peak outstanding writes
+   * - 0
+     - 2
+   * - 20
+     - 3
+   * - 100
+     - 6
+   * - 200, 300, 500 or 850
+     - 8
+
+The read peak was 16 at every read latency from 20 cycles up, and 1 at
+latency 0. Neither peak goes past 16 reads or 8 writes however long the
+latency, so these look like the engine's own limits. We ran the 123 tests of
+top.tests, err.tests, phase.tests and spec.tests with ``dv/run_tests.py``, as
+``make test`` runs them, and 120 reached 16 reads (not ``top_bad_desc``, which
+has no traffic, ``top_height1`` with 6 and ``top_height2`` with 9). Their
+write peaks ranged from 2 to 8. The 13 tests that reached 8 all draw write
+latencies up to at least 200 cycles.
+
+Both checks were made to fail on purpose, outside the make targets, with
+deliberate test bugs. A copy of tb_top under the build folder dropped
+``WVALID`` towards the memory and ``WREADY`` towards the engine for one cycle
+in every 61, except on a beat that was already waiting, so that the memory
+model's own checks stayed quiet. ``top_outstanding`` then failed with ``AXI
+burst rule: WVALID low inside a W burst after 1 of its beats were taken``, and
+``top_lat_random`` with the same message after 7 beats. The product build run
+on the vectors of ``top_outstanding`` with ``+min_outstanding_writes=9``
+failed with ``peak of 8 outstanding write bursts, the test needs 9``, with
+``+min_outstanding_reads=17`` in the same way for 16 reads, and with a read
+latency of 0 and a write latency of 100 cycles with ``peak of 5 outstanding
+read bursts, the test needs 8``.
 
 Macro models and the tiling bench
 ---------------------------------
