@@ -207,10 +207,14 @@ Design, detailed in Chinook-SGM architecture:
 
 Verification, detailed in the section of Verification that each item names:
 
-- The rule that AWVALID and WVALID wait for a complete burst has no test
-  (Specification coverage).
-- Eight outstanding bursts, the abort while idle and the abort meeting a take
-  of its tag are checked at unit level only, and FATAL alone is never enabled.
+- Of the rule that AWVALID and WVALID wait for a complete burst, only the
+  gap-free W burst shows at the ports and is checked. The specification gives
+  no bound from an AW to its first W beat, which the engine presents 1 to 3
+  cycles later (AXI burst rules).
+- The engine keeps at most 8 write bursts outstanding, exactly the
+  specification's minimum (AXI burst rules).
+- The abort while idle and the abort meeting a take of its tag are checked
+  at unit level only, and FATAL alone is never enabled.
 - No harness covers a reset of one unit alone, and the concurrent forms were
   never run against a planted fault (What the proofs leave out).
 - The left-path link `a_min_link` has no concurrent form (Concurrent forms).
