@@ -133,13 +133,15 @@ Test lists
      - error responses, watchdog, abort, drain time-out, ECC injection and
        random event campaigns with and without random feature sets, each
        followed by a bit-exact job; watchdog limits one cycle apart, so that
-       the clear meets groups of both lanes in different stages of cnk_sgm
+       the clear meets groups of both lanes in different stages of cnk_sgm;
+       refused descriptors queued behind a running job; bus errors and
+       aborts at 850 cycles of latency
    * - phase.tests
      - tb_top
      - SLVERR, DECERR, watchdog expiry and abort while reads and writes of a
        job taller than the line cache overlap, and errors and a watchdog
        expiry in the frame's last write burst, each followed by a bit-exact
-       job
+       job; the same bus errors with the next job queued behind each
    * - perf.tests
      - tb_top
      - 1920x32 and 1920x64 strips at 192 levels with 200 cycles of latency
@@ -361,6 +363,10 @@ and the benches. The ``spec_`` tests were added for the rows that had no test.
        status within 4,000 cycles at 850 cycles of latency
      - every test of err.tests and phase.tests, cnk_stop_formal
      -
+   * - the next queued job starts within 4,000 cycles of an event
+     - every test of err.tests and phase.tests
+     - the requirements' figure, measured only where a job is queued
+       behind the event (Restart after an event)
    * - drain time-out, halt and NOT_STARTED whatever STOP says
      - err_drain_timeout, csr_drain_timeout
      -
@@ -401,6 +407,80 @@ can be taken in the next cycle, which no APB access can meet, so for a push
 into a full queue the four entries wait behind a running job and ``D_PUSH`` is
 written every other cycle until one is taken. Six jobs give six trials. Each
 rule fails when no trial meets its event.
+
+Restart after an event
+~~~~~~~~~~~~~~~~~~~~~~
+
+The requirements ask that after an event the engine starts the next queued
+job within 4,000 cycles. With ``+err_checks`` tb_top measures this for every
+event that has a job queued behind it, and fails the test when the start comes
+later than ``EVENT_TO_NEXT_START_LIMIT`` (4,000). The count starts at the
+event cycle that the status check uses. For a descriptor that fails the check
+it starts in the cycle in which that descriptor is taken. It ends at the next
+start seen on the start net of cnk_top, which comes one cycle after the queue
+pop. A refused descriptor never starts, so when the next descriptor is refused
+we count to its pop instead.
+
+We measure an event only when the specification lets the engine take the next
+descriptor at once. The testbench follows the descriptor queue, the status
+queue and ``CTRL.STOP`` from the APB writes at the port. At the status push of
+the event it needs a descriptor in the queue, STOP clear, room in the status
+queue and an engine that is not halted. Any other event is logged as not
+measured, with the reason, and is not counted. If STOP is set while a measured
+event still waits, the event is dropped the same way. A test also fails as
+soon as the bound passes with no start, and when a measured event is still
+waiting at its end.
+
+Each measured event prints a line such as ``NEXT_START tag=16 cause=1 next=17
+started event_to_take=120 event_to_start=121``, and each test ends with one
+line ``NEXT_START SUMMARY measured=2 max=121 limit=4000`` followed by the
+counts of events that were not measured. The older tests queue a job behind
+most of their events, but none behind a refused descriptor or a phase bus
+error, and run bus errors at the specification's 850 cycles of latency only
+in the campaigns. We added ``err_bad_desc_queue``, which queues two refused
+descriptors and a clean job behind a running job, ``err_phase_bus_queued``,
+which pushes each job of ``err_phase_bus`` before the status of the one ahead
+of it is awaited, and ``err_rd_left_lat850``, ``err_wr_map_lat850`` and
+``err_abort_lat850``, which run the existing bus error and abort cases at 850
+cycles.
+
+A run of the 47 ``err_`` tests of err.tests and phase.tests measured 91 events
+in 28 tests. The other 19 tests either have no event (the ECC tests) or none
+with a job queued behind it. Of their 22 events that were not measured, 20
+had no descriptor queued, one left the engine halted (``err_drain_timeout``)
+and one had STOP set (``err_stop_reset``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - events measured
+     - longest, event to next start (cycles)
+     - test
+   * - SLVERR
+     - 18
+     - 866
+     - err_rd_left_lat850
+   * - DECERR
+     - 21
+     - 862
+     - err_rd_left_lat850
+   * - watchdog expiry
+     - 21
+     - 274
+     - err_phase_watchdog
+   * - refused descriptor
+     - 2
+     - 2
+     - err_bad_desc_queue
+   * - software abort
+     - 29
+     - 874
+     - err_abort_lat850
+
+These figures come from the ``err_`` tests of ``make test``. In every measured
+event that had a drain, the queue pop came 2 cycles after the status push and
+the start 3 cycles after it.
 
 Macro models and the tiling bench
 ---------------------------------

@@ -49,9 +49,12 @@ module tb_top;
   localparam int unsigned MEET_SETTLE = 64;
   localparam int unsigned QUEUE_DEPTH = 4;
 
-  // Event checks: the longest time from an event to its status, the spec's
-  // drain limit, and the spec's bound from an event to the last new AR or AW
+  // Event checks: the longest time from an event to its status, the
+  // requirements' bound from an event to the start of the next queued job,
+  // the spec's drain limit, and the spec's bound from an event to the last
+  // new AR or AW
   localparam longint EVENT_TO_STATUS_LIMIT = 4000;
+  localparam longint EVENT_TO_NEXT_START_LIMIT = 4000;
   localparam longint DRAIN_TIMEOUT_CYCLES = 16384;
   localparam longint ISSUE_STOP_LIMIT = 3;
   localparam int unsigned JOB_WAIT_LIMIT = 400000;
@@ -312,6 +315,26 @@ module tb_top;
   longint last_access_cycle;
   int meet_push_hits;
 
+  // Queues and STOP as software sees them, and the event waiting for the
+  // next job to be taken
+  int staged_tag;
+  int queued_tags[$];
+  int statuses_queued;
+  bit stop_set;
+  bit restart_armed;
+  bit restart_late;
+  int restart_tag;
+  int restart_cause;
+  longint restart_event;
+  longint restart_taken;
+  int restart_next_tag;
+  int restarts_measured;
+  longint restart_max;
+  int restarts_empty;
+  int restarts_stopped;
+  int restarts_full;
+  int restarts_halted;
+
   // Port monitor counters
   int reads_open[READ_IDS];
   int read_bursts_total;
@@ -518,8 +541,20 @@ module tb_top;
 
   // Descriptor writes, for the cycle count from the first one
   function automatic void monitor_descriptor_writes();
-    if (!rst_n) staging_open = 1'b0;
-    else if (apb_psel && apb_penable && apb_pready && apb_pwrite) begin
+    if (!rst_n) begin
+      staging_open = 1'b0;
+      staged_tag   = 0;
+      queued_tags.delete();
+      statuses_queued = 0;
+      stop_set = 1'b0;
+      restart_armed = 1'b0;
+    end else if (apb_psel && apb_penable && apb_pready && apb_pwrite) begin
+      // Byte 0 holds both STOP and the tag, and address bits 1:0 are ignored
+      if (apb_paddr[APB_ADDR_W-1:2] == REG_CTRL[APB_ADDR_W-1:2] && apb_pstrb[0])
+        stop_set = apb_pwdata[0];
+      if (apb_paddr[APB_ADDR_W-1:2] == REG_D_TAG[APB_ADDR_W-1:2] && apb_pstrb[0])
+        staged_tag = int'(apb_pwdata[7:0]);
+      if (apb_paddr == REG_S_POP && !apb_pslverr) statuses_queued--;
       if (apb_paddr == REG_ABORT) begin
         last_abort_cycle = cycle;
         last_abort_tag   = int'(apb_pwdata[7:0]);
@@ -533,6 +568,7 @@ module tb_top;
       end
       if (apb_paddr == REG_D_PUSH) begin
         if (!apb_pslverr) begin
+          queued_tags.push_back(staged_tag);
           desc_writes.push_back(staging_open ? staging_first : cycle);
           staging_open = 1'b0;
         end
@@ -545,11 +581,21 @@ module tb_top;
 
   // Job start and status push, seen on the top-level nets
   function automatic void monitor_jobs();
-    if (rst_n && u_dut.head_pop) pop_cycles.push_back(cycle);
+    longint taken_cycle;
+    if (rst_n && u_dut.head_pop) begin
+      int taken_tag;
+      pop_cycles.push_back(cycle);
+      taken_tag = (queued_tags.size() > 0) ? queued_tags.pop_front() : -1;
+      if (restart_armed && restart_taken < 0) begin
+        restart_taken = cycle;
+        restart_next_tag = taken_tag;
+      end
+    end
 
     if (rst_n && u_dut.start) begin
       job_record job;
       int tag;
+      if (restart_armed) measure_restart(cycle, "started");
       tag = int'(u_dut.desc.tag);
       job = job_for_tag(tag);
       job.starts++;
@@ -588,6 +634,10 @@ module tb_top;
       job.push_cycle = cycle;
       if (job.race)
         job.expected_cause = (job.abort_cycle >= 0) ? int'(CAUSE_ABORT) : int'(CAUSE_OK);
+      statuses_queued++;
+      taken_cycle = -1;
+      if (restart_armed && restart_taken >= 0 && job.starts == 0)
+        measure_restart(restart_taken, "refused");
       if (err_checks) check_event_status(job);
       finish_flips(job);
       // S_CYCLES may count the pop cycle or not, so one cycle either way is accepted
@@ -595,7 +645,8 @@ module tb_top;
         longint pop_cycle;
         longint counted;
         pop_cycle = pop_cycles.pop_front();
-        counted   = longint'(u_dut.stat_entry.cycles);
+        taken_cycle = pop_cycle;
+        counted = longint'(u_dut.stat_entry.cycles);
         if (counted < cycle - pop_cycle - 1 || counted > cycle - pop_cycle + 1)
           fail($sformatf(
                "job %0d: S_CYCLES %0d, but %0d cycles passed from the pop to the push",
@@ -632,7 +683,95 @@ module tb_top;
           fail($sformatf("job %0d done with writes outstanding", tag));
       end
       if (job.starts > 0) report_job(job);
+      // A refused descriptor is its own event, taken in the cycle of its pop
+      if (err_checks && job.starts == 0 && job.cause == int'(CAUSE_BAD_DESC) && taken_cycle >= 0)
+        arm_restart(job, taken_cycle);
       running = null;
+    end
+    if (rst_n) check_restart_pending();
+  endfunction
+
+  // Event to next start. After an event's status push the next queued
+  // descriptor must be taken within the requirements' bound, counted from
+  // the event. It is measured only when the spec lets the engine take one
+  // at once: a descriptor is queued, STOP is clear, the status queue has
+  // room and the engine is not halted.
+  function automatic void arm_restart(job_record job, longint event_cycle);
+    string reason;
+    reason = "";
+    if (restart_armed)
+      fail($sformatf(
+           "job %0d: status pushed while job %0d still waits for the next start",
+           job.tag,
+           restart_tag
+           ));
+    if (job.cause == int'(CAUSE_DRAIN_TIMEOUT)) begin
+      reason = "the engine is halted";
+      restarts_halted++;
+    end else if (queued_tags.size() == 0) begin
+      reason = "no descriptor queued";
+      restarts_empty++;
+    end else if (stop_set) begin
+      reason = "CTRL.STOP set";
+      restarts_stopped++;
+    end else if (statuses_queued >= int'(STAT_QUEUE_DEPTH)) begin
+      reason = "status queue full";
+      restarts_full++;
+    end
+    if (reason != "") begin
+      $display("[%0d] NEXT_START tag=%0d cause=%0d not measured: %s", cycle, job.tag, job.cause,
+               reason);
+      return;
+    end
+    restart_armed = 1'b1;
+    restart_late = 1'b0;
+    restart_tag = job.tag;
+    restart_cause = job.cause;
+    restart_event = event_cycle;
+    restart_taken = -1;
+    restart_next_tag = -1;
+  endfunction
+
+  // The start net follows the queue pop by a cycle. A descriptor that fails
+  // the check never starts, so it is measured to its pop instead.
+  function automatic void measure_restart(longint at, string how);
+    longint delay;
+    longint taken;
+    delay = at - restart_event;
+    taken = relative(restart_taken, restart_event);
+    restart_armed = 1'b0;
+    restarts_measured++;
+    if (delay > restart_max) restart_max = delay;
+    $display("[%0d] NEXT_START tag=%0d cause=%0d next=%0d %s event_to_take=%0d event_to_start=%0d",
+             cycle, restart_tag, restart_cause, restart_next_tag, how, taken, delay);
+    if (delay > EVENT_TO_NEXT_START_LIMIT)
+      fail($sformatf(
+           "job %0d: next queued job %s %0d cycles after the event, the limit is %0d",
+           restart_tag,
+           how,
+           delay,
+           EVENT_TO_NEXT_START_LIMIT
+           ));
+  endfunction
+
+  // Fails as soon as the bound passes, so a hang is not left to the watchdog.
+  // Software may set STOP while it waits, which the spec lets hold the queue.
+  function automatic void check_restart_pending();
+    if (!restart_armed) return;
+    if (stop_set && restart_taken < 0) begin
+      $display("[%0d] NEXT_START tag=%0d cause=%0d not measured: CTRL.STOP set before the start",
+               cycle, restart_tag, restart_cause);
+      restart_armed = 1'b0;
+      restarts_stopped++;
+      return;
+    end
+    if (!restart_late && cycle - restart_event > EVENT_TO_NEXT_START_LIMIT) begin
+      restart_late = 1'b1;
+      fail($sformatf(
+           "job %0d: no queued job taken within %0d cycles of the event",
+           restart_tag,
+           EVENT_TO_NEXT_START_LIMIT
+           ));
     end
   endfunction
 
@@ -997,6 +1136,7 @@ module tb_top;
              cycle - event_cycle,
              DRAIN_TIMEOUT_CYCLES
              ));
+      arm_restart(job, event_cycle);
       return;
     end
     if (cycle - event_cycle > EVENT_TO_STATUS_LIMIT)
@@ -1006,6 +1146,7 @@ module tb_top;
            cycle - event_cycle,
            EVENT_TO_STATUS_LIMIT
            ));
+    arm_restart(job, event_cycle);
     if (!bus_quiet())
       fail($sformatf(
            "job %0d: status pushed with reads %0d/%0d/%0d/%0d, AW %0d, W bursts %0d, B %0d, W beat %0d, AR/AW/W valid %b%b%b",
@@ -2312,6 +2453,24 @@ module tb_top;
       fail($sformatf("%0d write bursts, expected %0d", write_bursts_total, expected_write_bursts));
   endtask
 
+  // One line a test for the summary of the next-start figure
+  function automatic void report_restarts();
+    if (restart_armed)
+      fail($sformatf("job %0d: the job queued behind its event was never taken", restart_tag));
+    if (queued_tags.size() != 0 || statuses_queued != 0)
+      fail($sformatf(
+           "testbench queue counts %0d descriptors and %0d statuses at the end, expected none",
+           queued_tags.size(),
+           statuses_queued
+           ));
+    $write("NEXT_START SUMMARY measured=%0d", restarts_measured);
+    if (restarts_measured > 0) $write(" max=%0d", restart_max);
+    else $write(" max=none");
+    $display(" limit=%0d not_measured: no_queue=%0d stop=%0d status_full=%0d halted=%0d",
+             EVENT_TO_NEXT_START_LIMIT, restarts_empty, restarts_stopped, restarts_full,
+             restarts_halted);
+  endfunction
+
   task automatic run_test();
     string directory;
     string pre_script;
@@ -2420,6 +2579,7 @@ module tb_top;
     if (jobs_by_tag.size() > 0)
       apb_expect(REG_STATUS, STATUS_QUEUES_MASK, STATUS_RESET, "STATUS at the end");
     check_job_counts();
+    if (err_checks) report_restarts();
     check_interrupt();
     compare_memory();
     if ($value$plusargs("map_dump=%s", dump_path)) dump_maps(dump_path);
@@ -2456,6 +2616,22 @@ module tb_top;
       meet_armed = 1'b0;
       last_access_cycle = -1;
       meet_push_hits = 0;
+      staged_tag = 0;
+      statuses_queued = 0;
+      stop_set = 1'b0;
+      restart_armed = 1'b0;
+      restart_late = 1'b0;
+      restart_tag = -1;
+      restart_cause = -1;
+      restart_event = -1;
+      restart_taken = -1;
+      restart_next_tag = -1;
+      restarts_measured = 0;
+      restart_max = -1;
+      restarts_empty = 0;
+      restarts_stopped = 0;
+      restarts_full = 0;
+      restarts_halted = 0;
       direct_pprot = 3'b000;
       rst_n = 1'b0;
       rst_q = 1'b1;

@@ -543,24 +543,36 @@ def case_mid_row(plan, event):
             plan.status(desc, model.CAUSE_OK, check_crc=True)
 
 
-def case_phase_bus(plan):
+def case_phase_bus(plan, queued=False):
     """SLVERR and DECERR while reads and writes overlap, and in the frame's
     last write burst. The jobs are taller than the line cache, so source rows
-    are still read while the first map rows are written."""
+    are still read while the first map rows are written. With queued set,
+    each job is pushed before the status of the one ahead of it is awaited,
+    so every event has a job queued behind it."""
     events = [("left", RESP_SLVERR, 90), ("right", RESP_DECERR, 90),
               ("map", RESP_SLVERR, 8), ("map", RESP_DECERR, 8),
               ("hist_last", RESP_SLVERR, None), ("hist_last", RESP_DECERR, None)]
+    victims = []
     for index, (where, resp, row) in enumerate(events):
         desc = plan.job(0xA0 + index, 128, 96, groups=1, dmin=index)
         if where in STREAMS:
             address = plan.read_error(desc, where, resp, row)
         else:
             address = plan.write_error(desc, where, resp, row)
-        plan.push(desc)
-        plan.started(desc, CAUSE_OF_RESP[resp])
-        plan.status(desc, CAUSE_OF_RESP[resp], address)
+        victims.append((desc, CAUSE_OF_RESP[resp], address))
     clean = plan.job(0xAF, 96, 12, groups=2)
-    plan.push(clean)
+    order = [desc for desc, _, _ in victims] + [clean]
+
+    # The error of a job comes late in its frame, long after the script has
+    # read and cleared the log entry of the job before it
+    if queued:
+        plan.push(order[0])
+    for index, (desc, cause, address) in enumerate(victims):
+        plan.push(order[index + 1] if queued else desc)
+        plan.started(desc, cause)
+        plan.status(desc, cause, address)
+    if not queued:
+        plan.push(clean)
     plan.started(clean, model.CAUSE_OK)
     plan.status(clean, model.CAUSE_OK, check_crc=True)
 
@@ -750,6 +762,33 @@ def case_campaign(plan, jobs):
     plan.script.append("ecc_check")
 
 
+def case_bad_desc_queue(plan):
+    """Two descriptors that fail the check, queued behind a running job and
+    followed by a clean one, so each refusal has a queued job behind it."""
+    running = plan.job(0xD0, 64, 8, groups=1)
+    refused = [plan.job(0xD1, 96, 12, groups=2), plan.job(0xD2, 64, 8, groups=1)]
+    clean = plan.job(0xD3, 96, 12, groups=2)
+    for desc in refused:
+        break_descriptor(desc, plan.rng)
+    for desc in [running] + refused + [clean]:
+        plan.push(desc)
+
+    # The refusals follow the running job's status at once, so the interrupt
+    # and the error log are checked only after the last status
+    plan.started(running, model.CAUSE_OK)
+    plan.status(running, model.CAUSE_OK, check_crc=True, log=False)
+    for desc in refused:
+        plan.checks.append(("status", desc.tag, model.CAUSE_BAD_DESC))
+        plan.status(desc, model.CAUSE_BAD_DESC, log=False)
+    plan.started(clean, model.CAUSE_OK)
+    plan.status(clean, model.CAUSE_OK, check_crc=True, log=False)
+    log_word = 1 << 31 | refused[0].tag << 8 | model.CAUSE_BAD_DESC
+    plan.script.append(f"r 020 ffffffff {log_word:08x}")
+    plan.script.append(f"r 014 {IRQ_ERROR:08x} {IRQ_ERROR:08x}")
+    plan.script.append(f"w 014 {IRQ_DONE_ERROR:08x}")
+    plan.script.append("w 028 00000001")
+
+
 # Register rules and same-cycle rules of the specification at the top level
 RW_REGISTERS = [0x00C, 0x018] + [address for address in range(0x040, 0x098, 4)]
 STATUS_REGISTERS = range(0x100, 0x118, 4)
@@ -883,6 +922,8 @@ def main():
         case_ecc(plan, argument, args.skip)
     elif case == "campaign":
         case_campaign(plan, args.jobs)
+    elif case == "bad_desc_queue":
+        case_bad_desc_queue(plan)
     elif case == "spec_regs":
         case_spec_regs(plan)
     elif case == "meet":
@@ -892,8 +933,8 @@ def main():
     elif case == "mid_row":
         case_mid_row(plan, argument)
     elif case == "phase":
-        {"bus": case_phase_bus, "watchdog": case_phase_watchdog,
-         "abort": case_phase_abort}[argument](plan)
+        {"bus": case_phase_bus, "bus_queued": lambda plan: case_phase_bus(plan, queued=True),
+         "watchdog": case_phase_watchdog, "abort": case_phase_abort}[argument](plan)
     else:
         raise SystemExit(f"unknown case {args.case}")
     plan.follower(0xE0)
