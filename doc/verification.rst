@@ -415,11 +415,13 @@ The requirements ask that after an event the engine starts the next queued
 job within 4,000 cycles. With ``+err_checks`` tb_top measures this for every
 event that has a job queued behind it, and fails the test when the start comes
 later than ``EVENT_TO_NEXT_START_LIMIT`` (4,000). The count starts at the
-event cycle that the status check uses. For a descriptor that fails the check
-it starts in the cycle in which that descriptor is taken. It ends at the next
+event cycle given in the specification, and for a descriptor that fails the
+check in the cycle in which that descriptor is taken. It ends at the next
 start seen on the start net of cnk_top, which comes one cycle after the queue
 pop. A refused descriptor never starts, so when the next descriptor is refused
-we count to its pop instead.
+we count to its pop instead. Note that the status check counts a watchdog
+expiry from the start net, so its event-to-status figure for the watchdog is
+one cycle short.
 
 We measure an event only when the specification lets the engine take the next
 descriptor at once. The testbench follows the descriptor queue, the status
@@ -446,9 +448,9 @@ cycles.
 
 A run of the 47 ``err_`` tests of err.tests and phase.tests measured 91 events
 in 28 tests. The other 19 tests either have no event (the ECC tests) or none
-with a job queued behind it. Of their 22 events that were not measured, 20
-had no descriptor queued, one left the engine halted (``err_drain_timeout``)
-and one had STOP set (``err_stop_reset``).
+with a job queued behind it. Of the 22 events that were not measured, 20 had
+no descriptor queued, one left the engine halted (``err_drain_timeout``) and
+one had STOP set (``err_stop_reset``).
 
 .. list-table::
    :header-rows: 1
@@ -467,7 +469,7 @@ and one had STOP set (``err_stop_reset``).
      - err_rd_left_lat850
    * - watchdog expiry
      - 21
-     - 274
+     - 275
      - err_phase_watchdog
    * - refused descriptor
      - 2

@@ -768,7 +768,7 @@ module tb_top;
     if (!restart_late && cycle - restart_event > EVENT_TO_NEXT_START_LIMIT) begin
       restart_late = 1'b1;
       fail($sformatf(
-           "job %0d: no queued job taken within %0d cycles of the event",
+           "job %0d: no queued job started within %0d cycles of the event",
            restart_tag,
            EVENT_TO_NEXT_START_LIMIT
            ));
@@ -1146,7 +1146,9 @@ module tb_top;
            cycle - event_cycle,
            EVENT_TO_STATUS_LIMIT
            ));
-    arm_restart(job, event_cycle);
+    // The expiry counts from the take, a cycle before the start net, as in
+    // job_event_cycle
+    arm_restart(job, job.cause == int'(CAUSE_WATCHDOG) ? event_cycle - 1 : event_cycle);
     if (!bus_quiet())
       fail($sformatf(
            "job %0d: status pushed with reads %0d/%0d/%0d/%0d, AW %0d, W bursts %0d, B %0d, W beat %0d, AR/AW/W valid %b%b%b",
