@@ -563,8 +563,8 @@ def case_phase_bus(plan, queued=False):
     clean = plan.job(0xAF, 96, 12, groups=2)
     order = [desc for desc, _, _ in victims] + [clean]
 
-    # The error of a job comes late in its frame, long after the script has
-    # read and cleared the log entry of the job before it
+    # Every error comes thousands of cycles into its frame, long after the
+    # script has read and cleared the log entry of the job before it
     if queued:
         plan.push(order[0])
     for index, (desc, cause, address) in enumerate(victims):
