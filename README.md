@@ -87,7 +87,8 @@ Chinook-SGM architecture (Synthesis and layout).
 | frame pairs per second at 1920x1280, derived from the two strips | 30 with margin | 57.6 | `make perf` |
 | rectifier samples per cycle, near-identity mesh, 1920 wide | | 1.94 and 1.89 (two cameras) | `make test` (`rect_rate_1920`) |
 | read rate per image stream at 850 cycles of latency | | 2.20 B per cycle | `make test` (`rdma_bandwidth_s1`) |
-| cycles from an error or abort to its status | at most 4,000 | at most 831 seen | `make test` (`err_` tests) |
+| cycles from an error, watchdog expiry, refused descriptor or abort to the start of the next queued job | at most 4,000 | at most 874 seen (91 events in 28 `err_` tests) | `make test` (`err_` tests) |
+| cycles from an error, watchdog expiry or abort to its status | | at most 871 seen | `make test` (`err_` tests) |
 | cycles from an error, watchdog expiry or abort to the last new AR or AW | at most 3 | 3 seen | `make test` (`err_` tests) |
 | worst setup slack, cnk_sgm | 0 or more | +566 ps | `make timing-sgm` |
 | worst setup slack, cnk_dsi | 0 or more | +474 ps | `make timing-dsi` |
