@@ -17,6 +17,7 @@ module tb_rect;
   localparam int unsigned DRAIN_CYCLES = 64;
   localparam int unsigned PERCENT = 100;
   localparam int unsigned BANK_ADDR_W = 11;
+  localparam int unsigned WALKERS = 2;
 
   logic             clk;
   logic             rst_n;
@@ -40,7 +41,12 @@ module tb_rect;
   int               inject_at;
   longint           clear_at;
   longint           reset_at;
+  int               clears;
+  int               clear_min;
+  int               clear_max;
+  int               min_clear_hits;
   longint           max_cycles;
+  longint           watchdog_base;
   real              min_rate;
   int               width;
   int               height;
@@ -62,6 +68,7 @@ module tb_rect;
   longint           mesh_uncorr_total[CAMERAS];
   longint           yield_total      [CAMERAS];
   longint           split_total      [CAMERAS];
+  int               clear_hits       [CAMERAS] [WALKERS];
   logic      [23:0] config_words     [      2];
 
   function automatic void fail(string message);
@@ -164,6 +171,37 @@ module tb_rect;
         .o_pix         (pix),
         .o_ecc         (ecc)
     );
+
+    // Node pairs granted to each walker and not yet answered, counted at the
+    // node store ports. A pair still open at the end of a clear cycle is
+    // dropped by the store, so the walker must forget it too.
+    int pairs_open[WALKERS];
+    int hits      [WALKERS];
+
+    for (genvar walker = 0; walker < WALKERS; walker++) begin : g_walker
+      logic granted;
+      logic answered;
+      int   open_after;
+
+      assign granted = u_mesh.u_nodes.i_req_valid[walker] && u_mesh.u_nodes.o_req_ready[walker];
+      assign answered = u_mesh.u_nodes.o_rsp_valid[walker];
+      assign open_after = pairs_open[walker] + int'(granted) - int'(answered);
+      assign clear_hits[cam][walker] = hits[walker];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          pairs_open[walker] <= 0;
+          hits[walker]       <= 0;
+        end else if (clear) begin
+          pairs_open[walker] <= 0;
+          if (open_after > 0) begin
+            hits[walker] <= hits[walker] + 1;
+          end
+        end else begin
+          pairs_open[walker] <= open_after;
+        end
+      end
+    end
 
     // Beat sources standing in for cnk_rdma: rows in order, each only once the
     // credit for it has been visible for the read latency
@@ -367,10 +405,10 @@ module tb_rect;
   // Cycle count and watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (max_cycles > 0 && cycle >= max_cycles) begin
+    if (max_cycles > 0 && cycle - watchdog_base >= max_cycles) begin
       $display(
           "TEST FAILED rect cycle watchdog: no end after %0d cycles (vectors %s, seed %0d, %0d of %0d pixels)",
-          cycle, vectors, seed, pixels_total[0], width * height);
+          cycle - watchdog_base, vectors, seed, pixels_total[0], width * height);
       $finish;
     end
   end
@@ -491,6 +529,15 @@ module tb_rect;
     if (!$value$plusargs("inject_at=%d", inject_at)) inject_at = 40;
     if (!$value$plusargs("clear_at=%d", clear_at)) clear_at = 0;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("clears=%d", clears)) clears = 0;
+    if (!$value$plusargs("clear_min=%d", clear_min)) clear_min = 1;
+    if (!$value$plusargs("clear_max=%d", clear_max)) clear_max = 4000;
+    if (!$value$plusargs("min_clear_hits=%d", min_clear_hits)) min_clear_hits = 0;
+    if (clears > 0 && (clear_min < 1 || clear_max < clear_min)) begin
+      $display("TEST FAILED +clear_min=%0d and +clear_max=%0d do not make a range from 1",
+               clear_min, clear_max);
+      $finish;
+    end
     if (!$value$plusargs("min_rate=%f", min_rate)) min_rate = 0.0;
     if (latency < 1 || latency >= int'(HISTORY)) begin
       $display("TEST FAILED +latency=%0d outside 1 to %0d", latency, HISTORY - 1);
@@ -557,6 +604,28 @@ module tb_rect;
       running = 1'b0;
       check_quiet((clear_at > 0) ? "in the cycle after clear" : "in the cycle after reset");
       start_job();
+    end
+
+    // Repeated clears at offsets drawn from the seed, each followed by a new
+    // start. The watchdog counts from the latest start.
+    if (clears > 0) begin
+      logic [31:0] offset_random;
+      int          offset;
+      offset_random = 32'(seed) * 32'd2891336453 + 32'd12345;
+      for (int round = 0; round < clears; round++) begin
+        offset_random = xorshift(offset_random);
+        offset = clear_min + int'(offset_random % 32'(clear_max - clear_min + 1));
+        while (cycle < start_cycle + longint'(offset)) @(negedge clk);
+        bench_clear = 1'b1;
+        clear = 1'b1;
+        @(negedge clk);
+        clear = 1'b0;
+        bench_clear = 1'b0;
+        running = 1'b0;
+        check_quiet("in the cycle after clear");
+        start_job();
+        watchdog_base = start_cycle;
+      end
     end
 
     while (!all_done()) @(negedge clk);
@@ -640,6 +709,28 @@ module tb_rect;
       end
     end
 
+    // Clears that met node pairs in flight, so that a walker which kept them
+    // after a clear would have run out of span places
+    if (clears > 0) begin
+      int fewest_hits;
+      fewest_hits = clears;
+      for (int cam = 0; cam < CAMERAS; cam++) begin
+        for (int walker = 0; walker < WALKERS; walker++) begin
+          if (clear_hits[cam][walker] < fewest_hits) fewest_hits = clear_hits[cam][walker];
+        end
+      end
+      $display(
+          "rect clears that met node pairs in flight: camera 0 scan %0d send %0d, camera 1 scan %0d send %0d, of %0d clears",
+          clear_hits[0][0], clear_hits[0][1], clear_hits[1][0], clear_hits[1][1], clears);
+      if (fewest_hits < min_clear_hits) begin
+        fail($sformatf(
+             "a walker had node pairs in flight at only %0d clears, fewer than %0d",
+             fewest_hits,
+             min_clear_hits
+             ));
+      end
+    end
+
     if (error_count == 0) begin
       $display("TEST PASSED rect %s (%0dx%0d, seed %0d)", vectors, width, height, seed);
     end else begin
@@ -658,6 +749,7 @@ module tb_rect;
       error_count = 0;
       running = 1'b0;
       bench_clear = 1'b0;
+      watchdog_base = 0;
       start = 1'b0;
       clear = 1'b0;
       rst_n = 1'b0;
