@@ -92,7 +92,9 @@ Test lists
      - mesh positions, bounds and rectified pixels bit-exact for identity,
        shifted, rotated, zooming, barrel and outside meshes, sampling rate,
        ECC errors in the line cache and in the mesh node RAM (a double
-       error there throws a node far outside the image)
+       error there throws a node far outside the image), clears and a reset
+       in mid-job, and 64 clears that meet node pairs in flight before a
+       job that must keep its rate
    * - dsi.tests
      - tb_dsi
      - cost volume and invalid mask bit-exact, priming at the left edge,
@@ -1048,14 +1050,19 @@ picked the 256x34 shape, for example, would get no macro at all under row 38.
      - full proof, 2-induction with bitwuzla, invariants on the picks and
        forwarded words that a valid pixel uses
      - PASS in 101 s
+   * - 49
+     - cnk_wdma in ``cnk_wdma_rows_gate``
+     - full proof, 2-induction with bitwuzla, invariants on the pixels in the
+       input skid, the finished rows and the take stage
+     - PASS in 90 s
    * - 34, 42
      - cnk_top, ``make synth`` view
      - same elaborated netlist
      - same 1030 modules, 20 s and 10 s
 
 The times are those of the last ``make mutants`` run, as
-``dv/mutants/results.tsv`` records them, except the one of row 54, which comes
-from the run of rows 48 to 55 alone (Survivors). The first elaboration row
+``dv/mutants/results.tsv`` records them, except those of rows 54 and 49, which
+come from runs of the new rows alone (Survivors). The first elaboration row
 also elaborates the engine without the fault, which the other one reuses.
 
 Row 54 sets the picks of the histogram's decode stage to all ones at reset and
@@ -1113,6 +1120,11 @@ counterexample:
    * - 54
      - ``array_pick_r | 3'b001`` as the decode stage's picks
      - step 4 on the invariant, step 6 on the bin RAM without the invariants
+   * - 49
+     - the row's own fault, with the gate's widths a multiple of 4 instead of
+       16
+     - step 7 on the take-stage invariant, step 8 on ``hist_phase_r`` with
+       only its own invariant
 
 In prove mode the faults of rows 25 and 27 end as UNKNOWN, not PASS. For row
 10, ``err_addr_r <= '1;`` in place of the fault address (cnk_safe line 225)
@@ -1225,35 +1237,93 @@ a reset value, names ``wdma_reset_s1``. When a row survived, further tests
 from the lists were tried on it through a scratch copy of the table, and the
 table keeps the first test.
 
-Rows 48, 49 and 50 survived every test tried and are marked ``survivor``, so
-they are open known issues and do not fail the run. The reason column of each
-row gives the argument in full.
+Rows 48, 49 and 50 survived every test that was tried on them after the
+draw. Row 50 is now killed by a test written for it and row 49 is proved
+equivalent. Row 48 is still marked ``survivor``, so it is an open known issue
+and does not fail the run.
 
-* Row 48 (cnk_mesh_nodes) gives the node store's grant to the walker that was
-  served last when both ask. A walker stops asking once its four span places
-  are claimed, so the other one is served a few pairs later. We expect only
-  the cycle of a position to move, and ``rect_rate_1920`` (at least 1.8
-  samples per cycle) and ``top_perf_1920x32`` (at most 3.2 cycles per pixel)
-  still pass. The fault changes ``o_req_ready``, so no proof was tried. It
-  survived nine rect tests and ``top_perf_1920x32``.
-* Row 49 (cnk_wdma_hist) drops the take stage from ``o_busy``. cnk_wdma uses
-  that output only in its test that the map is flushed, which also waits for
-  the last row's burst. That burst is in the handover register in the cycle in
-  which the job's last pixel is in the take stage, because the descriptor
-  check allows only widths that are a multiple of 16. The argument rests on
-  the input contract of cnk_wdma and was not proved. It survived nine wdma
-  tests, ``err_ecc_hist`` and ``err_wr_hist``.
-* Row 50 (cnk_mesh_walk) keeps the walker's count of pairs in flight across a
-  clear. A clear that meets a fetch leaves the count too high, so the walker
-  keeps fewer span places in later jobs, and a count of four or more left this
-  way would stop it until the next reset. A probe copy of the tree (not part
-  of the tests) printed the count of every walker at every clear. It was zero
-  at every clear of ``rect_clear`` and ``rect_clear_early``. Of the 76 counts
-  that ``err_abort_mid_row`` printed, two were one, and that test still
-  passed.
-  The row survived five rect tests with clears, resets or ECC errors and six
-  top-level abort, watchdog and stop tests. Killing it would take a test that
-  clears many times while fetches are in flight and checks the rate after.
+Row 50 (cnk_mesh_walk) keeps the walker's count of node pairs in flight
+across a clear. The node store drops every pair that is in flight at a clear,
+so each such clear leaves the count one too high until the next reset. A
+walker that has lost four span places this way never asks for a pair again,
+and its job hangs. A probe copy of the tree (not part of the tests) had
+printed the count of every walker at every clear of the older tests. It was
+zero at every clear of ``rect_clear`` and ``rect_clear_early``, and one at
+only 2 of the 76 walker clears of ``err_abort_mid_row``.
+
+``rect_clear_inflight`` was written for this row. It starts a 1920 x 16 job
+with the near-identity mesh and a read latency of 200 cycles, clears it 64
+times at offsets of 300 to 6,000 cycles after each start (drawn from the
+seed), and then runs the whole job. The bench counts, for each walker, the
+node pairs granted at the ports of cnk_mesh_nodes and not yet answered. A
+clear meets a pair in flight when that count is above zero at the end of the
+clear cycle, and the test fails unless every walker of both cameras has met
+pairs in flight at four clears or more, so that each walker would stop under
+the fault on its own. The final job is checked against the model like every
+rect test, must reach the 1.8 samples per cycle that ``rect_rate_1920``
+requires, and must end within 100,000 cycles of its start (about five times
+its length), or the cycle watchdog ends the test. On the product the scan
+walkers met pairs in flight at 11 clears and the send walkers at 8, and the
+final job ran at 1.937 and 1.895 samples per cycle. With row 50 applied
+(``run.py --only 50``) the final job delivered no pixel and the watchdog
+ended the test. The row's test is now ``rect_clear_inflight``, and its
+outcome column is empty like that of every row its test must kill.
+
+Row 49 (cnk_wdma_hist) drops the take stage from ``o_busy``. cnk_wdma reads
+that output only in its test that the map is flushed. The job's last counted
+pixel is in the take stage in the cycle after it is accepted. Because widths
+are a multiple of 16, that pixel ends its row on a beat, so the row's last
+burst is in a handover register of cnk_wdma_row in the same cycle and the map
+is not flushed yet. One cycle later the array stage keeps ``o_busy`` set. A
+miter of cnk_wdma_hist alone fails at ``o_busy``, so the proof is placed at
+cnk_wdma, inside ``dv/mutants/equiv/cnk_wdma_rows_gate.sv``. The gate feeds
+cnk_wdma as cnk_csr and cnk_post do. It holds the descriptor from one start
+to the next, with a width that is a multiple of 16 and a height of at least
+one, and sends each row in column order, while a free input picks between the
+two lowest unfinished rows, so at most two neighbouring rows are interleaved
+(Chinook-SGM architecture, the cnk_post to cnk_wdma interface). A start is
+taken before the first job or once every pixel has left the input skid. The
+AXI inputs, the clear, the stop and the pixel data are free.
+
+The invariants of ``row49_invariants.txt`` tie the pixels in the input skid
+to the gate's two row cursors and to the count of finished rows
+(``rows_done_r``), and say that a pixel in the take stage either has its
+row's last burst in a handover register or leaves a row of the job undone.
+The mutated line is a continuous assignment, so the table names the register
+it feeds, ``hist_phase_r``, as unequal, and an invariant asserts that register
+equal in both copies. The proof passes by 2-induction with bitwuzla. A first
+version of the gate that sent one row at a time also passed, and the
+two-row gate first failed its induction step on the order of two pixels of
+one row in the skid, until the invariants said where each row's cursor stands
+relative to the pixels in the skid.
+
+The miter was also run in bmc to depth 12 on a copy of the tree whose gate
+allows widths that are a multiple of 4, so that a row can end inside a beat.
+The row's own fault then gives a counterexample at step 7 on the take-stage
+invariant, and at step 8 on ``hist_phase_r`` when that equality is the only
+invariant. The proof therefore rests on the width rule of the descriptor
+check, as the argument does. A bmc run of the fault ``assign o_busy = 1'b0;``
+with the real gate was stopped at step 11 without a result, because a row of
+16 pixels cannot pass the skid and the histogram pipeline in fewer steps. In
+prove mode that fault ends as UNKNOWN, with the induction step failing on the
+equality of ``hist_phase_r``.
+
+Row 48 (cnk_mesh_nodes) gives the node store's grant to the walker that was
+served last when both ask. The arbiter still grants whenever a walker asks,
+and a walker asks only while one of its four span places is free, so a run
+of grants to one walker ends after a few pairs and the other walker is
+served next. Every position keeps its value and only its cycle moves. We ran
+every case of ``rect.tests`` and five more jobs at full fill and ready with a
+read latency of 200 (near-identity meshes of 16 x 400, 32 x 300, 64 x 128
+and 1920 x 16, and a rotated mesh of 48 x 200) on the product and on a copy
+with the fault. Every run passed on both, and every rate agreed to within
+0.001 samples per cycle. That includes the 16-wide job, where each walker
+needs two pairs (four port cycles) per row of eight cycles, so the two
+walkers keep the node port nearly busy. Beat writes take the port before any
+read in both versions, so the write rate does not change the order. No
+figure of the specification or the bench separates the two, so no test can
+fail on the mutant alone, and no proof is possible, because ``o_req_ready``
+and the cycle of each pair change.
 
 Rows 48 to 55 were run alone with ``run.py --only 48,49,50,51,52,53,54,55
 --jobs 1 --build-jobs 2``, pinned to four cores of a loaded eight-core
@@ -1265,6 +1335,18 @@ unmutated, which a whole ``make mutants`` run does anyway. The rows add about
 new unmutated test runs of 2 to 3 s). That figure was not measured on a
 two-core machine. The whole table has not been run since these rows were
 added.
+
+After the new test and the proof, rows 48, 49 and 50 were run again alone
+with ``run.py --only 48,49,50 --jobs 1 --build-jobs 2``, pinned to four cores
+of the loaded machine. Row 50 was killed by the cycle watchdog of
+``rect_clear_inflight`` (build 10 s, test 3 s), row 49 was proved equivalent in
+90 s, and row 48 survived ``rect_random`` as a known issue (build 13 s, test
+1 s). The run took 174 s, of which 52 s built the rect bench and 7 s ran
+``rect_random`` and ``rect_clear_inflight`` unmutated. Against the run of rows
+48 to 55 above, the rows now add about 70 s more, for the proof of row 49
+in place of a short test and for the unmutated run of ``rect_clear_inflight``.
+The whole table has still not been run in one ``make mutants`` since rows 48
+to 55 were added.
 
 The last ``make mutants`` run of the whole table, then rows 1 to 47, in the
 clean-clone CI run pinned to two cores (one row at a time, next to a layout
