@@ -1321,9 +1321,9 @@ with the fault. Every run passed on both, and every rate agreed to within
 needs two pairs (four port cycles) per row of eight cycles, so the two
 walkers keep the node port nearly busy. Beat writes take the port before any
 read in both versions, so the write rate does not change the order. No
-figure of the specification or the bench separates the two, so no test can
-fail on the mutant alone, and no proof is possible, because ``o_req_ready``
-and the cycle of each pair change.
+figure of the specification or the bench separates the two, so we have no
+test that fails on the mutant alone. A reset miter cannot pass either,
+because ``o_req_ready`` and the cycle of each pair change.
 
 Rows 48 to 55 were run alone with ``run.py --only 48,49,50,51,52,53,54,55
 --jobs 1 --build-jobs 2``, pinned to four cores of a loaded eight-core
