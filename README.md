@@ -66,7 +66,7 @@ make pnr BLOCK=rect           # place and route of one block at the layout width
 one Verilator binary that holds every bench, with fixed seeds and random
 initial state. A test that fails
 for a reason under Known issues is named in dv/tests/known_failures.txt and
-does not fail the run. `make mutants` applies the 47 deliberate one-line
+does not fail the run. `make mutants` applies the 55 deliberate one-line
 faults of dv/mutants/mutants.tsv, each to a copy of the tree. The pass rules
 of every check are in Verification.
 
@@ -106,7 +106,7 @@ Chinook-SGM architecture (Synthesis and layout).
 | every unit netlist reset from X on its own | every control output known after reset | known in all eleven units | `make gls` |
 | Icarus build of the whole netlist, and the whole `make gls` run | | 25 min 9 s and 13.6 GB, about 1 h 40 min | `make gls` |
 | `make test` | every test passes | 22 passed at the layout width and 378 passed at 1920, 0 failed, no known failure | `make test` |
-| `make mutants` | every row killed, proved equivalent or waived (at most two) | 47 rows: 37 killed, 8 equivalent (6 by miter proof, 2 by identical netlist), 2 waived, no survivor | `make mutants` |
+| `make mutants` | every row killed, proved equivalent or waived (at most two) | 55 rows: 42 killed, 10 equivalent (8 by miter proof, 2 by identical netlist), 2 waived, 1 survivor (row 48, Known issues) | `make mutants` |
 | `make formal` | every proof passes | 13 full proofs pass, among them the path-cost bound of an upper path and of the left path | `make formal` |
 | RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1478 of 1480) | `make coverage` |
 | RTL branches hit, after the exclusions | at least 90% | 99.3% (1639 of 1651) | `make coverage` |
@@ -226,8 +226,9 @@ Verification, detailed in the section of Verification that each item names:
   proved (Formal proofs).
 - The equivalent mutants are proved by prove.py in the way of mcy, and by
   netlist comparison, not with eqy or mcy (Equivalence proofs).
-- rtl/mesh and cnk_wdma_hist.sv were left out of the second mutant draw, and
-  no later draw has been made (Mutants).
+- Mutant row 48 (the mesh node arbiter grants the walker served last) survives.
+  It only moves pairs by a cycle, the rates agree to 0.001 samples per cycle,
+  and a miter proof cannot pass because the grants differ (Survivors).
 - Mutant row 31 is killed only through `a_clear_drops_write`, because no port
   shows its fault (Survivors).
 - Mutant row 47 was added outside the draws, because no drawn row touched the
