@@ -782,8 +782,13 @@ Its macros stand in four columns in facing pairs, 4 um apart
 (``sgm_pbuf_MACRO_GAP``). The left column of a pair is mirrored, so the pin
 edges of both columns face the band of standard cells between them and every
 pin leaves on its own horizontal track. The core is 1.6 times as high as it
-is wide (``sgm_pbuf_ASPECT_RATIO``), at 40% utilization. This floorplan has
-not been run yet.
+is wide (``sgm_pbuf_ASPECT_RATIO``), at 40% utilization. With this floorplan
+the global route of ``sgm_pbuf`` clears its overflow (Layout runs). Its clock
+tree is built without sink clustering and around the macros
+(``sgm_pbuf_CTS_ARGS``), because with the flow's clustering the tree of the
+20 macro clock pins did not get past its k-means step, and with wider macro
+clusters a buffer of the register tree landed on the seam between two
+back-to-back macro columns, where it could not be legalized.
 
 We place the macros with a script because the flow's own macro placer, in an
 earlier ``make pnr BLOCK=rect`` run, worked for more than 15 minutes on the 40
@@ -958,8 +963,26 @@ do not escape through a 6 um gap. A third run, with the macros in rows 12 um
 apart at 40% utilization, passed clock tree synthesis with 1,291 hold buffers
 and was stopped in global route after 8 extra iterations with the overflow
 not cleared. None of the three reached the detailed router, so we do not
-count them as attempts at the block's targets. The ``columns`` floorplan
-described above replaces the rows and has not been run.
+count them as attempts at the block's targets.
+
+The fourth run, on the ``columns`` floorplan, is the first to reach the
+detailed router. Its clock tree synthesis with the flow's options stayed in
+the k-means step of the macro tree for 22 minutes and was stopped, and the
+step was repeated with the options now in ``syn/pnr/blocks.mk`` (25 s, 5,169
+hold buffers after it, most of them on macro data inputs, whose clock
+arrives about 400 ps after the registers' at the slow corner). Global route
+cleared its overflow after 17 extra iterations, with at most 25% of any
+layer used, and the repair after it added 846 buffers and 670 more hold
+buffers (setup met, hold +0.05 ps). The detailed router, on 6 threads, held
+19 GB from the first tenth of its first iteration and grew to 24.3 GB, where
+the machine ran out of memory and ended it after 44 minutes, at about 85% of
+that iteration with 5,573 violations counted at 80%. A short run of the
+same step on 3 threads held 18.3 GB at the first tenth as well, so the
+router's memory does not come from its thread count, and fewer threads
+would not bring the block under 24 GB. What it does come from has not been
+found. The ``rect`` router also held about 18 GB, while ``mesh``, with six
+small macros, peaked at 5.5 GB, which points at the macros of the two
+larger blocks, but no run has tested that.
 
 ``csr``, ``safe`` and ``rdma`` are in the block table and have not been run.
 The blocks below have passed synthesis and floorplan only. The figures are

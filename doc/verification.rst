@@ -2290,7 +2290,8 @@ time. After about five minutes of loading, the whole netlist runs at about one
 cycle per second, which is why the job is the smallest that the specification
 allows. Under the earlier default cap of 7,000,000 KB the whole-netlist build
 stopped with ``std::bad_alloc``. We ran it with the layout of ``sgm_pbuf``
-still before its router, whose steps hold under 2.5 GB.
+still before its router, whose steps hold under 2.5 GB, and again with the
+fourth ``sgm_pbuf`` run before its router.
 
 Verilator 5.052 accepts the cell UDPs and ignores the specify blocks, but it
 cannot stand in for Icarus on these netlists, for two reasons found in runs
@@ -2354,13 +2355,9 @@ The first three drive every control port of cnk_top between them. cnk_dsi
 one.
 
 The figures below come from one run of ``make gls`` (with the cap now its
-default) on the netlists of a ``make synth`` run made before the layout-width
-changes to cnk_rect, cnk_mesh, cnk_sgm and cnk_post_fill. The whole test
-list passes before and after them at 1920, but synthesis gives a slightly
-different netlist of
-cnk_rect (231 cells fewer per copy) and cnk_post (334 fewer), and the
-gate-level run has not been repeated on the new netlists. A layout and other
-builds shared the machine. The whole run took about 1 h 40 min.
+default) on the netlists of a ``make synth`` run of the current RTL, less an
+assertion of cnk_sgm added since inside ``ifndef SYNTHESIS``. A layout run
+and other builds shared the machine. The whole run took 1 h 17 min.
 
 .. list-table::
    :header-rows: 1
@@ -2371,16 +2368,16 @@ builds shared the machine. The whole run took about 1 h 40 min.
      - run, wall time and peak memory
    * - the job on the RTL in Verilator
      - passes in 484 cycles
-     - 3 min 50 s, 1.9 GB
+     - 2 min 34 s, 1.7 GB
      - under 1 s
-   * - the whole netlist in Icarus (1,140,134 cells, 274 macros), reset from X
+   * - the whole netlist in Icarus (1,139,338 cells, 274 macros), reset from X
      - every control port known from the end of reset
-     - 25 min 9 s, 13.6 GB
-     - 5 min 27 s, 5.3 GB
+     - 25 min 58 s, 13.6 GB
+     - 4 min 21 s, 5.3 GB
    * - the whole netlist in Icarus, the 16x1 job
      - passes in 484 cycles, map, histogram, status and CRCs equal to the model
      - the same build
-     - 13 min 47 s, 5.3 GB
+     - 11 min 24 s, 5.3 GB
    * - cnk_csr alone (31,528 cells)
      - control outputs known
      - 7 s, 384 MB
@@ -2388,43 +2385,43 @@ builds shared the machine. The whole run took about 1 h 40 min.
    * - cnk_rdma alone (12,705 cells)
      - control outputs known
      - 2 s, 171 MB
-     - 2 s, 63 MB
+     - 3 s, 64 MB
    * - cnk_wdma alone (56,708 cells, 3 macros)
      - control outputs known
-     - 38 s, 678 MB
-     - 8 s, 258 MB
+     - 54 s, 678 MB
+     - 11 s, 258 MB
    * - cnk_safe alone (7,777 cells)
      - control outputs known
      - 1 s, 110 MB
      - 1 s, 40 MB
    * - cnk_mesh alone (13,771 cells, 6 macros)
      - control outputs known
-     - 2 s, 184 MB
-     - 2 s, 68 MB
-   * - cnk_rect alone (35,702 cells, 16 macros)
+     - 3 s, 184 MB
+     - 3 s, 68 MB
+   * - cnk_rect alone (35,471 cells, 16 macros)
      - control outputs known
-     - 5 s, 442 MB
-     - 5 s, 168 MB
+     - 7 s, 441 MB
+     - 6 s, 168 MB
    * - cnk_cost alone (86,943 cells, 60 macros)
      - control outputs known
-     - 14 s, 1.1 GB
-     - 11 s, 402 MB
-   * - cnk_post alone (111,131 cells, 2 macros)
+     - 22 s, 1.1 GB
+     - 15 s, 402 MB
+   * - cnk_post alone (110,797 cells, 2 macros)
      - control outputs known
-     - 18 s, 1.3 GB
-     - 16 s, 505 MB
+     - 20 s, 1.3 GB
+     - 21 s, 503 MB
    * - cnk_sel alone (82,097 cells)
      - control outputs known
-     - 1 min 22 s, 1.0 GB
-     - 14 s, 377 MB
+     - 1 min 26 s, 1.0 GB
+     - 18 s, 377 MB
    * - cnk_sgm alone (233,046 cells, 165 macros)
      - control outputs known
-     - 2 min 54 s, 2.9 GB
-     - 42 s, 1.1 GB
+     - 2 min 44 s, 2.9 GB
+     - 52 s, 1.1 GB
    * - cnk_dsi alone (419,253 cells)
      - control outputs known
-     - 19 min 31 s, 5.0 GB
-     - 2 min 10 s, 1.9 GB
+     - 21 min 27 s, 5.0 GB
+     - 2 min 46 s, 1.9 GB
 
 Both benches can fail. On the RTL, a changed map byte or CRC in the expected
 values makes ``tb_gls`` fail, and in Icarus, against a ``cnk_top`` whose

@@ -74,8 +74,10 @@ of every check are in Verification.
 
 Performance figures come from jobs with 200 cycles of memory latency and 75%
 random ready on every channel, counted from the first descriptor write to the
-status push. The figures of `make perf`, `make accuracy`, `make timing` and
-`make synth` come from runs of the RTL as it stands. The timing method is in
+status push. The figures of `make perf`, `make accuracy`, `make timing`,
+`make synth` and `make gls` come from runs of the RTL as it stands, apart from
+an assertion added since in cnk_sgm, inside `ifndef SYNTHESIS`, which
+leaves the netlist as it was. The timing method is in
 Chinook-SGM architecture (Synthesis and layout).
 
 | figure | target | measured | make target |
@@ -100,11 +102,11 @@ Chinook-SGM architecture (Synthesis and layout).
 | worst setup slack of the whole engine, RAMs on macros | 0 or more | +204 ps | `make synth` |
 | standard cells and area of the whole engine | | 1,139,338 cells, 830,056 um2 | `make synth` |
 | macros | | 274 (199 fakeram7_2048x39, 60 fakeram7_256x32, 12 fakeram7_64x28, 3 fakeregfile_64x64), 689,340 um2 | `make synth` |
-| wall time and peak memory of `make synth` with `SYNTH_JOBS=2` | | 23 min 17 s, 3.2 GB | `make synth` |
-| whole synthesized netlist (1,140,134 cells, 274 macros) reset from X in Icarus | every control output known after reset | every control port known from the end of reset | `make gls` |
+| wall time and peak memory of `make synth` (3 units at once) | | 12 min 2 s, 3.2 GB | `make synth` |
+| whole synthesized netlist (1,139,338 cells, 274 macros) reset from X in Icarus | every control output known after reset | every control port known from the end of reset | `make gls` |
 | the same netlist running one top-level job (16x1) | the job passes | bit-exact in 484 cycles, as on the RTL | `make gls` |
 | every unit netlist reset from X on its own | every control output known after reset | known in all eleven units | `make gls` |
-| Icarus build of the whole netlist, and the whole `make gls` run | | 25 min 9 s and 13.6 GB, about 1 h 40 min | `make gls` |
+| Icarus build of the whole netlist, and the whole `make gls` run | | 25 min 58 s and 13.6 GB, 1 h 17 min | `make gls` |
 | `make test` | every test passes | 22 passed at the layout width and 378 passed at 1920, 0 failed, no known failure | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 55 rows: 42 killed, 10 equivalent (8 by miter proof, 2 by identical netlist), 2 waived, 1 survivor (row 48, Known issues) | `make mutants` |
 | `make formal` | every proof passes | 13 full proofs pass, among them the path-cost bound of an upper path and of the left path | `make formal` |
@@ -122,7 +124,7 @@ run).
 ### Layout
 
 `make pnr BLOCK=<name>` takes one block through the OpenROAD flow scripts on
-ASAP7, on 4 cores, and fails on a missing report, an unrouted net, a router
+ASAP7, on 4 cores unless `PNR_CORES` says otherwise, and fails on a missing report, an unrouted net, a router
 violation, or negative setup or hold slack at the slow (WC) or fast (BC)
 corner. The blocks are laid out at a width of 512 pixels (set only through
 `CNK_LAYOUT_MAX_WIDTH`), where every width-derived RAM depth tiles onto
@@ -139,10 +141,14 @@ targets are those of the requirements at 2353 ps. The `rect` row is of an
 earlier RTL and SDC and has to be run again. The `mesh` row is the better of
 two runs.
 
-`sgm_pbuf` has no layout yet. Its three runs with the macros in rows, the
-last 12 um apart, stopped before the detailed router. syn/pnr/blocks.mk now
-places its macros in four columns in facing pairs, 4 um apart, in a core 1.6
-times as high as wide, and that floorplan has not been run yet.
+`sgm_pbuf` has no layout yet. Its three runs with the macros in rows
+stopped in global route. With the macros in four columns in facing pairs
+(syn/pnr/blocks.mk) the fourth run passed clock tree synthesis and global
+route, with no overflow and setup and hold met after the repair, but its
+detailed router grew to 24.3 GB during its first iteration and was ended by
+the machine running out of memory. A short run on 3 threads instead of 6
+held as much memory, so the next attempt needs a change that makes the
+router smaller, not fewer threads.
 
 ## Accuracy
 
@@ -171,6 +177,8 @@ layout):
 
 - Release 1.0 needs `sgm_pbuf` routed and `rect` rerun on the current RTL and
   SDC, so it is not stated yet.
+- The detailed router of `sgm_pbuf` needs more than the 24 GB of the build
+  machine, on 3 threads as on 6, and why is not known.
 - `mesh` fails fast-corner hold by 5.4 ps, from an input into a node RAM
   data pin whose clock arrives late.
 - The `rect` layout has only +7.7 ps of fast-corner hold, and its router
@@ -189,9 +197,9 @@ layout):
 - `make synth` leaves hold to the clock tree (-9 ps before it), and its Yosys
   mapping can use cells that the platform excludes.
 - Only cnk_mesh and cnk_rect are simulated at the layout width.
-- `make gls` ran on a netlist from before the layout-width changes and needs
-  about 14 GB. No routed netlist has been simulated (Verification, Gate-level
-  simulation).
+- `make gls` needs about 14 GB, so it cannot share the build machine with a
+  layout in detailed route. No routed netlist has been simulated
+  (Verification, Gate-level simulation).
 
 Design, detailed in Chinook-SGM architecture:
 
