@@ -5,8 +5,7 @@ rect_TOP := cnk_rect
 rect_LISTS := rtl/common/common.f rtl/rect/rect.f
 rect_MACROS := fakeram7_256x32
 rect_UTILIZATION := 40
-# Its first routed run kept +7.7 ps of hold at the fast corner, and mesh lost
-# 5.4 ps of hold between global and detailed route
+# Its first routed run kept +7.7 ps of hold at the fast corner
 rect_HOLD_MARGIN := 20
 
 # Path buffer of one upper aggregation path
@@ -54,6 +53,9 @@ mesh_TOP := cnk_mesh
 mesh_LISTS := rtl/common/common.f rtl/mesh/mesh.f
 mesh_MACROS := fakeram7_64x28
 mesh_UTILIZATION := 55
+# Its second run lost 5.4 ps of fast-corner hold between global and detailed
+# route, on an input into a node RAM data pin
+mesh_HOLD_MARGIN := 20
 
 # AXI4 writes of the map and the histogram
 wdma_TOP := cnk_wdma
