@@ -925,9 +925,9 @@ Layout runs
 
 The README (Layout) holds the table of routed blocks. Its figures are those
 that ``syn/pnr/check.py`` reads from the final reports, and the standard cells
-include the buffers that the flow adds. Every run uses 4 cores
-(``PNR_CORES``), and its wall time and peak memory are those of the whole flow
-as ``/usr/bin/time`` reports them.
+include the buffers that the flow adds. The runs use 4 cores (``PNR_CORES``)
+unless said otherwise, and their wall time and peak memory are those of the
+whole flow as ``/usr/bin/time`` reports them.
 
 ``rect`` was the first block to pass ``make pnr``, on an earlier RTL and SDC.
 The run placed 1,790 hold buffers. Its detailed router needed six iterations
@@ -973,7 +973,8 @@ hold buffers after it, most of them on macro data inputs, whose clock
 arrives about 400 ps after the registers' at the slow corner). Global route
 cleared its overflow after 17 extra iterations, with at most 25% of any
 layer used, and the repair after it added 846 buffers and 670 more hold
-buffers (setup met, hold +0.05 ps). The detailed router, on 6 threads, held
+buffers (setup met, hold +0.05 ps). The run used 6 cores. The detailed
+router held
 19 GB from the first tenth of its first iteration and grew to 24.3 GB, where
 the machine ran out of memory and ended it after 44 minutes, at about 85% of
 that iteration with 5,573 violations counted at 80%. A short run of the
