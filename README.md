@@ -40,7 +40,7 @@ the plan with the test that covers each finding. All four are in doc/.
 | uniqueness test, parabolic sub-pixel fit through a pipelined divider, confidence codes | built |
 | right-view winners along the diagonal, left-right check, 3x3 median | built |
 | every array above 4,096 bits on ASAP7 fakeram or fakeregfile macros, whole-engine synthesis and timing | built (`make synth`) |
-| place and route of single blocks at a reduced width | The flow is built (`make pnr`). Only `rect` and `mesh` have been routed so far (see Layout). |
+| place and route of single blocks at a reduced width | The flow is built (`make pnr`). Only `rect`, on an earlier RTL, and `mesh` have been routed so far (see Layout). |
 
 ## Running
 
