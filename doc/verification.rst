@@ -171,7 +171,8 @@ Test lists
        pushes and pops with data 0, staging kept after a push, the empty
        status queue, o_irq per interrupt bit, every register after an engine
        reset), the same-cycle rules that meet a queue pop or a status push,
-       and overlapping regions
+       overlapping regions, aborts while idle, aborts around the take of
+       their job, and o_irq with FATAL alone enabled
 
 The post bench draws its gaps, stalls and error positions from a xorshift
 generator of its own, seeded by ``+seed``, because the power-up fill of every
@@ -321,7 +322,9 @@ and the benches. The ``spec_`` tests were added for the rows that had no test.
    * - o_irq is the OR of the enabled set bits
      - csr_irq_errlog, spec_regs, every top test at its end
      - ERROR and ECC in the unit bench, DONE, OVERFLOW and ERROR in
-       spec_regs. FATAL alone is not enabled in any test
+       spec_regs. spec_irq_fatal enables FATAL alone and holds o_irq low in
+       every cycle through DONE, ECC, ERROR and OVERFLOW, then high from two
+       cycles after the drain time-out status until FATAL is cleared
    * - descriptor limits, both sides of every rule
      - csr_desc_check, top_bad_desc, err_campaign_feat_*
      - verdicts from the model. The feature enables cannot fail in this
@@ -381,8 +384,10 @@ and the benches. The ``spec_`` tests were added for the rows that had no test.
      - err_ecc_*, csr_irq_errlog
      -
    * - an abort with another tag, or while idle, is ignored
-     - err_abort, csr_abort
-     - the abort while idle is checked in the unit bench only
+     - err_abort, csr_abort, spec_abort_idle
+     - spec_abort_idle writes aborts with both queues empty, with a finished
+       job's status waiting and with the aborted tags queued behind STOP.
+       Every interrupt is enabled and o_irq is held low in every cycle
    * - the drain: no new burst after 3 cycles, every burst completed,
        status within 4,000 cycles at 850 cycles of latency
      - every test of err.tests and phase.tests, cnk_stop_formal
@@ -413,8 +418,9 @@ and the benches. The ``spec_`` tests were added for the rows that had no test.
      - err_abort_race, csr_abort
      -
    * - same cycle: ABORT and a descriptor taken with the same tag
-     - csr_abort
-     - unit level only
+     - csr_abort, spec_abort_take
+     - spec_abort_take also checks the cycle before and the cycles after
+       the take (Abort around the take)
    * - same cycle: CTRL.STOP while a job runs
      - csr_stop
      -
@@ -431,6 +437,38 @@ can be taken in the next cycle, which no APB access can meet, so for a push
 into a full queue the four entries wait behind a running job and ``D_PUSH`` is
 written every other cycle until one is taken. Six jobs give six trials. Each
 rule fails when no trial meets its event.
+
+Abort around the take
+~~~~~~~~~~~~~~~~~~~~~
+
+``spec_abort_take`` writes ``ABORT`` with the tag of a job that is queued
+behind a running one, from two cycles before to three cycles after the cycle
+in which that job is taken. The take is the queue pop seen on the nets of
+cnk_top. As in ``err_abort_race``, the running job's write responses are held
+and released so that its status push, and the take that follows it, land on
+known cycles. The first of ten trials finds the distance from the last
+response to the take, and the others aim the abort at the offsets -2 to +3.
+The expected outcome follows from the offset reached, by the specification.
+Up to and including the take cycle no job with that tag runs, so the abort is
+ignored, and the job must end OK without ``ABORTED`` and with the model's
+CRCs and map. From the next cycle on the job runs, so it must end with cause
+``ABORT``, ``ABORTED`` set, its status within the drain limit, nothing
+outstanding at the push and no AR or AW after the event bound. The job
+before it must end OK in every trial, and the test fails unless the offsets
+-1, 0 and +1 are each reached at least once. In the run of the current RTL
+the take came two cycles after the previous status push, and each of the
+three offsets was reached twice. The abort applied at +1, +2, +3 and in the
+first trial, and was ignored at -2, -1 and 0.
+
+The specification gives the take cycle as the cycle in which the job starts,
+so the testbench counts an abort in the cycle of the start net, one cycle
+after the pop, as written while the job runs.
+
+``spec_abort_take``, ``spec_abort_idle`` and ``spec_irq_fatal`` were added
+after the last full ``make test`` run. They were run on their own, together
+with ``err_abort``, ``err_abort_race``, ``err_abort_aw_hold``,
+``err_abort_mid_row``, ``err_drain_timeout``, ``spec_meet``, ``spec_regs`` and
+``spec_overlap``, and all of them pass.
 
 AXI burst rules
 ~~~~~~~~~~~~~~~

@@ -61,6 +61,8 @@ module tb_top;
   localparam int unsigned W_BEAT_WAIT_LIMIT = 5000;
   localparam int unsigned B_HOLD_CYCLES = 64;
   localparam int unsigned RACE_BEATS_LEFT = 64;
+  localparam int TAKE_FIRST_DELAY = 48;
+  localparam int IRQ_LATENCY = 2;
 
   // Bits flipped in a stored word, below the narrowest data width (9)
   localparam int FLIP_BIT_SINGLE = 3;
@@ -103,6 +105,7 @@ module tb_top;
     longint hist_aw;
     longint last_b;
     longint push_cycle;
+    longint take_cycle;
     int read_bursts;
     int write_bursts;
     int write_beats;
@@ -130,6 +133,7 @@ module tb_top;
       hist_aw = -1;
       last_b = -1;
       push_cycle = -1;
+      take_cycle = -1;
       race = 1'b0;
       abort_cycle = -1;
       error_cycle = -1;
@@ -314,6 +318,16 @@ module tb_top;
   longint meet_pushes[$];
   longint last_access_cycle;
   int meet_push_hits;
+
+  // Aborts placed around the take of their job: cycles from the previous
+  // job's last write response to the take, and trials at offsets -1, 0, +1
+  int take_lag;
+  int take_hits[3];
+
+  // o_irq held at a level every cycle: -1 off, 0 low, 1 high, 2 low until
+  // the drain time-out status and high from IRQ_LATENCY cycles after it
+  int irq_watch;
+  longint irq_halt_cycle;
 
   // Queues and STOP as software sees them, and the event waiting for the
   // next job to be taken
@@ -549,6 +563,7 @@ module tb_top;
     monitor_axi();
     monitor_ecc();
     monitor_jobs();
+    monitor_irq();
     if (apb_psel && apb_penable && apb_pready) begin
       quiet_at_access   = bus_quiet();
       last_access_cycle = cycle;
@@ -583,6 +598,16 @@ module tb_top;
               "[%0d] abort of job %0d: %0d write beats so far, reads %0d/%0d/%0d/%0d, AW %0d, B %0d",
               cycle, running.tag, running.write_beats, reads_open[0], reads_open[1], reads_open[2],
               reads_open[3], aw_count, b_count);
+        end else if (running == null && u_dut.start && int'(u_dut.desc.tag) == last_abort_tag) begin
+          // A job runs from the cycle its descriptor is taken, and the start
+          // net follows that cycle, so an abort seen with the start net
+          // applies to the job that starts
+          job_record taken;
+          taken = job_for_tag(last_abort_tag);
+          if (taken.abort_cycle < 0) begin
+            taken.abort_cycle = cycle;
+            $display("[%0d] abort of job %0d in the cycle after its take", cycle, taken.tag);
+          end
         end
       end
       if (apb_paddr == REG_D_PUSH) begin
@@ -605,6 +630,7 @@ module tb_top;
       int taken_tag;
       pop_cycles.push_back(cycle);
       taken_tag = (queued_tags.size() > 0) ? queued_tags.pop_front() : -1;
+      if (taken_tag >= 0) job_for_tag(taken_tag).take_cycle = cycle;
       if (restart_armed && restart_taken < 0) begin
         restart_taken = cycle;
         restart_next_tag = taken_tag;
@@ -708,6 +734,21 @@ module tb_top;
       running = null;
     end
     if (rst_n) check_restart_pending();
+  endfunction
+
+  // o_irq against the level the script holds it at
+  function automatic void monitor_irq();
+    logic expected;
+    if (!rst_n || irq_watch < 0) return;
+    if (irq_watch == 2 && irq_halt_cycle < 0 && u_dut.stat_push &&
+        int'(u_dut.stat_entry.cause) == int'(CAUSE_DRAIN_TIMEOUT))
+      irq_halt_cycle = cycle;
+    if (irq_watch == 2 && irq_halt_cycle >= 0 && cycle <= irq_halt_cycle + IRQ_LATENCY) return;
+    expected = (irq_watch == 1 || (irq_watch == 2 && irq_halt_cycle >= 0)) ? 1'b1 : 1'b0;
+    if (irq !== expected) begin
+      fail($sformatf("o_irq %b, held at %b since the last irq_watch", irq, expected));
+      irq_watch = -1;
+    end
   endfunction
 
   // Event to next start. After an event's status push the next queued
@@ -1628,6 +1669,124 @@ module tb_top;
     apb_write(REG_S_POP, 32'h1);
   endtask
 
+  // An abort with the tag of a queued job, placed around the cycle in which
+  // that job is taken behind the previous one. The previous job's write
+  // responses are held and released as in abort_race, so its status push and
+  // the take that follows land on known cycles. The first trial learns the
+  // cycles from the last response to the take, later trials aim the abort at
+  // offset cycles from the take. The outcome follows from the offset seen:
+  // up to the take cycle the job was not running and the abort is ignored,
+  // from the next cycle on the job runs and the abort ends it.
+  task automatic abort_take(input int prev_tag, input int tag, input int offset,
+                            input logic [31:0] crc_prev[3], input logic [31:0] crc[3]);
+    job_record prev;
+    job_record job;
+    bit reached;
+    bit applied;
+    int waited;
+    int pending;
+    int target;
+    int release_at;
+    int write_at;
+    int lag;
+    longint seen;
+    logic [APB_DATA_W-1:0] word;
+
+    wait_job(prev_tag, "started", reached);
+    if (!reached) return;
+    prev = jobs_by_tag[prev_tag];
+    job  = job_for_tag(tag);
+    job.race = 1'b1;
+    waited = 0;
+    while (prev.write_beats < prev.expected_write_beats && prev.pushes == 0 &&
+           waited < int'(JOB_WAIT_LIMIT)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (prev.pushes != 0 || prev.write_beats < prev.expected_write_beats) begin
+      fail($sformatf("abort take: job %0d never sent its last W beat", prev_tag));
+      return;
+    end
+    hold_b = 1'b1;
+    wait_cycles(B_HOLD_CYCLES);
+    pending = aw_count - b_count;
+    if (pending < 1 || !mem_bvalid || prev.pushes != 0 || job.take_cycle >= 0)
+      fail($sformatf(
+           "abort take: job %0d, %0d responses held, memory BVALID %b, status pushed %0d",
+           prev_tag,
+           pending,
+           mem_bvalid,
+           prev.pushes
+           ));
+
+    // Cycles from the last response to the abort write
+    target = (take_lag >= 0) ? take_lag + offset : TAKE_FIRST_DELAY;
+    release_at = (pending + target - 2 < 0) ? 2 - pending - target : 0;
+    write_at = release_at + pending + target - 2;
+    fork
+      begin
+        wait_cycles(release_at);
+        hold_b = 1'b0;
+      end
+      begin
+        wait_cycles(write_at);
+        apb_write(REG_ABORT, APB_DATA_W'(tag));
+      end
+    join
+
+    waited = 0;
+    while (job.pushes == 0 && waited < int'(JOB_WAIT_LIMIT)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (job.pushes == 0 || job.take_cycle < 0 || prev.last_b < 0) begin
+      fail($sformatf("abort take: job %0d was not taken or got no status", tag));
+      return;
+    end
+    lag = int'(job.take_cycle - prev.last_b);
+    if (take_lag < 0) take_lag = lag;
+    else if (lag != take_lag)
+      $display("[%0d] NOTE abort take: job %0d taken %0d cycles after the last response, %0d before",
+               cycle, tag, lag, take_lag);
+    seen = last_abort_cycle - job.take_cycle;
+    applied = seen >= 1;
+    if (seen >= -1 && seen <= 1) take_hits[int'(seen)+1]++;
+    $display(
+        "abort take: job %0d, abort %0d cycles from its take, %0d from the last response (aimed at %0d), previous status %0d cycles before the take, cause %0d, %s",
+        tag, seen, last_abort_cycle - prev.last_b, target, job.take_cycle - prev.push_cycle,
+        job.cause, applied ? "abort applies" : "abort ignored");
+
+    // The previous job completes untouched
+    poll_status();
+    apb_expect(REG_S_WORD, '1, S_WORD_VALID | APB_DATA_W'(prev_tag), "abort take: previous S_WORD");
+    apb_expect(REG_S_ERR_ADDR, '1, '0, "abort take: previous S_ERR_ADDR");
+    apb_expect(REG_S_CRC_LEFT, '1, crc_prev[0], "abort take: previous S_CRC_LEFT");
+    apb_expect(REG_S_CRC_RIGHT, '1, crc_prev[1], "abort take: previous S_CRC_RIGHT");
+    apb_expect(REG_S_CRC_MAP, '1, crc_prev[2], "abort take: previous S_CRC_MAP");
+    apb_write(REG_S_POP, 32'h1);
+
+    // The job itself, aborted or bit-exact by the offset alone
+    poll_status();
+    apb_read(REG_S_WORD, word);
+    if (word != (S_WORD_VALID | APB_DATA_W'(tag) |
+                 (APB_DATA_W'(applied ? CAUSE_ABORT : CAUSE_OK) << 8) | (APB_DATA_W'(applied) << 13)))
+      fail($sformatf("abort take at offset %0d: S_WORD %h", seen, word));
+    apb_expect(REG_S_ERR_ADDR, '1, '0, "abort take: S_ERR_ADDR");
+    if (!applied) begin
+      apb_expect(REG_S_CRC_LEFT, '1, crc[0], "abort take: S_CRC_LEFT after an ignored abort");
+      apb_expect(REG_S_CRC_RIGHT, '1, crc[1], "abort take: S_CRC_RIGHT after an ignored abort");
+      apb_expect(REG_S_CRC_MAP, '1, crc[2], "abort take: S_CRC_MAP after an ignored abort");
+    end
+    apb_write(REG_S_POP, 32'h1);
+    apb_expect(REG_IRQ_STATUS, IRQ_DONE_ERROR, applied ? IRQ_DONE_ERROR : 32'h1,
+               "abort take: IRQ_STATUS");
+    apb_expect(REG_ERR_CAUSE, '1,
+               applied ? (ERR_CAUSE_VALID | APB_DATA_W'(tag) << 8 | APB_DATA_W'(CAUSE_ABORT)) : '0,
+               "abort take: ERR_CAUSE");
+    apb_write(REG_IRQ_STATUS, IRQ_DONE_ERROR);
+    apb_write(REG_ERR_CLEAR, 32'h1);
+  endtask
+
   task automatic poll_status();
     logic [APB_DATA_W-1:0] data;
     int polls;
@@ -1865,6 +2024,9 @@ module tb_top;
   //   meet <rule> <first tag>         same-cycle sweep, see meet_sweep
   //   meet_push_full <running tag> <first tag>   see meet_push_full
   //   meet_push_hits                  at least one of those trials met
+  //   abort_take <prev tag> <tag> <offset> <3 CRCs of prev> <3 CRCs of tag>
+  //   abort_take_hits                 offsets -1, 0 and +1 each met once
+  //   irq_watch off|0|1|fatal         o_irq held every cycle, see monitor_irq
   task automatic run_apb_script(string path);
     int fd;
     int fields;
@@ -1881,6 +2043,7 @@ module tb_top;
     logic [31:0] mask;
     logic [31:0] read_data;
     logic [31:0] crc[3];
+    logic [31:0] crc_prev[3];
     logic slverr;
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -2019,6 +2182,32 @@ module tb_top;
         "meet_push_full": begin
           fields = $fscanf(fd, "%h %h", addr, data);
           if (fields == 2) meet_push_full(int'(addr), int'(data));
+        end
+        "abort_take": begin
+          fields = $fscanf(fd, "%h %h %d %h %h %h %h %h %h", addr, data, delta, crc_prev[0],
+                           crc_prev[1], crc_prev[2], crc[0], crc[1], crc[2]) - 7;
+          if (fields == 2) abort_take(int'(addr), int'(data), delta, crc_prev, crc);
+        end
+        "abort_take_hits": begin
+          fields = 2;
+          $display("[%0d] abort take: offsets -1, 0 and +1 met in %0d, %0d and %0d trials", cycle,
+                   take_hits[0], take_hits[1], take_hits[2]);
+          if (take_hits[0] == 0 || take_hits[1] == 0 || take_hits[2] == 0)
+            fail("abort take: offsets -1, 0 and +1 from the take were not all met");
+        end
+        "irq_watch": begin
+          fields = $fscanf(fd, "%s", point) + 1;
+          if (fields == 2) begin
+            irq_halt_cycle = -1;
+            case (point)
+              "off": irq_watch = -1;
+              "0": irq_watch = 0;
+              "1": irq_watch = 1;
+              "fatal": irq_watch = 2;
+              default: fields = 0;
+            endcase
+            $display("[%0d] o_irq watch %s", cycle, point);
+          end
         end
         "meet_push_hits": begin
           fields = 2;
@@ -2641,6 +2830,10 @@ module tb_top;
       meet_armed = 1'b0;
       last_access_cycle = -1;
       meet_push_hits = 0;
+      take_lag = -1;
+      take_hits = '{0, 0, 0};
+      irq_watch = -1;
+      irq_halt_cycle = -1;
       staged_tag = 0;
       statuses_queued = 0;
       stop_set = 1'b0;

@@ -238,6 +238,13 @@ class Plan:
                 script.append(f"r 108 ffffffff {result.crc_left:08x}")
                 script.append(f"r 10c ffffffff {result.crc_right:08x}")
                 script.append(f"r 110 ffffffff {result.crc_map:08x}")
+            elif line.startswith("abort_take "):
+                words = line.split()
+                crcs = []
+                for tag in (int(words[1], 16), int(words[2], 16)):
+                    result = results[tag]
+                    crcs += [f"{result.crc_left:08x}", f"{result.crc_right:08x}", f"{result.crc_map:08x}"]
+                script.append(" ".join([line] + crcs))
             elif line.startswith("abort_race "):
                 words = line.split()
                 result = results[int(words[1], 16)]
@@ -889,6 +896,151 @@ def case_overlap(plan):
         plan.status(desc, model.CAUSE_OK)
 
 
+# Registers read back while nothing may have happened: IRQ_STATUS, S_WORD,
+# STATUS with its queue counts and the log's VALID bit
+def quiet_reads(status):
+    return ["r 014 ffffffff 00000000", "r 100 ffffffff 00000000",
+            f"r 010 00000777 {status:08x}", "r 020 80000000 00000000"]
+
+
+STATUS_IDLE = 0x002
+STATUS_ONE_RESULT = 0x100
+STATUS_TWO_QUEUED = 0x020
+
+
+def case_abort_idle(plan):
+    """Aborts written while no job runs: with both queues empty, with the
+    finished job's status waiting, and with the aborted tags queued behind
+    CTRL.STOP. None of them pushes a status, sets an interrupt bit or the
+    log, and every aborted tag then runs bit-exact without ABORTED. o_irq is
+    held low every cycle while every interrupt is enabled."""
+    first = plan.job(0xC1, 96, 12, groups=2)
+    queued = [plan.job(0xC2, 64, 8, groups=1, dmin=3), plan.job(0xC3, 128, 10, groups=3)]
+    script = plan.script
+    script += ["w 018 0000001f", "w 014 0000001f", "irq 0", "irq_watch 0"]
+
+    # Both queues empty, among them the tags of the jobs pushed next
+    script += ["w 01c 000000c1", "w 01c 000000c2", "w 01c 00000000", "w 01c 000000ff", "wait 40"]
+    script += quiet_reads(STATUS_IDLE)
+    script.append("irq_watch off")
+    plan.push(first)
+    plan.started(first, model.CAUSE_OK, "ok")
+    script.append(f"status {status_word(first.tag, model.CAUSE_OK):08x} 00000000")
+    script.append(f"crc {first.tag}")
+
+    # The finished job's status at the head of the queue, the engine idle
+    script += ["w 014 0000001f", "irq 0", "irq_watch 0", "w 01c 000000c1", "wait 40",
+               f"r 100 ffffffff {status_word(first.tag, model.CAUSE_OK):08x}",
+               f"r 010 00000777 {STATUS_IDLE | STATUS_ONE_RESULT:08x}",
+               "r 014 ffffffff 00000000", "r 020 80000000 00000000", f"crc {first.tag}",
+               "w 118 00000001"]
+
+    # Two jobs queued behind STOP, both aborted and then released
+    script.append("w 00c 00000001")
+    for desc in queued:
+        plan.push(desc)
+    script += ["w 01c 000000c2", "w 01c 000000c3", "w 01c 000000c1", "wait 40"]
+    script += quiet_reads(STATUS_IDLE | STATUS_TWO_QUEUED)
+    script += ["irq_watch off", "w 00c 00000000"]
+    for desc in queued:
+        plan.started(desc, model.CAUSE_OK, "ok")
+        plan.status(desc, model.CAUSE_OK, check_crc=True)
+
+
+# Offsets of the abort from the take of its job. The first trial only
+# learns where the take falls, whatever its offset says.
+ABORT_TAKE_OFFSETS = (2, -1, 0, 1, -2, 2, -1, 0, 1, 3)
+
+
+def case_abort_take(plan):
+    """An abort with the tag of the job queued behind a running one, written
+    from two cycles before to three cycles after the cycle in which that job
+    is taken. Up to and including the take the abort is ignored and the job
+    is bit-exact, from the next cycle on the job is aborted. The job behind
+    each trial is bit-exact too."""
+    for index, offset in enumerate(ABORT_TAKE_OFFSETS):
+        prev_tag = 0x10 + 2 * index
+        tag = prev_tag + 1
+        prev = plan.job(prev_tag, 64, 6, groups=1, dmin=int(plan.rng.integers(0, 8)))
+        job = plan.job(tag, int(plan.rng.choice([64, 96])), int(plan.rng.integers(4, 9)),
+                       groups=1 + index % 3, dmin=int(plan.rng.integers(0, 8)))
+        plan.push(prev)
+        plan.push(job)
+        plan.started(prev, model.CAUSE_OK, "ok")
+        plan.checks.append(("start", tag))
+        plan.checks.append(("status", tag, model.CAUSE_OK))
+        plan.races.append(tag)
+        plan.outcome[tag] = "race"
+        plan.script.append(f"abort_take {prev_tag:02x} {tag:02x} {offset}")
+    plan.script.append("abort_take_hits")
+
+
+def case_irq_fatal(plan):
+    """Only FATAL enabled. DONE, ECC, ERROR and OVERFLOW each set their bit
+    and leave o_irq low, which is checked every cycle. A drain time-out then
+    raises it, it stays high through the NOT_STARTED status behind, and
+    clearing FATAL alone drops it while the other bits stay set."""
+    script = plan.script
+    script += ["w 014 0000001f", "w 018 00000004", "irq 0", "irq_watch 0"]
+
+    # DONE alone
+    clean = plan.job(0xC8, 64, 8, groups=1)
+    plan.push(clean)
+    plan.started(clean, model.CAUSE_OK, "ok")
+    script.append(f"status {status_word(clean.tag, model.CAUSE_OK):08x} 00000000")
+    script += [f"crc {clean.tag}", "w 118 00000001", "r 014 0000001f 00000001", "wait 20",
+               "w 014 0000001f"]
+
+    # ECC alone, from a corrected error in the left line cache
+    corrected = plan.job(0xC9, 128, 16, groups=2)
+    plan.flip(corrected, "rect", 1, 12)
+    plan.push(corrected)
+    plan.started(corrected, model.CAUSE_OK, "ok")
+    script.append(f"status {status_word(corrected.tag, model.CAUSE_OK):08x} 00000000")
+    script += [f"crc {corrected.tag}", "w 118 00000001", "r 014 0000001f 00000011",
+               "w 014 00000001", "r 014 0000001f 00000010", "wait 20", "ecc_check"]
+
+    # ERROR alone, from a refused descriptor once its DONE is cleared
+    refused = clean.copy(tag=0xCA, watchdog=0)
+    plan.descs[refused.tag] = refused
+    plan.push(refused)
+    plan.checks.append(("status", refused.tag, model.CAUSE_BAD_DESC))
+    script.append(f"status {status_word(refused.tag, model.CAUSE_BAD_DESC):08x} 00000000")
+    script += ["w 118 00000001", "r 014 0000001f 00000003", "w 014 00000001",
+               "r 014 0000001f 00000002", "wait 20", "w 028 00000001"]
+
+    # OVERFLOW, from a pop of the empty status queue, with ERROR still set
+    script += ["we 118 00000001", "r 014 0000001f 0000000a", "wait 20"]
+
+    # A drain time-out halts the engine with a job queued behind
+    victim = plan.job(0xCB, 96, 80, groups=1)
+    queued = plan.job(0xCC, 64, 8)
+    late = plan.job(0xCD, 64, 8)
+    plan.push(victim)
+    script.append("wait_job cb started")
+    plan.push(queued)
+    script += ["wait_job cb traffic", "hold_r", "irq_watch fatal", "w 01c 000000cb"]
+    plan.started(victim, model.CAUSE_DRAIN_TIMEOUT)
+    word = status_word(victim.tag, model.CAUSE_DRAIN_TIMEOUT, aborted=1)
+    script += [f"status {word:08x} 00000000", f"r 010 {STATUS_BUSY_IDLE_HALTED:08x} {STATUS_HALTED:08x}",
+               "r 014 0000001f 0000000f", "irq 1", "w 118 00000001"]
+    plan.checks.append(("status", queued.tag, model.CAUSE_NOT_STARTED))
+    script += [f"status {status_word(queued.tag, model.CAUSE_NOT_STARTED):08x} 00000000",
+               "w 118 00000001", "wait 20"]
+
+    # FATAL cleared alone: o_irq falls with DONE, ERROR and OVERFLOW still set,
+    # and a descriptor removed while halted does not raise it again
+    script += ["irq_watch off", "w 014 00000004", "irq 0", "r 014 0000001f 0000000b",
+               "irq_watch 0"]
+    plan.push(late)
+    plan.checks.append(("status", late.tag, model.CAUSE_NOT_STARTED))
+    script += [f"status {status_word(late.tag, model.CAUSE_NOT_STARTED):08x} 00000000",
+               "w 118 00000001", "wait 40", "r 014 0000001f 0000000b", "irq_watch off",
+               f"r 010 00000777 {STATUS_HALTED:08x}",
+               f"r 020 ffffffff {1 << 31 | victim.tag << 8 | model.CAUSE_DRAIN_TIMEOUT:08x}",
+               "reset_all"]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--case", required=True)
@@ -930,6 +1082,12 @@ def main():
         case_meet(plan)
     elif case == "overlap":
         case_overlap(plan)
+    elif case == "abort_idle":
+        case_abort_idle(plan)
+    elif case == "abort_take":
+        case_abort_take(plan)
+    elif case == "irq_fatal":
+        case_irq_fatal(plan)
     elif case == "mid_row":
         case_mid_row(plan, argument)
     elif case == "phase":

@@ -222,8 +222,11 @@ Verification, detailed in the section of Verification that each item names:
   cycles later (AXI burst rules).
 - The engine keeps at most 8 write bursts outstanding, exactly the
   specification's minimum (AXI burst rules).
-- The abort while idle and the abort meeting a take of its tag are checked
-  at unit level only, and FATAL alone is never enabled.
+- The abort while idle (`spec_abort_idle`), the abort from two cycles before
+  to three after the take of its tag (`spec_abort_take`) and FATAL alone
+  enabled (`spec_irq_fatal`) are checked at the top level, but the take cycle
+  is read from the queue pop net of cnk_top, which no port shows (Abort
+  around the take).
 - No harness covers a reset of one unit alone, and the concurrent forms were
   never run against a planted fault (What the proofs leave out).
 - The left-path link `a_min_link` has no concurrent form (Concurrent forms).
