@@ -761,7 +761,9 @@ Jobs and status
 
 A descriptor is taken from the queue when no job is running, the status queue
 has room, ``CTRL.STOP`` is clear and the engine is not halted. The job starts
-in the same cycle if its descriptor passes the check. It ends when every map
+in the same cycle if its descriptor passes the check, but an abort written in
+that cycle does not reach it (Same-cycle rules), and one written in the next
+cycle does. It ends when every map
 and histogram write has its response and every read that was issued has its
 last beat. Reads not issued by then are never issued. Exactly one status entry
 is then pushed, and the next descriptor can be taken in the following cycle.
