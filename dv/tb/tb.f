@@ -21,6 +21,7 @@ dv/tb/sva/cnk_wdma_sva.sv
 dv/tb/sva/cnk_top_sva.sv
 dv/tb/sva/cnk_post_sva.sv
 dv/tb/sva/cnk_post_lr_sva.sv
+dv/tb/sva/cnk_sgm_sva.sv
 rtl/common/cnk_ram_tiles.sv
 rtl/common/cnk_ram_2p_tiles.sv
 -f dv/tb/macros/macros.f
