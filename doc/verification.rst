@@ -1830,12 +1830,11 @@ that the lane minimum is at or below the watched cost of every marked word.
 Concurrent forms
 ~~~~~~~~~~~~~~~~
 
-Every property but one is also written as concurrent SVA in a bind module
-under ``dv/tb/sva``, compiled into the Verilator build, so every test that
-reaches the unit checks it. The exception is the left-path link ``a_min_link``
-of task ``min``, which has no simulation form in rtl/ or ``dv/tb/sva``. The
-simulation forms follow each entry in turn instead of a freely picked one.
-They are bound as follows.
+Every property is also written as concurrent SVA in a bind module under
+``dv/tb/sva``, compiled into the Verilator build, so every test that reaches
+the unit checks it. The simulation forms follow each entry in turn instead of
+a freely picked one, or every entry at once where that is cheap. They are
+bound as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1862,9 +1861,50 @@ They are bound as follows.
    * - none, ``a_cost_bound`` is in cnk_sgm_path
      - every cnk_sgm_path
      - path-cost bound on every disparity of every valid group
-   * - none
-     - nothing
-     - the left-path link ``a_min_link`` has no simulation form
+   * - ``cnk_sgm_sva``
+     - cnk_sgm
+     - the left-path link ``a_min_link`` for every group off column 0
+
+The link form in ``cnk_sgm_sva`` watches every store position at once,
+because this costs only one minimum per group. For each valid group at the
+predecessor stage it takes the smallest cost that the group reads from the
+left-path store over all 64 disparities, together with the last cost of the
+group before and the first cost of the group after where those exist. That
+value is carried to the minimum stage, and the minimum at the ``i_min`` input
+of the left path's cnk_sgm_path must be at or below it unless the pixel is at
+column 0. This is the link of task ``min`` at every pick and every side. The
+predecessor costs and the minimum are the signals of cnk_sgm, not of a copy of
+its glue, but the form only sees a glue fault that raises the minimum above a
+predecessor cost.
+
+The link form has been run with the sgm list and with ``top_range128``,
+``top_range192``, ``top_reset_mid`` and ``top_queue4``, and it did not fire.
+The other test lists have not been run with it yet. Two deliberate test bugs
+were applied to copies of the RTL under the build folder, each built with
+tb_sgm as the top and run on one test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - copy
+     - change
+     - test
+     - result
+   * - cnk_sgm_min
+     - the lane minimum takes ``group_min_r`` (the last group alone) instead
+       of ``pixel_min``
+     - ``sgm_g3_96x9``
+     - ``a_min_link`` fired at row 0, column 1, group 0 with a minimum of 255
+       above a predecessor cost of 94
+   * - cnk_sgm
+     - the left-path minimum is taken from the other lane
+     - ``sgm_g3_96x9``
+     - ``a_min_link`` did not fire, and the scoreboard failed at row 0,
+       column 1
+
+The second row shows that the link only bounds the minimum from above. A
+minimum that is too low, or that belongs to the wrong pixel but happens to be
+low enough, is left to the scoreboard and to ``a_cost_bound``.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1874,25 +1914,25 @@ between cnk_post, cnk_sel and cnk_dsi, is not proved. The left-right proof
 only shows that nothing but a missing winner holds the head back. The stop
 proof takes the watchdog and abort events at the sequencer, not at the APB
 port. None of the harnesses covers a reset of one unit alone in mid-traffic,
-because all units in a harness share one reset. The concurrent forms were run
-with every test list of ``dv/tests`` and none of them fired, but they have not
-been run against a planted fault. The proofs were run against a few faults
-applied to a copy of the RTL outside the make targets (the idle flag of
-cnk_rdma, the status push of cnk_safe, a late stop, the presence test of the
-left-right check, the beat word of cnk_rdma, the release test and the written
-test of the row banks), and none of those proofs passed with its fault. The
-``upper`` proof was run against mutant row 47 (the subtraction of the minimum
-turned into an addition) on a copy of the RTL. Its induction step failed on
-``a_cost_bound``, and a bounded run of depth 12 from reset found the assertion
-false at step 8. The same mutant makes the induction step of ``loop`` fail on
-``a_cost_bound``, and a bounded run of ``loop`` of depth 17 from reset, with
-the link assumed, finds the assertion false at step 14. A copy of cnk_sgm_min
-that takes the pixel minimum from the last group alone makes the induction
-step of ``min`` fail on ``h_tree``, and a bounded run of depth 18 from reset
-with the helpers removed finds ``a_min_link`` false at step 13. The bound
-harnesses copy the glue of cnk_sgm instead of instantiating it, so a fault in
-that glue (a stage offset, the lane that selects the minimum, the path buffer
-addresses) is left to simulation.
+because all units in a harness share one reset. The concurrent forms other
+than the left-path link were run with every test list of ``dv/tests`` and none
+of them fired, but they have not been run against a planted fault. The proofs
+were run against a few faults applied to a copy of the RTL outside the make
+targets (the idle flag of cnk_rdma, the status push of cnk_safe, a late stop,
+the presence test of the left-right check, the beat word of cnk_rdma, the
+release test and the written test of the row banks), and none of those proofs
+passed with its fault. The ``upper`` proof was run against mutant row 47 (the
+subtraction of the minimum turned into an addition) on a copy of the RTL. Its
+induction step failed on ``a_cost_bound``, and a bounded run of depth 12 from
+reset found the assertion false at step 8. The same mutant makes the induction
+step of ``loop`` fail on ``a_cost_bound``, and a bounded run of ``loop`` of
+depth 17 from reset, with the link assumed, finds the assertion false at
+step 14. A copy of cnk_sgm_min that takes the pixel minimum from the last group
+alone makes the induction step of ``min`` fail on ``h_tree``, and a bounded
+run of depth 18 from reset with the helpers removed finds ``a_min_link`` false
+at step 13. The bound harnesses copy the glue of cnk_sgm instead of
+instantiating it, so a fault in that glue (a stage offset, the lane that
+selects the minimum, the path buffer addresses) is left to simulation.
 
 Coverage
 --------
@@ -2443,14 +2483,15 @@ stops when one of them is missing. Installing everything CI uses from the script
 these tools do not meet yet.
 
 The README (Measured results) gives the wall time on 8 and on 2 cores. The
-8-core figure, 1437 s (mutants 454 s, formal 96 s), is of commit 43fe5c2,
-after which only documents and the layout flow changed, with nothing else
-running on the machine. An earlier run on 8 cores, on the tree before the two
-left-path proofs and with ``make synth`` and two layouts on the machine, took
-1652 s. The 2-core run was pinned to two cores while a layout run and other
-builds used the other six cores, on a tree before 8b97e83 (the C flags of the
-simulation builds) and 43fe5c2 (the formal harnesses), and it has not been
-repeated since. Its steps took:
+8-core figure, 1437 s (mutants 454 s, formal 96 s), is of commit 43fe5c2, with
+nothing else running on the machine. After it only documents, the layout flow
+and the bind module of the left-path link changed, and the CI command has not
+been run with that bind module. An earlier run on 8 cores, on the tree before
+the two left-path proofs and with ``make synth`` and two layouts on the
+machine, took 1652 s. The 2-core run was pinned to two cores while a layout
+run and other builds used the other six cores, on a tree before 8b97e83 (the C
+flags of the simulation builds) and 43fe5c2 (the formal harnesses), and it has
+not been repeated since. Its steps took:
 
 .. list-table::
    :header-rows: 1

@@ -224,9 +224,13 @@ Verification, detailed in the section of Verification that each item names:
   specification's minimum (AXI burst rules).
 - The abort while idle and the abort meeting a take of its tag are checked
   at unit level only, and FATAL alone is never enabled.
-- No harness covers a reset of one unit alone, and the concurrent forms were
-  never run against a planted fault (What the proofs leave out).
-- The left-path link `a_min_link` has no concurrent form (Concurrent forms).
+- No harness covers a reset of one unit alone, and of the concurrent forms
+  only the left-path link has been run against a planted fault (What the
+  proofs leave out).
+- The concurrent form of the left-path link `a_min_link` (`cnk_sgm_sva`)
+  checks that the minimum is not above any predecessor cost, so a minimum that
+  is too low or from the wrong lane is left to the scoreboard. It has been run
+  with the sgm list and four top tests only (Concurrent forms).
 - The upper-path bound assumes that the path buffer returns a matching word
   and minimum, and the harnesses copy the glue of cnk_sgm (Path-cost bound).
 - Some harnesses bound the descriptor or cut parts of a unit, and neither the
