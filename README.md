@@ -227,9 +227,13 @@ Verification, detailed in the section of Verification that each item names:
   enabled (`spec_irq_fatal`) are checked at the top level, but the take cycle
   is read from the queue pop net of cnk_top, which no port shows (Abort
   around the take).
-- No harness covers a reset of one unit alone, and the concurrent forms were
-  never run against a planted fault (What the proofs leave out).
-- The left-path link `a_min_link` has no concurrent form (Concurrent forms).
+- No harness covers a reset of one unit alone, and of the concurrent forms
+  only the left-path link has been run against a planted fault (What the
+  proofs leave out).
+- The concurrent form of the left-path link `a_min_link` (`cnk_sgm_sva`)
+  checks that the minimum is not above any predecessor cost, so a minimum that
+  is too low or from the wrong lane is left to the scoreboard (Concurrent
+  forms).
 - The upper-path bound assumes that the path buffer returns a matching word
   and minimum, and the harnesses copy the glue of cnk_sgm (Path-cost bound).
 - Some harnesses bound the descriptor or cut parts of a unit, and neither the
