@@ -438,6 +438,26 @@ module cnk_sgm
         ctrl_r[1].group
     );
 
+  // The P2 index belongs to the pixel, so every group must read the same
+  // table entries. We compare where the table is read, which also covers the
+  // index pipeline, against the group one cycle earlier (a_group_sequence).
+  a_p2_index_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      ctrl_a.valid && ctrl_a.group != '0 |-> p2_index_r[STAGE_A] == $past(
+      p2_index_r[STAGE_A]
+  ))
+  else
+    $error(
+        "row %0d column %0d group %0d P2 index %h after %h",
+        ctrl_a.row,
+        ctrl_a.col,
+        ctrl_a.group,
+        p2_index_r[STAGE_A],
+        $past(
+            p2_index_r[STAGE_A]
+        )
+    );
+
   a_lane_parity :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       i_dsi.valid |-> i_dsi.lane == i_dsi.row[0]);
