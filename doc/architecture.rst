@@ -137,7 +137,8 @@ can follow in the cycle after ``i_clear``.
    * - cnk_dsi to cnk_sgm
      - ``cnk_dsi_out_t`` every cycle
      - For each issued pixel ``GROUPS`` consecutive cycles with group 0
-       upwards, starting on phase 0. No backpressure. The left flag of the
+       upwards, starting on phase 0. No backpressure. Every group carries
+       the same four P2 indices, those of its pixel. The left flag of the
        pixel travels with it, so cnk_sel can tell ``OUTSIDE`` from
        ``NO_MATCH``.
    * - cnk_sgm to cnk_dsi

@@ -1894,6 +1894,35 @@ harnesses copy the glue of cnk_sgm instead of instantiating it, so a fault in
 that glue (a stage offset, the lane that selects the minimum, the path buffer
 addresses) is left to simulation.
 
+The P2 index of a pixel has no proof either. It is checked in simulation by
+``a_p2_index_steady`` in cnk_sgm, which sits with the group order assertions
+and has no bind module. Every group of a pixel after group 0 must read the P2
+table with the same four indices as the group one cycle before it, which
+``a_group_sequence`` makes the previous group of the same pixel. The check
+looks at the stage register that the table lookup reads, so it catches a
+changing index from cnk_dsi as well as a fault in the index pipeline of
+cnk_sgm. A fault in the lookup expression itself is not seen. The 16 tests of
+``sgm.tests`` and four top tests whose P2 table falls with the index
+(``top_range128``, ``top_range192``, ``top_mesh_warp`` and
+``top_scene_all_r192``) pass with the assertion in place.
+
+Unlike the concurrent forms above, this assertion was run against a planted
+fault. The fault is a deliberate test bug, applied to a copy of the RTL under
+the build folder and outside the make targets. In the copy, a later group of
+a pixel takes its index from the input port again one cycle late, so the
+pixel's last group gets whatever the port carries in the next slot (an idle
+slot or the other lane's next pixel). The copy adds one line after the index
+pipeline::
+
+   if (ctrl_r[1].group != '0) p2_index_r[2] <= i_dsi.p2_index;
+
+tb_sgm was built from the copy and run on ``sgm_g3_full``, whose pixels come
+back to back. The assertion fired at simulation time 45 (the bench clock has
+a period of 2), on group 2 of row 0, column 1 (index ``0000`` after
+``0004``). A second copy with the same fault and without the assertion failed
+the same test later, in bench cycle 270, on its comparison of ``o_sgm.sum``
+with the model.
+
 Coverage
 --------
 

@@ -76,8 +76,8 @@ Performance figures come from jobs with 200 cycles of memory latency and 75%
 random ready on every channel, counted from the first descriptor write to the
 status push. The figures of `make perf`, `make accuracy`, `make timing`,
 `make synth` and `make gls` come from runs of the RTL as it stands, apart from
-an assertion added since in cnk_sgm, inside `ifndef SYNTHESIS`, which
-leaves the netlist as it was. The timing method is in
+two assertions added since in cnk_sgm, inside `ifndef SYNTHESIS`, which
+leave the netlist as it was. The timing method is in
 Chinook-SGM architecture (Synthesis and layout).
 
 | figure | target | measured | make target |
@@ -241,8 +241,9 @@ Verification, detailed in the section of Verification that each item names:
   shows its fault (Survivors).
 - Mutant row 47 was added outside the draws, because no drawn row touched the
   path recurrence.
-- Within one pixel, nothing checks that the P2 index stays the same from
-  group to group in cnk_sgm.
+- The P2 index of a pixel is checked from group to group in simulation only
+  (`a_p2_index_steady` in cnk_sgm), on the register that the table lookup
+  reads and not on the lookup itself (What the proofs leave out).
 - Coverage counts the 1,480 lines that Verilator instruments, of about 12,900
   lines of RTL (Coverage).
 - CI runs the list on the coverage binary only, so the plain binary of
