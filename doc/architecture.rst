@@ -986,6 +986,16 @@ found. The ``rect`` router also held about 18 GB, while ``mesh``, with six
 small macros, peaked at 5.5 GB, which points at the macros of the two
 larger blocks, but no run has tested that.
 
+Because the router's memory seems to follow the size of the core, the path
+buffer can also be laid out one group bank at a time. Block ``sgm_bank`` is
+cnk_ecc_ram with the parameters of one bank at the layout width (512 words of
+576 bits in 18 granules, ``sgm_bank_PARAMS``), which the flow passes to the
+top module as ``VERILOG_TOP_PARAMS``. Its six fakeram7_256x256 stand in one
+facing column pair, and its core of 36,280 um2 is about a quarter of that of
+``sgm_pbuf`` and below that of ``rect``. The rest of cnk_sgm_pbuf, the
+row-minimum RAM and the event counts, is small and stays with the glue of
+cnk_sgm.
+
 ``csr``, ``safe`` and ``rdma`` are in the block table and have not been run.
 The blocks below have passed synthesis and floorplan only. The figures are
 the standard cells and macros of the flow's synthesis and the core area at
@@ -1011,6 +1021,13 @@ parameters of lane A or of the left image.
      - 18 fakeram7_256x256, 2 fakeram7_256x32
      - 136,347 at 40%
      - passed, global route not finished
+   * - ``sgm_bank``
+     - cnk_ecc_ram, one group bank of cnk_sgm_pbuf
+     - 9
+     - 10,735
+     - 6 fakeram7_256x256
+     - 36,280 at 50%
+     - passed
    * - ``sgm_path``
      - cnk_sgm_path
      - 4

@@ -28,6 +28,19 @@ sgm_pbuf_ASPECT_RATIO := 1.6
 # tree takes 25 s
 sgm_pbuf_CTS_ARGS := -repair_clock_nets -obstruction_aware
 
+# One group bank of the path buffer, the parameters of cnk_sgm_pbuf at the
+# layout width
+sgm_bank_TOP := cnk_ecc_ram
+sgm_bank_LISTS := rtl/common/common.f
+sgm_bank_PARAMS := DEPTH 512 DATA_W 576 GRANULE_W 32
+sgm_bank_MACROS := fakeram7_256x256
+sgm_bank_UTILIZATION := 50
+sgm_bank_MACRO_STYLE := columns
+sgm_bank_MACRO_COLUMNS := 2
+sgm_bank_MACRO_GAP := 4.0
+sgm_bank_ASPECT_RATIO := 1.9
+sgm_bank_CTS_ARGS := -repair_clock_nets -obstruction_aware
+
 # Recurrence of one aggregation path
 sgm_path_TOP := cnk_sgm_path
 sgm_path_LISTS := rtl/common/common.f rtl/sgm/sgm.f
