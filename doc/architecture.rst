@@ -935,13 +935,21 @@ The run placed 1,790 hold buffers. Its detailed router needed six iterations
 (9,490 violations after the first, mostly end-of-line keep-out on M2, 1,102
 after the second, 665 after the third, none after the sixth) and 2 h 27 min
 of the run's 3 h 12 min. It held about 18 GB from the middle of the first
-iteration and peaked at 19.4 GB, so a block of this size leaves little of a
-24 GB machine to anything else. The fast-corner hold margin is thin
+iteration and peaked at 19.4 GB. The fast-corner hold margin was thin
 (+7.7 ps). Since that run the line cache address of ``cnk_rect`` was fixed
 for the layout width (it placed its half rows 60 words apart at every width,
-which at 512 wraps the bank address), and the block SDC now counts every
-port delay from a flop clock pin of the block. The routed ``rect`` therefore
-no longer matches the RTL and SDC and has to be run again.
+which at 512 wraps the bank address), the block SDC counts every port delay
+from a flop clock pin of the block, and the hold repair of ``rect`` aims at
+20 ps (``rect_HOLD_MARGIN``).
+
+The second ``rect`` run, on the RTL and SDC of this release and on 6 cores,
+is the one in the README. It placed 92 hold buffers, and global route left
+setup at +210 ps. The router took seven iterations (9,513, 981, 559, 17, 2, 2
+and 0 violations) and 1 h 4 min of the run's 1 h 36 min. Its memory grew
+with the share of the first iteration done, 6.7 GB at a tenth, 12.8 GB at a
+fifth, 15.6 GB at three tenths and 18.4 GB at eight tenths, and peaked at
+20.0 GB in the second iteration, so no other large job can run beside it. Hold at the fast corner
+came out at +19.8 ps.
 
 ``mesh`` has had two runs. The first, with the output hold figure of the SDC
 of that time, routed cleanly but failed hold at the fast corner by 26.3 ps on

@@ -464,11 +464,8 @@ The specification gives the take cycle as the cycle in which the job starts,
 so the testbench counts an abort in the cycle of the start net, one cycle
 after the pop, as written while the job runs.
 
-``spec_abort_take``, ``spec_abort_idle`` and ``spec_irq_fatal`` were added
-after the last full ``make test`` run. They were run on their own, together
-with ``err_abort``, ``err_abort_race``, ``err_abort_aw_hold``,
-``err_abort_mid_row``, ``err_drain_timeout``, ``spec_meet``, ``spec_regs`` and
-``spec_overlap``, and all of them pass.
+``spec_abort_take``, ``spec_abort_idle`` and ``spec_irq_fatal`` pass in the
+CI run of the release tree, with the rest of ``make test``.
 
 AXI burst rules
 ~~~~~~~~~~~~~~~
@@ -1915,9 +1912,9 @@ predecessor costs and the minimum are the signals of cnk_sgm, not of a copy of
 its glue, but the form only sees a glue fault that raises the minimum above a
 predecessor cost.
 
-The link form has been run with the sgm list and with ``top_range128``,
-``top_range192``, ``top_reset_mid`` and ``top_queue4``, and it did not fire.
-The other test lists have not been run with it yet. Two deliberate test bugs
+The link form is part of the Verilator build, and it did not fire in the CI
+run of the release tree, which runs every list of ``make test``. Two
+deliberate test bugs
 were applied to copies of the RTL under the build folder, each built with
 tb_sgm as the top and run on one test:
 
@@ -2550,12 +2547,11 @@ stops when one of them is missing. Installing everything CI uses from the script
 these tools do not meet yet.
 
 The README (Measured results) gives the wall time on 8 and on 2 cores. The
-8-core figure, 1437 s (mutants 454 s, formal 96 s), is of commit 43fe5c2, with
-nothing else running on the machine. After it only documents, the layout flow
-and the bind module of the left-path link changed, and the CI command has not
-been run with that bind module. An earlier run on 8 cores, on the tree before
-the two left-path proofs and with ``make synth`` and two layouts on the
-machine, took 1652 s. The 2-core run was pinned to two cores while a layout
+8-core figure, 1251 s (mutants 420 s, formal 87 s), is of the release tree,
+with the first half hour of a 4-core ``make pnr BLOCK=sgm_bank`` running
+beside it. An earlier run with nothing else on the machine, before the last
+three top-level tests and the assertions of the P2 index and the left-path
+link, took 1437 s. The 2-core run was pinned to two cores while a layout
 run and other builds used the other six cores, on a tree before 8b97e83 (the C
 flags of the simulation builds) and 43fe5c2 (the formal harnesses), and it has
 not been repeated since. Its steps took:

@@ -107,13 +107,13 @@ Chinook-SGM architecture (Synthesis and layout).
 | the same netlist running one top-level job (16x1) | the job passes | bit-exact in 484 cycles, as on the RTL | `make gls` |
 | every unit netlist reset from X on its own | every control output known after reset | known in all eleven units | `make gls` |
 | Icarus build of the whole netlist, and the whole `make gls` run | | 25 min 58 s and 13.6 GB, 1 h 17 min | `make gls` |
-| `make test` | every test passes | 22 passed at the layout width and 378 passed at 1920, 0 failed, no known failure | `make test` |
+| `make test` | every test passes | 22 passed at the layout width and 389 passed at 1920, 0 failed, no known failure | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 55 rows: 42 killed, 10 equivalent (8 by miter proof, 2 by identical netlist), 2 waived, 1 survivor (row 48, Known issues) | `make mutants` |
 | `make formal` | every proof passes | 13 full proofs pass, among them the path-cost bound of an upper path and of the left path | `make formal` |
 | RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1478 of 1480) | `make coverage` |
 | RTL branches hit, after the exclusions | at least 90% | 99.3% (1639 of 1651) | `make coverage` |
 | test plan cover points hit | every point | 62 of 65, 3 excluded as unreachable | `make coverage` |
-| wall time of the CI command in a clean clone with an empty HOME, 8 cores | about 30 minutes, within CI's 120 | 1437 s (mutants 454 s, formal 96 s) | `.ci/run` (`make lint test elab mutants coverage formal`) |
+| wall time of the CI command in a clean clone with an empty HOME, 8 cores | about 30 minutes, within CI's 120 | 1251 s (mutants 420 s, formal 87 s), beside a 4-core layout | `.ci/run` (`make lint test elab mutants coverage formal`) |
 | the same pinned to 2 cores | within CI's 120 minutes | 3756 s (62.6 min) | `.ci/run` (`make lint test elab mutants coverage formal`) |
 
 Neither the requirements nor the specification give a figure for the
@@ -133,13 +133,13 @@ Chinook-SGM architecture (Synthesis and layout).
 
 | block | standard cells | macros | core, um2 | utilization | setup WC | hold WC | setup BC | hold BC | router violations | wall time | peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `rect` (cnk_rect) | 41,848 | 40 fakeram7_256x32 | 47,771 | 41.8% | +199.6 ps | +40.8 ps | +497.0 ps | +7.7 ps | 0, no unrouted net | 3 h 12 min | 19.4 GB | `make pnr BLOCK=rect` |
+| `rect` (cnk_rect) | 39,992 | 40 fakeram7_256x32 | 47,735 | 41.5% | +238.5 ps | +61.7 ps | +705.2 ps | +19.8 ps | 0, no unrouted net | 1 h 36 min on 6 cores | 20.0 GB | `make pnr BLOCK=rect PNR_CORES=6` |
 | `mesh` (cnk_mesh), fails hold BC | 15,480 | 6 fakeram7_64x28 | 4,826 | 56.6% | +583.3 ps | +36.1 ps | +844.6 ps | -5.4 ps | 0, no unrouted net | 39 min | 5.5 GB | `make pnr BLOCK=mesh` |
 
 The figures are read from the final reports by syn/pnr/check.py, and the
-targets are those of the requirements at 2353 ps. The `rect` row is of an
-earlier RTL and SDC and has to be run again. The `mesh` row is the better of
-two runs.
+targets are those of the requirements at 2353 ps. The `rect` row is of the
+RTL and SDC of this release. The `mesh` row is the better of two runs, both
+made before the block got its 20 ps hold repair margin.
 
 `sgm_pbuf` has no layout yet. Its three runs with the macros in rows
 stopped in global route. With the macros in four columns in facing pairs
@@ -273,7 +273,8 @@ Verification, detailed in the section of Verification that each item names:
   RTL now avoids the construct (Survivors).
 - `.ci/run` expects Verilator, slang, Yosys, sby and bitwuzla in the machine
   image and fails when one is missing, but does not install them (CI run).
-- The 2-core CI figure predates the last two code commits (CI run).
+- The 2-core CI figure predates the tests, mutant rows and assertions added
+  since (CI run).
 - `planes_n8_warp_192` misses the 4% limit with 4.57%, mostly near depth
   edges, and no cost blend or P2 table that was tried reaches it (Accuracy).
 - The reference model gives 7.6% on a slanted plane with a textureless
