@@ -40,6 +40,9 @@ sgm_bank_MACRO_COLUMNS := 2
 sgm_bank_MACRO_GAP := 4.0
 sgm_bank_ASPECT_RATIO := 1.9
 sgm_bank_CTS_ARGS := -repair_clock_nets -obstruction_aware
+# Its first run routed cleanly and lost 4.2 ps of fast-corner hold on an input
+# into a macro data pin, as mesh did
+sgm_bank_HOLD_MARGIN := 20
 
 # Recurrence of one aggregation path
 sgm_path_TOP := cnk_sgm_path

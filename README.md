@@ -181,11 +181,12 @@ layout):
   machine, on 3 threads as on 6, and why is not known.
 - `mesh` fails fast-corner hold by 5.4 ps, from an input into a node RAM
   data pin whose clock arrives late.
-- The `rect` layout has only +7.7 ps of fast-corner hold, and its router
-  peaked at 19.4 GB of the 24 GB machine.
-- `rect` (41,848 cells), `post_fill` (50,145), `wdma` (60,880) and
-  `dsi_window` (67,136) are above the 40,000 cells past which the
-  requirements lay a block out at reduced size or unit by unit.
+- The router of `rect` peaked at 20.0 GB of the 24 GB machine, so nothing
+  large can run beside it, and its fast-corner hold came out at +19.8 ps
+  against the 20 ps that its hold repair aims at.
+- `post_fill` (50,145 cells), `wdma` (60,880) and `dsi_window` (67,136) are
+  above the 40,000 cells past which the requirements lay a block out at
+  reduced size or unit by unit.
 - The bodies of cnk_cost, cnk_sel, cnk_post and cnk_dsi and the glue of
   cnk_sgm are in no block, and cnk_dsi needs RTL changes to be cut.
 - `csr`, `safe` and `rdma` have not been laid out, and 14 blocks have
