@@ -1004,6 +1004,20 @@ facing column pair, and its core of 36,280 um2 is about a quarter of that of
 row-minimum RAM and the event counts, is small and stays with the glue of
 cnk_sgm.
 
+The first ``sgm_bank`` run, on 4 cores, routed with no violation after five
+router iterations (2,840, 270, 143, 4 and 0) in 50 minutes, and the router
+held 12.2 GB at most, against 20.0 GB for ``rect``. This supports the core
+size as what drives the router's memory. The run met setup at both corners
+and hold at the slow one, and failed hold at the fast corner by 4.2 ps, on
+the path from the input ``i_wdata`` into the data pin of a macro whose clock
+arrives 51 ps after that of the reference flop, with the 50 ps hold time of
+the fakeram liberty. It is the path that failed in ``mesh``, and the block
+now aims its hold repair at 20 ps (``sgm_bank_HOLD_MARGIN``) as well. Its
+figures were 15,149 cells with the 1,717 hold buffers of the repairs after
+clock tree synthesis and global route, 51.5% utilization, setup +398.4 ps
+and hold +80.6 ps at the slow corner, setup +739.8 ps at the fast one, and
+75 minutes in all.
+
 ``csr``, ``safe`` and ``rdma`` are in the block table and have not been run.
 The blocks below have passed synthesis and floorplan only. The figures are
 the standard cells and macros of the flow's synthesis and the core area at
