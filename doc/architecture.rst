@@ -989,10 +989,10 @@ the machine ran out of memory and ended it after 44 minutes, at about 85% of
 that iteration with 5,573 violations counted at 80%. A short run of the
 same step on 3 threads held 18.3 GB at the first tenth as well, so the
 router's memory does not come from its thread count, and fewer threads
-would not bring the block under 24 GB. What it does come from has not been
-found. The ``rect`` router also held about 18 GB, while ``mesh``, with six
-small macros, peaked at 5.5 GB, which points at the macros of the two
-larger blocks, but no run has tested that.
+would not bring the block under 24 GB. In the second ``rect`` run the
+router's memory grew with the share of its first iteration done, and the
+``sgm_bank`` run below, on a smaller core with large macros, held 12.2 GB, so
+the core size rather than the macros seems to set it.
 
 Because the router's memory seems to follow the size of the core, the path
 buffer can also be laid out one group bank at a time. Block ``sgm_bank`` is
