@@ -707,6 +707,10 @@ footprint rule. All RAMs run at once, and the test takes about 8,100 cycles.
      - 1920 x 702
      - fakeram7_2048x39
      - 1 x 18
+   * - the same at the layout width (block ``sgm_bank``)
+     - 512 x 702
+     - fakeram7_256x256
+     - 2 x 3
    * - cnk_rect line cache bank
      - 1920 x 156
      - fakeram7_2048x39

@@ -12,7 +12,7 @@ module tb_ram_tiles;
   // than one row of macros where the rule allows it. The expected macro is the
   // one whose tiling has the smallest footprint, worked out apart from the RTL
   // from the same footprint figures.
-  localparam int unsigned ONE_PORT_RAMS = 14;
+  localparam int unsigned ONE_PORT_RAMS = 15;
   localparam int unsigned TWO_PORT_RAMS = 3;
 
   typedef int unsigned one_port_table_t[ONE_PORT_RAMS];
@@ -21,6 +21,7 @@ module tb_ram_tiles;
   // Single-port tilings
   localparam one_port_table_t ONE_PORT_DEPTH = '{
       1920,  // cnk_sgm path buffer bank
+      512,  // the same at the layout width, fakeram7_256x256, 2 x 3
       1920,  // cnk_rect line cache bank
       1920,  // cnk_post disparity rows
       1920,  // cnk_sgm row minimum
@@ -36,6 +37,7 @@ module tb_ram_tiles;
       160  // fakeram7_64x28, 3 x 3
   };
   localparam one_port_table_t ONE_PORT_WIDTH = '{
+      702,
       702,
       156,
       39,
@@ -53,6 +55,7 @@ module tb_ram_tiles;
   };
   localparam one_port_table_t ONE_PORT_MACRO_DEPTH = '{
       2048,
+      256,
       2048,
       2048,
       2048,
@@ -69,6 +72,7 @@ module tb_ram_tiles;
   };
   localparam one_port_table_t ONE_PORT_MACRO_WIDTH = '{
       39,
+      256,
       39,
       39,
       39,

@@ -210,10 +210,9 @@ layout):
   ASAP7 simple cells may go untimed (STA-1111).
 - `make synth` leaves hold to the clock tree (-9 ps before it), and its Yosys
   mapping can use cells that the platform excludes.
-- Only cnk_mesh and cnk_rect are simulated at the layout width. The bank of
-  `sgm_bank` (512 words of 702 bits on six fakeram7_256x256) is simulated
-  only through the tiling bench's case of 512 words of 385 bits on four
-  (Verification, Macro models and the tiling bench).
+- Only cnk_mesh and cnk_rect are simulated at the layout width. Of
+  `sgm_bank` only the macro tiling is, in the tiling bench (Verification,
+  Macro models and the tiling bench).
 - `make gls` needs about 14 GB, so it cannot share the build machine with a
   layout in detailed route. No routed netlist has been simulated
   (Verification, Gate-level simulation).
