@@ -193,7 +193,8 @@ layout):
 - `sgm_bank` fails fast-corner hold by 4.2 ps in its one run, on an input
   into a macro data pin, before its 20 ps hold repair margin was set.
 - `mesh` fails fast-corner hold by 5.4 ps, from an input into a node RAM
-  data pin whose clock arrives late.
+  data pin whose clock arrives late. Its 20 ps hold repair margin was set
+  after its two runs and has not been run.
 - The router of `rect` peaked at 20.0 GB of the 24 GB machine, so nothing
   large can run beside it, and its fast-corner hold came out at +19.8 ps
   against the 20 ps that its hold repair aims at.
