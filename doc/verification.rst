@@ -2551,9 +2551,11 @@ stops when one of them is missing. Installing everything CI uses from the script
 these tools do not meet yet.
 
 The README (Measured results) gives the wall time on 8 and on 2 cores. The
-8-core figure, 1251 s (mutants 420 s, formal 87 s), is of the release tree,
-with the first half hour of a 4-core ``make pnr BLOCK=sgm_bank`` running
-beside it. An earlier run with nothing else on the machine, before the last
+8-core figure, 1393 s (mutants 484 s, formal 71 s), is of the release tree,
+with an 8-core ``make pnr BLOCK=sgm_bank`` in placement and detailed route
+beside it. A run of the tree before the tiling bench case of the path buffer
+bank, beside the first half hour of a 4-core ``make pnr BLOCK=sgm_bank``,
+took 1251 s. An earlier run with nothing else on the machine, before the last
 three top-level tests and the assertions of the P2 index and the left-path
 link, took 1437 s. The 2-core run was pinned to two cores while a layout
 run and other builds used the other six cores, on a tree before 8b97e83 (the C
