@@ -1018,6 +1018,13 @@ clock tree synthesis and global route, 51.5% utilization, setup +398.4 ps
 and hold +80.6 ps at the slow corner, setup +739.8 ps at the fast one, and
 75 minutes in all.
 
+The second run, with the 20 ps margin and on 8 cores, is the one in the
+README. Its repairs placed 2,384 hold buffers, and the router took seven
+iterations (2,684, 348, 205, 4, 2, 2 and 0 violations) in 30 minutes and
+held 13.6 GB at most. It passes every check, but fast-corner hold came out at
++3.0 ps, so the router took about 17 ps of the margin on the macro input
+paths. The run took 59 minutes.
+
 ``csr``, ``safe`` and ``rdma`` are in the block table and have not been run.
 The blocks below have passed synthesis and floorplan only. The figures are
 the standard cells and macros of the flow's synthesis and the core area at

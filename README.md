@@ -47,7 +47,7 @@ routed. The other blocks and the glue between them are not laid out (Layout).
 | uniqueness test, parabolic sub-pixel fit through a pipelined divider, confidence codes | built |
 | right-view winners along the diagonal, left-right check, 3x3 median | built |
 | every array above 4,096 bits on ASAP7 fakeram or fakeregfile macros, whole-engine synthesis and timing | built (`make synth`) |
-| place and route of single blocks at a reduced width | built (`make pnr`). `rect`, `mesh` and one group bank of the path buffer (`sgm_bank`) are routed, and `mesh` and `sgm_bank` miss fast-corner hold by a few ps (see Layout). |
+| place and route of single blocks at a reduced width | built (`make pnr`). `rect`, `mesh` and one group bank of the path buffer (`sgm_bank`) are routed, and `mesh` misses fast-corner hold by 5.4 ps (see Layout). |
 
 ## Running
 
@@ -142,20 +142,21 @@ Chinook-SGM architecture (Synthesis and layout).
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `rect` (cnk_rect) | 39,992 | 40 fakeram7_256x32 | 47,735 | 41.5% | +238.5 ps | +61.7 ps | +705.2 ps | +19.8 ps | 0, no unrouted net | 1 h 36 min on 6 cores | 20.0 GB | `make pnr BLOCK=rect PNR_CORES=6` |
 | `mesh` (cnk_mesh), fails hold BC | 15,480 | 6 fakeram7_64x28 | 4,826 | 56.6% | +583.3 ps | +36.1 ps | +844.6 ps | -5.4 ps | 0, no unrouted net | 39 min | 5.5 GB | `make pnr BLOCK=mesh` |
-| `sgm_bank` (one of the three group banks of cnk_sgm_pbuf), fails hold BC | 15,149 | 6 fakeram7_256x256 | 36,280 | 51.5% | +398.4 ps | +80.6 ps | +739.8 ps | -4.2 ps | 0, no unrouted net | 1 h 15 min | 12.2 GB | `make pnr BLOCK=sgm_bank` |
+| `sgm_bank` (one of the three group banks of cnk_sgm_pbuf) | 15,816 | 6 fakeram7_256x256 | 36,280 | 51.6% | +323.6 ps | +81.6 ps | +724.9 ps | +3.0 ps | 0, no unrouted net | 59 min on 8 cores | 13.6 GB | `make pnr BLOCK=sgm_bank PNR_CORES=8` |
 
 The figures are read from the final reports by syn/pnr/check.py, and the
 targets are those of the requirements at 2353 ps. The `rect` row is of the
 RTL and SDC of this release. The `mesh` row is the better of two runs, both
-made before the block got its 20 ps hold repair margin, and the `sgm_bank`
-row is its first run, also without that margin.
+made before the block got its 20 ps hold repair margin. The `sgm_bank` row
+is its second run, the first with that margin.
 
 The whole path buffer of one upper path (`sgm_pbuf`, 20 macros) has not
 been routed. Its fourth run passed global route with setup and hold met, but
 its detailed router grew to 24.3 GB, on 3 threads as on 6, and was ended by
 the machine running out of memory. In the three routed blocks the router's
-memory grows with the core (5.5 GB for the 4,826 um2 of `mesh`, 12.2 GB for
-the 36,280 um2 of `sgm_bank` and 20.0 GB for the 47,735 um2 of `rect`), and
+memory grows with the core (5.5 GB for the 4,826 um2 of `mesh`, 12.2 to
+13.6 GB for the 36,280 um2 of `sgm_bank` and 20.0 GB for the 47,735 um2 of
+`rect`), and
 `sgm_pbuf` needs a core of about 136,000 um2 at 40%, so the path buffer is
 laid out one group bank at a time instead. Its 18 fakeram7_256x256
 are in the three banks. Its row-minimum RAM (2 fakeram7_256x32) and event
@@ -190,8 +191,8 @@ layout):
   because its detailed router needs more than the 24 GB of the build machine.
   It is laid out as three copies of one group bank (`sgm_bank`), and its
   row-minimum RAM and event counts are in no block.
-- `sgm_bank` fails fast-corner hold by 4.2 ps in its one run, on an input
-  into a macro data pin, before its 20 ps hold repair margin was set.
+- `sgm_bank` passes fast-corner hold by only 3.0 ps, although its hold
+  repair aims at 20 ps, on an input into a macro data pin.
 - `mesh` fails fast-corner hold by 5.4 ps, from an input into a node RAM
   data pin whose clock arrives late. Its 20 ps hold repair margin was set
   after its two runs and has not been run.
