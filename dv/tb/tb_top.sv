@@ -1577,25 +1577,12 @@ module tb_top;
       );
   endtask
 
-  // The abort meets the job's last write response at a given offset. The
-  // responses are held once every W beat is out, then released so that the
-  // last one is taken exactly offset cycles before the abort write lands.
-  task automatic abort_race(input int tag, input int offset, input logic [31:0] crc_left,
-                            input logic [31:0] crc_right, input logic [31:0] crc_map);
-    job_record job;
-    bit reached;
+  // Holds the write responses once every W beat of a job is out, and gives
+  // how many are held
+  task automatic hold_responses(input job_record job, input string label, output int pending,
+                                output bit held);
     int waited;
-    int pending;
-    int release_at;
-    int write_at;
-    logic [APB_DATA_W-1:0] data;
-    logic [APB_DATA_W-1:0] word;
-    bit aborted;
-
-    wait_job(tag, "started", reached);
-    if (!reached) return;
-    job = jobs_by_tag[tag];
-    job.race = 1'b1;
+    held   = 1'b0;
     waited = 0;
     while (job.write_beats < job.expected_write_beats && job.pushes == 0 &&
            waited < int'(JOB_WAIT_LIMIT)) begin
@@ -1603,7 +1590,7 @@ module tb_top;
       waited++;
     end
     if (job.pushes != 0 || job.write_beats < job.expected_write_beats) begin
-      fail($sformatf("abort race: job %0d never sent its last W beat", tag));
+      fail($sformatf("%s: job %0d never sent its last W beat", label, job.tag));
       return;
     end
     hold_b = 1'b1;
@@ -1611,17 +1598,25 @@ module tb_top;
     pending = aw_count - b_count;
     if (pending < 1 || !mem_bvalid || job.pushes != 0)
       fail($sformatf(
-           "abort race: job %0d, %0d responses held, memory BVALID %b, status pushed %0d",
-           tag,
+           "%s: job %0d, %0d responses held, memory BVALID %b, status pushed %0d",
+           label,
+           job.tag,
            pending,
            mem_bvalid,
            job.pushes
            ));
+    held = 1'b1;
+  endtask
 
-    // Release at negedge r takes the last response at edge r + pending, and
-    // a write started at negedge a lands at edge a + 2
-    release_at = (pending + offset - 2 < 0) ? 2 - pending - offset : 0;
-    write_at   = release_at + pending + offset - 2;
+  // Releases the held responses and writes ABORT so that it lands target
+  // cycles after the last response is taken. Release at negedge r takes the
+  // last response at edge r + pending, and a write started at negedge a lands
+  // at edge a + 2
+  task automatic release_then_abort(input int pending, input int target, input int tag);
+    int release_at;
+    int write_at;
+    release_at = (pending + target - 2 < 0) ? 2 - pending - target : 0;
+    write_at   = release_at + pending + target - 2;
     fork
       begin
         wait_cycles(release_at);
@@ -1632,12 +1627,39 @@ module tb_top;
         apb_write(REG_ABORT, APB_DATA_W'(tag));
       end
     join
+  endtask
 
+  task automatic wait_push(input job_record job);
+    int waited;
     waited = 0;
     while (job.pushes == 0 && waited < int'(JOB_WAIT_LIMIT)) begin
       @(negedge clk);
       waited++;
     end
+  endtask
+
+  // The abort meets the job's last write response at a given offset. The
+  // responses are held once every W beat is out, then released so that the
+  // last one is taken exactly offset cycles before the abort write lands.
+  task automatic abort_race(input int tag, input int offset, input logic [31:0] crc_left,
+                            input logic [31:0] crc_right, input logic [31:0] crc_map);
+    job_record job;
+    bit reached;
+    bit held;
+    int pending;
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] word;
+    bit aborted;
+
+    wait_job(tag, "started", reached);
+    if (!reached) return;
+    job = jobs_by_tag[tag];
+    job.race = 1'b1;
+    hold_responses(job, "abort race", pending, held);
+    if (!held) return;
+    release_then_abort(pending, offset, tag);
+
+    wait_push(job);
     if (job.pushes == 0) begin
       fail($sformatf("abort race: job %0d got no status", tag));
       return;
@@ -1682,12 +1704,10 @@ module tb_top;
     job_record prev;
     job_record job;
     bit reached;
+    bit held;
     bit applied;
-    int waited;
     int pending;
     int target;
-    int release_at;
-    int write_at;
     int lag;
     longint seen;
     logic [APB_DATA_W-1:0] word;
@@ -1697,48 +1717,17 @@ module tb_top;
     prev = jobs_by_tag[prev_tag];
     job  = job_for_tag(tag);
     job.race = 1'b1;
-    waited = 0;
-    while (prev.write_beats < prev.expected_write_beats && prev.pushes == 0 &&
-           waited < int'(JOB_WAIT_LIMIT)) begin
-      @(negedge clk);
-      waited++;
-    end
-    if (prev.pushes != 0 || prev.write_beats < prev.expected_write_beats) begin
-      fail($sformatf("abort take: job %0d never sent its last W beat", prev_tag));
-      return;
-    end
-    hold_b = 1'b1;
-    wait_cycles(B_HOLD_CYCLES);
-    pending = aw_count - b_count;
-    if (pending < 1 || !mem_bvalid || prev.pushes != 0 || job.take_cycle >= 0)
-      fail($sformatf(
-           "abort take: job %0d, %0d responses held, memory BVALID %b, status pushed %0d",
-           prev_tag,
-           pending,
-           mem_bvalid,
-           prev.pushes
-           ));
+    hold_responses(prev, "abort take", pending, held);
+    if (!held) return;
+    if (job.take_cycle >= 0)
+      fail($sformatf("abort take: job %0d taken while job %0d had its responses held", tag,
+                     prev_tag));
 
     // Cycles from the last response to the abort write
     target = (take_lag >= 0) ? take_lag + offset : TAKE_FIRST_DELAY;
-    release_at = (pending + target - 2 < 0) ? 2 - pending - target : 0;
-    write_at = release_at + pending + target - 2;
-    fork
-      begin
-        wait_cycles(release_at);
-        hold_b = 1'b0;
-      end
-      begin
-        wait_cycles(write_at);
-        apb_write(REG_ABORT, APB_DATA_W'(tag));
-      end
-    join
+    release_then_abort(pending, target, tag);
 
-    waited = 0;
-    while (job.pushes == 0 && waited < int'(JOB_WAIT_LIMIT)) begin
-      @(negedge clk);
-      waited++;
-    end
+    wait_push(job);
     if (job.pushes == 0 || job.take_cycle < 0 || prev.last_b < 0) begin
       fail($sformatf("abort take: job %0d was not taken or got no status", tag));
       return;

@@ -395,10 +395,8 @@ def case_abort_race(plan):
         after = plan.job(tag + 1, 64, 6, groups=1, dmin=3)
         plan.push(raced)
         plan.push(after)
-        plan.checks.append(("start", tag))
-        plan.checks.append(("status", tag, model.CAUSE_OK))
+        plan.started(raced, model.CAUSE_OK, "race")
         plan.races.append(tag)
-        plan.outcome[tag] = "race"
         plan.script.append(f"abort_race {tag:02x} {offset}")
         plan.script.append("w 014 00000003")
         plan.script.append("w 028 00000001")
@@ -967,10 +965,8 @@ def case_abort_take(plan):
         plan.push(prev)
         plan.push(job)
         plan.started(prev, model.CAUSE_OK, "ok")
-        plan.checks.append(("start", tag))
-        plan.checks.append(("status", tag, model.CAUSE_OK))
+        plan.started(job, model.CAUSE_OK, "race")
         plan.races.append(tag)
-        plan.outcome[tag] = "race"
         plan.script.append(f"abort_take {prev_tag:02x} {tag:02x} {offset}")
     plan.script.append("abort_take_hits")
 
