@@ -28,11 +28,12 @@ sgm_pbuf_ASPECT_RATIO := 1.6
 # tree takes 25 s
 sgm_pbuf_CTS_ARGS := -repair_clock_nets -obstruction_aware
 
-# One group bank of the path buffer, the parameters of cnk_sgm_pbuf at the
-# layout width
+# One group bank of the path buffer, with the parameters of cnk_sgm_pbuf. The
+# depth is the layout width, which config.mk sets after this file is read, so
+# the entry is expanded late
 sgm_bank_TOP := cnk_ecc_ram
 sgm_bank_LISTS := rtl/common/common.f
-sgm_bank_PARAMS := DEPTH 512 DATA_W 576 GRANULE_W 32
+sgm_bank_PARAMS = DEPTH $(PNR_MAX_WIDTH) DATA_W 576 GRANULE_W 32
 sgm_bank_MACROS := fakeram7_256x256
 sgm_bank_UTILIZATION := 50
 sgm_bank_MACRO_STYLE := columns
