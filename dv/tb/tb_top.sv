@@ -630,7 +630,11 @@ module tb_top;
       int taken_tag;
       pop_cycles.push_back(cycle);
       taken_tag = (queued_tags.size() > 0) ? queued_tags.pop_front() : -1;
-      if (taken_tag >= 0) job_for_tag(taken_tag).take_cycle = cycle;
+      if (taken_tag >= 0) begin
+        job_record taken_job;
+        taken_job = job_for_tag(taken_tag);
+        taken_job.take_cycle = cycle;
+      end
       if (restart_armed && restart_taken < 0) begin
         restart_taken = cycle;
         restart_next_tag = taken_tag;
@@ -1715,13 +1719,13 @@ module tb_top;
     wait_job(prev_tag, "started", reached);
     if (!reached) return;
     prev = jobs_by_tag[prev_tag];
-    job  = job_for_tag(tag);
+    job = job_for_tag(tag);
     job.race = 1'b1;
     hold_responses(prev, "abort take", pending, held);
     if (!held) return;
     if (job.take_cycle >= 0)
-      fail($sformatf("abort take: job %0d taken while job %0d had its responses held", tag,
-                     prev_tag));
+      fail($sformatf("abort take: job %0d taken while job %0d had its responses held", tag, prev_tag
+           ));
 
     // Cycles from the last response to the abort write
     target = (take_lag >= 0) ? take_lag + offset : TAKE_FIRST_DELAY;
@@ -1735,8 +1739,13 @@ module tb_top;
     lag = int'(job.take_cycle - prev.last_b);
     if (take_lag < 0) take_lag = lag;
     else if (lag != take_lag)
-      $display("[%0d] NOTE abort take: job %0d taken %0d cycles after the last response, %0d before",
-               cycle, tag, lag, take_lag);
+      $display(
+          "[%0d] NOTE abort take: job %0d taken %0d cycles after the last response, %0d before",
+          cycle,
+          tag,
+          lag,
+          take_lag
+      );
     seen = last_abort_cycle - job.take_cycle;
     applied = seen >= 1;
     if (seen >= -1 && seen <= 1) take_hits[int'(seen)+1]++;
@@ -2173,8 +2182,19 @@ module tb_top;
           if (fields == 2) meet_push_full(int'(addr), int'(data));
         end
         "abort_take": begin
-          fields = $fscanf(fd, "%h %h %d %h %h %h %h %h %h", addr, data, delta, crc_prev[0],
-                           crc_prev[1], crc_prev[2], crc[0], crc[1], crc[2]) - 7;
+          fields = $fscanf(
+              fd,
+              "%h %h %d %h %h %h %h %h %h",
+              addr,
+              data,
+              delta,
+              crc_prev[0],
+              crc_prev[1],
+              crc_prev[2],
+              crc[0],
+              crc[1],
+              crc[2]
+          ) - 7;
           if (fields == 2) abort_take(int'(addr), int'(data), delta, crc_prev, crc);
         end
         "abort_take_hits": begin
