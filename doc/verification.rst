@@ -2551,11 +2551,10 @@ stops when one of them is missing. Installing everything CI uses from the script
 these tools do not meet yet.
 
 The README (Measured results) gives the wall time on 8 and on 2 cores. The
-8-core figure, 1393 s (mutants 484 s, formal 71 s), is of the release tree,
-with an 8-core ``make pnr BLOCK=sgm_bank`` in placement and detailed route
-beside it. A run of the tree before the tiling bench case of the path buffer
-bank, beside the first half hour of a 4-core ``make pnr BLOCK=sgm_bank``,
-took 1251 s. An earlier run with nothing else on the machine, before the last
+8-core figure, 1249 s (mutants 458 s, formal 84 s), is of the release tree,
+with nothing else running on the machine. Two earlier runs of nearly the same
+tree, each with a ``make pnr BLOCK=sgm_bank`` beside it, took 1251 s and
+1393 s. An earlier run with nothing else on the machine, before the last
 three top-level tests and the assertions of the P2 index and the left-path
 link, took 1437 s. The 2-core run was pinned to two cores while a layout
 run and other builds used the other six cores, on a tree before 8b97e83 (the C

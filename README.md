@@ -120,7 +120,7 @@ Chinook-SGM architecture (Synthesis and layout).
 | RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1478 of 1480) | `make coverage` |
 | RTL branches hit, after the exclusions | at least 90% | 99.3% (1639 of 1651) | `make coverage` |
 | test plan cover points hit | every point | 62 of 65, 3 excluded as unreachable | `make coverage` |
-| wall time of the CI command in a clean clone with an empty HOME, 8 cores | about 30 minutes, within CI's 120 | 1393 s (mutants 484 s, formal 71 s), beside an 8-core layout | `.ci/run` (`make lint test elab mutants coverage formal`) |
+| wall time of the CI command in a clean clone with an empty HOME, 8 cores | about 30 minutes, within CI's 120 | 1249 s (mutants 458 s, formal 84 s) | `.ci/run` (`make lint test elab mutants coverage formal`) |
 | the same pinned to 2 cores | within CI's 120 minutes | 3756 s (62.6 min) | `.ci/run` (`make lint test elab mutants coverage formal`) |
 
 Neither the requirements nor the specification give a figure for the
