@@ -6,7 +6,10 @@ writes a job descriptor into the staging registers and pushes it into a
 four-deep queue. The engine takes one job at a time, reads the left and right
 8-bit images and the two warp meshes from memory, rectifies both images,
 matches them with census and SAD costs aggregated along four semi-global paths,
-and writes a 16-bit disparity map and a 256-bin histogram back to memory.
+and writes a 16-bit disparity map and a 256-bin histogram back to memory. A
+job in eight-path mode adds four more paths through a reverse pass over the
+frame, whose result travels through a scratch region in memory (Eight-path
+mode).
 Each job ends with exactly one status entry, which carries the job's tag, its
 end cause and three CRC-32 signatures.
 
@@ -122,9 +125,18 @@ are 0.
    * - 3
      - read
      - right mesh
+   * - 4
+     - read
+     - records of even rows (eight-path mode)
+   * - 5
+     - read
+     - records of odd rows (eight-path mode)
    * - 0
      - write
      - map and histogram
+   * - 1
+     - write
+     - records (eight-path mode)
 
 Data of one read ID returns in order, so each stream is read in order. A
 raised ``arvalid``, ``awvalid`` or ``wvalid`` stays high with stable payload
@@ -132,8 +144,8 @@ until its handshake. ``awvalid`` and ``wvalid`` are raised only for a burst
 whose data is complete in the engine, and W beats may be presented before
 their AW. ``o_axi_rready`` and ``o_axi_bready`` are high whenever the engine
 is out of reset, because every read is issued only after its consumer has
-reserved room for it. At least eight read bursts can be outstanding, and at
-least eight write bursts. ``wstrb`` is always all ones because every write
+reserved room for it. At least 24 read bursts can be outstanding, and at
+least 24 write bursts, in either mode. ``wstrb`` is always all ones because every write
 covers whole beats.
 
 Clock and reset
@@ -184,8 +196,8 @@ and that strobe asserted.
      - ``FEATURES``
      - RO
      - build
-     - 0 ``SUBPIX``, 1 ``UNIQUE``, 2 ``LR``, 3 ``MEDIAN``, 4 ``CONF``: the
-       descriptor enables this build implements
+     - 0 ``SUBPIX``, 1 ``UNIQUE``, 2 ``LR``, 3 ``MEDIAN``, 4 ``CONF``, 5
+       ``EIGHT_PATH``: the descriptor enables this build implements
    * - 0x00C
      - ``CTRL``
      - RW
@@ -247,8 +259,8 @@ and that strobe asserted.
      - RW
      - 0
      - 0 ``SUBPIX_EN``, 1 ``UNIQ_EN``, 2 ``LR_EN``, 3 ``MEDIAN_EN``, 4
-       ``CONF_EN``, 11:8 ``UNIQ_RATIO``, 13:12 ``LR_THRESH``, 19:16
-       ``CONF_SHIFT``
+       ``CONF_EN``, 5 ``EIGHT_PATH``, 11:8 ``UNIQ_RATIO``, 13:12
+       ``LR_THRESH``, 19:16 ``CONF_SHIFT``
    * - 0x050
      - ``D_COST``
      - RW
@@ -299,6 +311,11 @@ and that strobe asserted.
      - RW
      - 0
      - cycle limit of the job
+   * - 0x098, 0x09C
+     - ``D_SCRATCH_BASE``, ``D_SCRATCH_STRIDE``
+     - RW
+     - 0
+     - record region of eight-path mode
    * - 0x0A0
      - ``D_PUSH``
      - WO
@@ -309,7 +326,7 @@ and that strobe asserted.
      - RO
      - 0
      - head of the status queue: 7:0 tag, 11:8 cause, 12 ``CORRUPT``, 13
-       ``ABORTED``, 31 ``VALID``
+       ``ABORTED``, 14 ``REC_MISMATCH``, 15 ``EIGHT_PATH``, 31 ``VALID``
    * - 0x104
      - ``S_ERR_ADDR``
      - RO
@@ -358,7 +375,8 @@ and that strobe asserted.
 
 The ECC sources are 0 left line cache, 1 right line cache, 2 cost line
 buffers, 3 path buffer and row minimum, 4 selection, 5 disparity rows, 6 left
-mesh node rows, 7 right mesh node rows and 8 histogram bins. The selection
+mesh node rows, 7 right mesh node rows, 8 histogram bins and 9 the record
+buffers of both lanes (eight-path mode). The selection
 keeps its windows and delay lines in flops and has no RAM, so the counters of
 source 4 always read zero. The counters count since reset or the last clear, over all jobs.
 
@@ -399,6 +417,9 @@ data in the low 32 bits and the check bits above them.
      - four (39,32)
    * - 8
      - histogram word, bins 4k to 4k + 3 in word k
+     - four (39,32)
+   * - 9
+     - record buffer word, one record
      - four (39,32)
 
 A mesh node word is read twice for each node it holds (once for the row
@@ -478,16 +499,29 @@ the fields that change. Pushing into a full queue is refused with
    * - ``D_WATCHDOG``
      - cycles a job may run before it is aborted
      - not zero
+   * - ``EIGHT_PATH``
+     - eight-path mode (Eight-path mode)
+     - needs ``FEATURES.EIGHT_PATH``
+   * - ``D_SCRATCH_BASE``, ``D_SCRATCH_STRIDE``
+     - byte address of record row 0 and distance between record rows,
+       read only in eight-path mode
+     - multiples of 256, stride at least 16W
 
 The descriptor check is made when a descriptor is taken from the queue. It
 fails when any limit above is broken, when a stride is smaller than the bytes
 of one row (W for the images, 2W for the map, 16 x ceil(NC / 4) for a mesh,
 NC defined below), or when a region wraps past the top of the 32-bit address
 space (base + stride x (rows - 1) + row bytes above 2^32, and
-``D_HIST_BASE`` + 1024 above 2^32). A descriptor that fails ends its job at
-once with cause ``BAD_DESC`` and no bus transaction. Regions that overlap are
-not detected, and the map then written is unspecified, but the job still ends
-with exactly one status.
+``D_HIST_BASE`` + 1024 above 2^32). In eight-path mode it also fails when
+the scratch region wraps (``D_SCRATCH_BASE`` + ``D_SCRATCH_STRIDE`` x (H -
+1) + 16W above 2^32) or overlaps the span of either image, either mesh, the
+map or the histogram. The span of a region is the bytes from its base up to
+its wrap-check end, and two spans overlap when each starts below the other's
+end. In four-path mode the scratch fields are not checked. A descriptor that
+fails ends its job at once with cause ``BAD_DESC`` and no bus transaction.
+Regions other than the scratch region that overlap are not detected, and the
+map then written is unspecified, but the job still ends with exactly one
+status.
 
 Recommended settings
 ~~~~~~~~~~~~~~~~~~~~
@@ -560,7 +594,7 @@ stride + 2x. Histogram bin b is the 32-bit little-endian word at histogram
 base + 4b, for b from 0 to 255.
 
 Each source image, each mesh and the map is accessed exactly once per job in
-rows. Image rows and mesh rows are read in increasing row order per stream.
+rows (the images and meshes once per pass in eight-path mode). Image rows and mesh rows are read in increasing row order per stream.
 Each map row is written in increasing column order, and up to two map rows can
 be in progress at once. The histogram is written after the last map burst has
 been issued.
@@ -692,6 +726,9 @@ pixel's code is decided in this order:
 4. ``LR`` (11) when ``LR_EN`` is set and the left-right check fails.
 5. Otherwise the pixel is valid and its code is its confidence level.
 
+In eight-path mode S(p, k) is the 12-bit sum of Eight-path mode (Sum and
+selection) in every rule of this section and the next ones.
+
 The disparity field is 16 x dint for a valid pixel without sub-pixel
 refinement, and 0 for an invalid one. Codes 12 to 15 are never produced.
 
@@ -724,7 +761,7 @@ Confidence
 
 With ``CONF_EN`` set, the code of a valid pixel is min(7, margin >>
 ``CONF_SHIFT``), where margin is the second cost of the uniqueness test minus
-S(p, k*), or 2047 when no second cost exists. Higher codes mean a clearer
+S(p, k*), or 2047 when no second cost exists (4095 in eight-path mode). Higher codes mean a clearer
 minimum. With ``CONF_EN`` clear the code of a valid pixel is 0.
 
 Median
@@ -892,6 +929,169 @@ Same-cycle rules
      - one APB transfer per cycle, so they never meet
    * - ``CTRL.STOP`` set while a job runs
      - the job completes, no further job starts
+
+Eight-path mode
+---------------
+
+A job with ``EIGHT_PATH`` set runs the frame twice. The reverse pass scans
+the frame bottom to top and right to left and aggregates four more paths,
+right, down-right, down and down-left. It writes one 128-bit record per pixel
+into the scratch region and writes no map. The forward pass then runs as a
+four-path job, reads each pixel's record back, expands it into a reverse sum
+for every disparity and adds that to the four-path sum before selection. The
+map, the histogram and the three CRC-32 signatures come from the forward pass
+only. A job with ``EIGHT_PATH`` clear behaves as described in the sections
+above, bit for bit.
+
+Reverse pass
+~~~~~~~~~~~~
+
+The reverse pass rectifies both images again, with the same positions,
+outside rule and bilinear sample as the forward pass. Only the line-cache
+window differs, because it follows the rows in the reverse order. With the
+mirrored row number r' = H - 1 - r of source row r, let lo'(y) = H - 1 -
+hi(y) and hi'(y) = H - 1 - lo(y) for output row y. The base before row H - 1
+is 0, and going from row H - 1 down to row 0
+
+::
+
+   base'(y) = max(base'(y + 1), lo'(y))   if lo'(y) exists
+   base'(y) = base'(y + 1)                 otherwise
+
+A position inside the image whose mirrored low row H - 1 - vi - (av != 0)
+is below base'(y), or whose mirrored high row H - 1 - vi is above base'(y) +
+63, is flagged with value 0. For example, with lo(10) = 100 and lo(11) = 95
+the forward pass flags the positions of row 11 that use source rows 95 to 99,
+and the reverse pass may flag none. The rectified images of the reverse pass
+are called L' and R'. Their pixels can differ from L and R only where one of
+the two window rules flags a position.
+
+The costs Cb(x, y, d) are those of Matching with L' and R' in place of L and
+R, including the invalid rule. The four reverse paths r run right to left
+(predecessor (x + 1, y)), down-right (x + 1, y + 1), down (x, y + 1) and
+down-left (x - 1, y + 1), with the recurrence of Aggregation, C' taken from
+Cb and P2_r(p) = P2[|L'(p) - L'(q)| >> 4]. The first pixel of a path is the
+one whose predecessor lies outside the image. Sb(p, k), the sum of the four
+reverse paths, fits in 11 bits. Invalid k keep the aggregated value computed
+with C' = 255.
+
+Record
+~~~~~~
+
+The record of pixel p is built from Sb(p, k) for k from 0 to R - 1. Its
+winner kb is the lowest k with the smallest Sb(p, k), over every k. The fine
+delta j, for j of -2, -1, +1 and +2, is min(63, Sb(p, kb + j) - Sb(p, kb)),
+or 63 when kb + j lies outside 0 to R - 1. Bin b, for b from 0 to 23, covers
+k from 8b to 8b + 7 and holds the smallest Sb(p, k) - Sb(p, kb) over the k of
+the bin that lie from 0 to R - 1 and outside kb - 2 to kb + 2. Its code is
+the largest c with T[c] at most that value, with the bin table
+
+::
+
+   T = 0, 8, 16, 32, 64, 128, 256, 512          (code 0 to 7)
+
+A bin with no such k, including every bin at or past R / 8, has code 0. The
+record is packed as below, and its unused bits are 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 7:0
+     - kb
+   * - 18:8
+     - Sb(p, kb)
+   * - 24:19, 30:25, 36:31, 42:37
+     - fine deltas for j = -2, -1, +1, +2
+   * - 45 + 3b : 43 + 3b
+     - code of bin b, b from 0 to 23
+   * - 127:115
+     - 0
+
+The expanded reverse sum is
+
+::
+
+   E(p, k) = min(2047, Sb(p, kb) + D(k))
+   D(k)    = 0                    for k = kb
+             fine delta k - kb    for 0 < |k - kb| <= 2
+             T[code of bin k >> 3] otherwise
+
+Sum and selection
+~~~~~~~~~~~~~~~~~
+
+In the forward pass of an eight-path job the sum of Selection and codes is
+the 12-bit S(p, k) = Sf(p, k) + E(p, k), where Sf is the four-path sum of
+Aggregation. V, the flags and the ``OUTSIDE`` code come from the forward pass
+(L and R). Every rule of Selection and codes, the sub-pixel fit, the
+right-view winners, the left-right check, the median and the histogram then
+apply unchanged to S. The margin without a second cost is 4095, so with
+``CONF_EN`` set a pixel whose every other valid k lies within one of k* has
+code 7 for every ``CONF_SHIFT`` up to 9.
+
+Scratch region and record traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Record (x, y) is the 16 bytes at ``D_SCRATCH_BASE`` + y x
+``D_SCRATCH_STRIDE`` + 16x, little-endian, so a row is W / 16 aligned bursts
+of 16 beats, burst m holding records 16m to 16m + 15. The reverse pass writes
+every record exactly once on write ID 1, in whole 16-beat bursts. The order
+of the bursts is free. The forward pass reads every record exactly once, the
+records of even rows on read ID 4 and of odd rows on read ID 5, each ID in
+increasing address order. Bytes of the scratch region outside the records are
+never accessed.
+
+Images and meshes are read once per pass. In the reverse pass image rows and
+mesh rows are read in decreasing row order per stream, each burst still in
+increasing address order.
+
+Passes
+~~~~~~
+
+The reverse pass starts when the job starts. It ends when every record write
+has its response and every read that was issued in it has its last beat. A
+read that was not issued by then is never issued, and the rows it would have
+read are read again in the forward pass. The datapath is then cleared, and
+the forward pass starts, so no record read is issued before every record
+write of the job has its response. The forward pass ends as a four-path job
+does, and its end is the end of the job. The watchdog, the error log, the
+ECC counters and the record signature run over the whole job, and
+``S_CYCLES`` counts both passes.
+
+Every event of Jobs and status and Abort and errors ends an eight-path job
+with the same drain and exactly one status, whether it comes in the reverse
+pass, between the passes or in the forward pass, and the next job starts as
+after a four-path job. An error response on a record read or write is an
+error response like any other. ``S_ERR_ADDR`` then holds the address of the
+failing record beat, or the start address of the failing record burst.
+
+Record signature
+~~~~~~~~~~~~~~~~
+
+The record signature adds, for every record, the CRC-32 of Signatures over
+20 bytes (the 16 record bytes in address order, then x and y as 16-bit
+little-endian numbers) into a 64-bit sum modulo 2^64. The write sum covers
+the records as they are written in the reverse pass. The read sum covers
+them as they are used in the forward pass, after the record buffer's ECC,
+with the coordinates of the pixel that uses them. An eight-path job that
+ends with cause ``OK`` and whose two sums differ gets ``REC_MISMATCH`` and
+``CORRUPT`` in its status. The sum, unlike an XOR, also changes when two
+records trade places or the same bit is flipped in two records, except for
+rare values. Every job with another cause, every four-path job and a job
+with an uncorrectable record buffer error (which sets ``CORRUPT``) may have
+``REC_MISMATCH`` set or clear, and its map must not be used either way.
+``EIGHT_PATH`` in ``S_WORD`` repeats the mode bit of the job's descriptor.
+
+Performance in eight-path mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An eight-path job takes about twice the cycles of a four-path job of the same
+size. The required figure is at most 6.4 cycles per output pixel for a
+1920x32 job at 192 levels under the conditions of Performance. At that rate a
+1920x1280 frame pair takes about 35 ms, below 30 frame pairs per second,
+while 1920x1080 reaches 30. The 30 frame pairs per second of the block are
+met in four-path mode.
 
 Performance
 -----------

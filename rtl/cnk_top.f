@@ -8,6 +8,7 @@
 -f rtl/cost/cost.f
 -f rtl/dsi/dsi.f
 -f rtl/sgm/sgm.f
+-f rtl/rev/rev.f
 -f rtl/sel/sel.f
 -f rtl/post/post.f
 rtl/top/cnk_top.sv

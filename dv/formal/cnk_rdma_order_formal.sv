@@ -51,6 +51,7 @@ module cnk_rdma_order_formal
       .i_start             (i_start),
       .i_clear             (i_clear),
       .i_stop_issue        (i_stop_issue),
+      .i_rev               (1'b0),
       .o_arvalid           (arvalid),
       .i_arready           (i_arready),
       .o_arid              (arid),
@@ -72,6 +73,8 @@ module cnk_rdma_order_formal
       .i_lmesh_rows_allowed(i_lmesh_rows_allowed),
       .o_rmesh_beat        (rmesh_beat),
       .i_rmesh_rows_allowed(i_rmesh_rows_allowed),
+      .o_rec_beat          (),
+      .i_rec_allowed       ('0),
       .o_idle              (idle),
       .o_err               (err)
   );

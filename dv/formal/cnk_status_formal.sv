@@ -104,6 +104,7 @@ module cnk_status_formal
       .o_start           (start),
       .o_clear           (clear),
       .o_stop_issue      (stop_issue),
+      .o_rev             (),
       .i_rd_idle         (i_rd_idle),
       .i_rd_err          (i_rd_err),
       .i_wr_idle         (i_wr_idle),
@@ -119,7 +120,8 @@ module cnk_status_formal
       .i_rect_right_fire (1'b0),
       .i_rect_right_pix  ('0),
       .i_opix_fire       (1'b0),
-      .i_opix            ('0)
+      .i_opix            ('0),
+      .i_rec_mismatch    (1'b0)
   );
 
   // Reset in the first cycle, free afterwards

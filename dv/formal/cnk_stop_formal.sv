@@ -80,6 +80,7 @@ module cnk_stop_formal
       .o_start           (start),
       .o_clear           (clear),
       .o_stop_issue      (stop_issue),
+      .o_rev             (),
       .i_rd_idle         (rd_idle),
       .i_rd_err          (rd_err),
       .i_wr_idle         (wr_idle),
@@ -95,7 +96,8 @@ module cnk_stop_formal
       .i_rect_right_fire (1'b0),
       .i_rect_right_pix  ('0),
       .i_opix_fire       (1'b0),
-      .i_opix            ('0)
+      .i_opix            ('0),
+      .i_rec_mismatch    (1'b0)
   );
 
   // Read DMA
@@ -121,6 +123,7 @@ module cnk_stop_formal
       .i_start             (start),
       .i_clear             (clear),
       .i_stop_issue        (stop_issue),
+      .i_rev               (1'b0),
       .o_arvalid           (arvalid),
       .i_arready           (i_arready),
       .o_arid              (arid),
@@ -142,6 +145,8 @@ module cnk_stop_formal
       .i_lmesh_rows_allowed(i_lmesh_rows_allowed),
       .o_rmesh_beat        (rmesh_beat),
       .i_rmesh_rows_allowed(i_rmesh_rows_allowed),
+      .o_rec_beat          (),
+      .i_rec_allowed       ('0),
       .o_idle              (rd_idle),
       .o_err               (rd_err)
   );
@@ -169,9 +174,13 @@ module cnk_stop_formal
       .i_start     (start),
       .i_clear     (clear),
       .i_stop_issue(stop_issue),
+      .i_rev       (1'b0),
       .i_opix_valid(i_opix_valid),
       .o_opix_ready(opix_ready),
       .i_opix      (i_opix),
+      .i_rec_valid ('0),
+      .i_rec       ('0),
+      .o_rec_ready (),
       .o_awvalid   (awvalid),
       .i_awready   (i_awready),
       .o_awid      (awid),

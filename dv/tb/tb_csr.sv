@@ -174,6 +174,7 @@ module tb_csr;
       .o_start           (start),
       .o_clear           (clear),
       .o_stop_issue      (stop_issue),
+      .o_rev             (),
       .i_rd_idle         (rd_idle),
       .i_rd_err          (rd_err),
       .i_wr_idle         (wr_idle),
@@ -189,7 +190,8 @@ module tb_csr;
       .i_rect_right_fire (right_fire),
       .i_rect_right_pix  (right_pix),
       .i_opix_fire       (opix_fire),
-      .i_opix            (opix)
+      .i_opix            (opix),
+      .i_rec_mismatch    (1'b0)
   );
 
   // Reference CRC, bit by bit

@@ -102,6 +102,7 @@ module tb_dsi;
       .i_desc       (desc),
       .i_start      (start),
       .i_clear      (clear),
+      .i_rev        (1'b0),
       .i_left_valid (left_valid),
       .o_left_ready (left_ready),
       .i_left_pix   (left_pix),
@@ -120,11 +121,13 @@ module tb_dsi;
       .i_desc       (desc),
       .i_start      (start),
       .i_clear      (clear),
+      .i_rev        (1'b0),
       .i_feat_valid (feat_valid),
       .o_feat_ready (feat_ready),
       .i_feat       (feat),
       .i_wb         (wb),
       .i_post_credit(post_credit),
+      .i_rev_credit ('0),
       .o_dsi        (dsi)
   );
 

@@ -123,13 +123,27 @@ module tb_post;
   int unsigned second_bit;
   event flip_now;
 
+  // 11-bit sums widened for the 12-bit input
+  cnk_tsum_out_t sgm_sum;
+
+  always_comb begin
+    sgm_sum.valid     = sgm.valid;
+    sgm_sum.lane      = sgm.lane;
+    sgm_sum.row       = sgm.row;
+    sgm_sum.col       = sgm.col;
+    sgm_sum.group     = sgm.group;
+    sgm_sum.left_flag = sgm.left_flag;
+    sgm_sum.invalid   = sgm.invalid;
+    for (int k = 0; k < GROUP_DISP; k++) sgm_sum.sum[k] = TSUM_W'(sgm.sum[k]);
+  end
+
   cnk_sel u_sel (
       .i_clk  (clk),
       .i_rst_n(rst_n),
       .i_desc (desc),
       .i_start(start),
       .i_clear(clear),
-      .i_sgm  (sgm),
+      .i_sum  (sgm_sum),
       .o_disp (disp),
       .o_rwin (rwin),
       .o_ecc  (sel_ecc)

@@ -123,6 +123,7 @@ module tb_rdma;
       .i_start             (start),
       .i_clear             (clear),
       .i_stop_issue        (stop_issue),
+      .i_rev               (1'b0),
       .o_arvalid           (arvalid),
       .i_arready           (arready),
       .o_arid              (arid),
@@ -144,6 +145,8 @@ module tb_rdma;
       .i_lmesh_rows_allowed(rows_allowed[2]),
       .o_rmesh_beat        (beat[3]),
       .i_rmesh_rows_allowed(rows_allowed[3]),
+      .o_rec_beat          (),
+      .i_rec_allowed       ('0),
       .o_idle              (idle),
       .o_err               (err)
   );

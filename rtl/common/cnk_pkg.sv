@@ -46,6 +46,29 @@ package cnk_pkg;
   localparam int unsigned WEIGHT_W = 4;
   localparam int unsigned SHIFT_W = 4;
 
+  // Eight-path mode: total sum into cnk_sel, record layout and record traffic
+  localparam int unsigned TSUM_W = SUM_W + 1;
+  localparam int unsigned SUM_MAX = (1 << SUM_W) - 1;
+  localparam int unsigned REC_W = 128;
+  localparam int unsigned REC_KB_LSB = 0;
+  localparam int unsigned REC_SB_LSB = 8;
+  localparam int unsigned REC_FINE = 4;
+  localparam int unsigned REC_FINE_W = 6;
+  localparam int unsigned REC_FINE_LSB = 19;
+  localparam int unsigned REC_BINS = 24;
+  localparam int unsigned REC_BIN_DISP = 8;
+  localparam int unsigned REC_BIN_W = 3;
+  localparam int unsigned REC_BIN_LSB = REC_FINE_LSB + REC_FINE * REC_FINE_W;
+  localparam int unsigned REC_USED_W = REC_BIN_LSB + REC_BINS * REC_BIN_W;
+  localparam int unsigned REC_CODES = 1 << REC_BIN_W;
+  localparam logic [REC_CODES-1:0][SUM_W-1:0] REC_BIN_TABLE = {
+    11'd512, 11'd256, 11'd128, 11'd64, 11'd32, 11'd16, 11'd8, 11'd0
+  };
+  localparam int unsigned REC_SUM_W = 64;
+  localparam int unsigned REC_BURST_CNT_W = 17;
+  localparam int unsigned REV_CREDITS = 16;
+  localparam int unsigned REV_LATENCY = 3;
+
   // Path indices, also the P2 index order
   localparam int unsigned PATH_LEFT = 0;
   localparam int unsigned PATH_UP_LEFT = 1;
@@ -86,7 +109,12 @@ package cnk_pkg;
   localparam logic [AXI_ID_W-1:0] RID_RIGHT = 4'd1;
   localparam logic [AXI_ID_W-1:0] RID_LMESH = 4'd2;
   localparam logic [AXI_ID_W-1:0] RID_RMESH = 4'd3;
+  localparam logic [AXI_ID_W-1:0] RID_REC_A = 4'd4;
+  localparam logic [AXI_ID_W-1:0] RID_REC_B = 4'd5;
   localparam logic [AXI_ID_W-1:0] WID_MAP = 4'd0;
+  localparam logic [AXI_ID_W-1:0] WID_REC = 4'd1;
+  localparam int unsigned RD_OUTSTANDING = 24;
+  localparam int unsigned WR_OUTSTANDING = 24;
 
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
@@ -130,8 +158,9 @@ package cnk_pkg;
   localparam int unsigned FEAT_LR = 2;
   localparam int unsigned FEAT_MEDIAN = 3;
   localparam int unsigned FEAT_CONF = 4;
-  localparam int unsigned FEAT_W = 5;
-  localparam logic [FEAT_W-1:0] FEATURES_BUILT = 5'b11111;
+  localparam int unsigned FEAT_EIGHT_PATH = 5;
+  localparam int unsigned FEAT_W = 6;
+  localparam logic [FEAT_W-1:0] FEATURES_BUILT = 6'b111111;
 
   // ECC event sources, one counter pair each
   localparam int unsigned ECC_RECT_L = 0;
@@ -143,7 +172,8 @@ package cnk_pkg;
   localparam int unsigned ECC_MESH_L = 6;
   localparam int unsigned ECC_MESH_R = 7;
   localparam int unsigned ECC_HIST = 8;
-  localparam int unsigned ECC_SOURCES = 9;
+  localparam int unsigned ECC_REV = 9;
+  localparam int unsigned ECC_SOURCES = 10;
   localparam int unsigned ECC_EVT_W = 6;
   localparam int unsigned ECC_COUNT_W = 16;
 
@@ -187,6 +217,9 @@ package cnk_pkg;
     cnk_addr_t map_stride;
     cnk_addr_t hist_base;
     logic [31:0] watchdog;
+    logic eight_path;
+    cnk_addr_t scratch_base;
+    cnk_addr_t scratch_stride;
   } cnk_desc_t;
 
   // One status queue entry
@@ -195,6 +228,8 @@ package cnk_pkg;
     cnk_cause_e cause;
     logic corrupt;
     logic abort_applied;
+    logic rec_mismatch;
+    logic eight_path;
     cnk_addr_t err_addr;
     logic [31:0] crc_left;
     logic [31:0] crc_right;
@@ -283,6 +318,25 @@ package cnk_pkg;
     logic [GROUP_DISP-1:0][SUM_W-1:0] sum;
     logic [GROUP_DISP-1:0] invalid;
   } cnk_sgm_out_t;
+
+  // One group of 64 total sums, from cnk_rev to cnk_sel
+  typedef struct packed {
+    logic valid;
+    logic lane;
+    cnk_row_t row;
+    cnk_col_t col;
+    logic [GROUP_W-1:0] group;
+    logic left_flag;
+    logic [GROUP_DISP-1:0][TSUM_W-1:0] sum;
+    logic [GROUP_DISP-1:0] invalid;
+  } cnk_tsum_out_t;
+
+  // One record in image coordinates, from cnk_rev to cnk_wdma
+  typedef struct packed {
+    cnk_row_t row;
+    cnk_col_t col;
+    logic [REC_W-1:0] data;
+  } cnk_rec_t;
 
   // Written-back progress of one lane, from cnk_sgm to cnk_dsi
   typedef struct packed {

@@ -14,6 +14,10 @@ module cnk_cost
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      i_start,
     input logic      i_clear,
+    // Pass of an eight-path job, set in the reverse pass
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic      i_rev,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Rectified pixels
     input  logic      i_left_valid,

@@ -173,6 +173,8 @@ module cnk_csr
 
   assign stat_head = cnk_status_t'(stat_head_bits);
   assign s_word_value = (APB_DATA_W'(1'b1) << S_WORD_VALID) |
+      (APB_DATA_W'(stat_head.eight_path) << S_WORD_EIGHT_PATH) |
+      (APB_DATA_W'(stat_head.rec_mismatch) << S_WORD_REC_MISMATCH) |
       (APB_DATA_W'(stat_head.abort_applied) << S_WORD_ABORTED) |
       (APB_DATA_W'(stat_head.corrupt) << S_WORD_CORRUPT) |
       (APB_DATA_W'(stat_head.cause) << S_WORD_CAUSE_LSB) |

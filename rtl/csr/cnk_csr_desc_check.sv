@@ -13,7 +13,9 @@ module cnk_csr_desc_check
 
     input logic                   i_valid,
     input logic      [SLOT_W-1:0] i_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
     input cnk_desc_t              i_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic              o_valid,
     output logic [SLOT_W-1:0] o_slot,

@@ -16,6 +16,10 @@ module cnk_dsi
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      i_start,
     input logic      i_clear,
+    // Pass of an eight-path job, set in the reverse pass
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic      i_rev,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Features per lane
     input  logic      [LANES-1:0] i_feat_valid,
@@ -25,6 +29,9 @@ module cnk_dsi
     // Issue conditions
     input cnk_wb_t [LANES-1:0] i_wb,
     input logic    [LANES-1:0] i_post_credit,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic    [LANES-1:0] i_rev_credit,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Cost groups
     output cnk_dsi_out_t o_dsi

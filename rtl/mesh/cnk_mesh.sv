@@ -16,6 +16,10 @@ module cnk_mesh
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      i_start,
     input logic      i_clear,
+    // Pass of an eight-path job, set in the reverse pass
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic      i_rev,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Mesh nodes from cnk_rdma
     input  cnk_beat_t   i_beat,

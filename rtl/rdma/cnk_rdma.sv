@@ -20,6 +20,9 @@ module cnk_rdma
     input logic      i_start,
     input logic      i_clear,
     input logic      i_stop_issue,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic      i_rev,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // AXI4 read address
     output logic                  o_arvalid,
@@ -47,6 +50,10 @@ module cnk_rdma
     input  cnk_rowcnt_t i_lmesh_rows_allowed,
     output cnk_beat_t   o_rmesh_beat,
     input  cnk_rowcnt_t i_rmesh_rows_allowed,
+    output cnk_beat_t   [LANES-1:0] o_rec_beat,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [LANES-1:0][REC_BURST_CNT_W-1:0] i_rec_allowed,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic         o_idle,
     output cnk_axi_err_t o_err
@@ -381,6 +388,9 @@ module cnk_rdma
 
   assign o_err = '{valid: err_valid_r, resp: err_resp_r, addr: err_addr_r};
   assign o_idle = !ar_valid && (outstanding_r == '0);
+
+  // Record streams, not yet built
+  assign o_rec_beat = '0;
 
   // Assertions
 `ifndef SYNTHESIS

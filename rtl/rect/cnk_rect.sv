@@ -15,6 +15,10 @@ module cnk_rect
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      i_start,
     input logic      i_clear,
+    // Pass of an eight-path job, set in the reverse pass
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic      i_rev,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Source rows from cnk_rdma
     input  cnk_beat_t   i_beat,

@@ -37,6 +37,7 @@ module cnk_safe
     output logic      o_start,
     output logic      o_clear,
     output logic      o_stop_issue,
+    output logic      o_rev,
 
     // DMA state
     input logic         i_rd_idle,
@@ -58,7 +59,12 @@ module cnk_safe
     input logic      i_rect_right_fire,
     input cnk_rpix_t i_rect_right_pix,
     input logic      i_opix_fire,
-    input cnk_opix_t i_opix
+    input cnk_opix_t i_opix,
+
+    // Record signature of an eight-path job
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic i_rec_mismatch
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned CYCLES_W = 32;
@@ -248,6 +254,7 @@ module cnk_safe
       o_stat_entry.cause = drain_expired ? CAUSE_DRAIN_TIMEOUT : cause_now;
       o_stat_entry.corrupt = corrupt_r | uncorr_any;
       o_stat_entry.abort_applied = aborted_r | abort_match;
+      o_stat_entry.eight_path = desc_r.eight_path;
       o_stat_entry.err_addr = err_addr_now;
       o_stat_entry.crc_left = crc_left;
       o_stat_entry.crc_right = crc_right;
@@ -299,6 +306,9 @@ module cnk_safe
       .o_crc_right (crc_right),
       .o_crc_map   (crc_map)
   );
+
+  // Pass sequencer, not yet built
+  assign o_rev = 1'b0;
 
   // Assertions
 `ifndef SYNTHESIS

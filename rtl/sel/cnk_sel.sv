@@ -19,7 +19,7 @@ module cnk_sel
     input logic      i_start,
     input logic      i_clear,
 
-    input  cnk_sgm_out_t i_sgm,
+    input  cnk_tsum_out_t i_sum,
     output cnk_disp_t    o_disp,
     output cnk_rwin_t    [LANES-1:0] o_rwin,
     output cnk_ecc_evt_t o_ecc
@@ -47,21 +47,35 @@ module cnk_sel
   cnk_sel_group_t [ DELAY_STAGES:1] delay;
   cnk_sel_pixel_t                   pixel;
 
+  // Narrowed input, until the datapath takes the 12-bit sum
+  cnk_sgm_out_t sgm_in;
+
+  always_comb begin
+    sgm_in.valid     = i_sum.valid;
+    sgm_in.lane      = i_sum.lane;
+    sgm_in.row       = i_sum.row;
+    sgm_in.col       = i_sum.col;
+    sgm_in.group     = i_sum.group;
+    sgm_in.left_flag = i_sum.left_flag;
+    sgm_in.invalid   = i_sum.invalid;
+    for (int k = 0; k < GROUP_DISP; k++) sgm_in.sum[k] = i_sum.sum[k][SUM_W-1:0];
+  end
+
   // Input control
   always_comb begin
-    in_ctrl.valid     = i_sgm.valid;
-    in_ctrl.lane      = i_sgm.lane;
-    in_ctrl.row       = i_sgm.row;
-    in_ctrl.col       = i_sgm.col;
-    in_ctrl.group     = i_sgm.group;
-    in_ctrl.left_flag = i_sgm.left_flag;
+    in_ctrl.valid     = sgm_in.valid;
+    in_ctrl.lane      = sgm_in.lane;
+    in_ctrl.row       = sgm_in.row;
+    in_ctrl.col       = sgm_in.col;
+    in_ctrl.group     = sgm_in.group;
+    in_ctrl.left_flag = sgm_in.left_flag;
   end
 
   // Group argmin
   cnk_sel_argmin u_argmin (
       .i_clk    (i_clk),
-      .i_sum    (i_sgm.sum),
-      .i_invalid(i_sgm.invalid),
+      .i_sum    (sgm_in.sum),
+      .i_invalid(sgm_in.invalid),
       .o_best   (group_best)
   );
 
@@ -151,7 +165,7 @@ module cnk_sel
   end
 
   always_ff @(posedge i_clk) begin
-    delay_sums_r[1] <= '{sum: i_sgm.sum, invalid: i_sgm.invalid};
+    delay_sums_r[1] <= '{sum: sgm_in.sum, invalid: sgm_in.invalid};
     for (int unsigned stage = 2; stage <= DELAY_STAGES; stage++) begin
       delay_sums_r[stage] <= delay_sums_r[stage-1];
     end
@@ -213,34 +227,34 @@ module cnk_sel
 `ifndef SYNTHESIS
   a_group_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   i_sgm.valid |-> i_sgm.group < i_desc.groups);
+                   sgm_in.valid |-> sgm_in.group < i_desc.groups);
 
   a_group_follows_previous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   i_sgm.valid && i_sgm.group != '0 |-> $past(
-      i_sgm.valid
+                   sgm_in.valid && sgm_in.group != '0 |-> $past(
+      sgm_in.valid
   ) && $past(
-      i_sgm.group
-  ) == i_sgm.group - GROUP_W'(1'b1) && $past(
-      i_sgm.lane
-  ) == i_sgm.lane && $past(
-      i_sgm.row
-  ) == i_sgm.row && $past(
-      i_sgm.col
-  ) == i_sgm.col);
+      sgm_in.group
+  ) == sgm_in.group - GROUP_W'(1'b1) && $past(
+      sgm_in.lane
+  ) == sgm_in.lane && $past(
+      sgm_in.row
+  ) == sgm_in.row && $past(
+      sgm_in.col
+  ) == sgm_in.col);
 
   a_group_continues :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   i_sgm.valid && i_sgm.group < i_desc.groups - GROUP_W'(1'b1) |=> i_sgm.valid
-                   && i_sgm.group == $past(
-      i_sgm.group
+                   sgm_in.valid && sgm_in.group < i_desc.groups - GROUP_W'(1'b1) |=> sgm_in.valid
+                   && sgm_in.group == $past(
+      sgm_in.group
   ) + GROUP_W'(1'b1));
 
   a_flag_stable_in_pixel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   i_sgm.valid && i_sgm.group != '0 |-> $past(
-      i_sgm.left_flag
-  ) == i_sgm.left_flag);
+                   sgm_in.valid && sgm_in.group != '0 |-> $past(
+      sgm_in.left_flag
+  ) == sgm_in.left_flag);
 
   a_winner_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -97,6 +97,7 @@ module cnk_top
   logic                                            start;
   logic                                            clear;
   logic                                            stop_issue;
+  logic                                            rev;
 
   // DMA state
   logic                                            rd_idle;
@@ -114,6 +115,8 @@ module cnk_top
   cnk_rowcnt_t                                     right_rows_allowed;
   cnk_rowcnt_t                                     lmesh_rows_allowed;
   cnk_rowcnt_t                                     rmesh_rows_allowed;
+  cnk_beat_t    [      LANES-1:0]                  rec_beat;
+  logic         [      LANES-1:0][REC_BURST_CNT_W-1:0] rec_allowed;
 
   // Rectification
   logic                                            left_bounds_valid;
@@ -143,6 +146,12 @@ module cnk_top
   logic         [      LANES-1:0]                  post_credit;
   cnk_dsi_out_t                                    dsi;
   cnk_sgm_out_t                                    sgm;
+  cnk_tsum_out_t                                   tsum;
+  logic         [      LANES-1:0]                  rev_credit;
+  logic         [      LANES-1:0]                  rec_valid;
+  logic         [      LANES-1:0]                  rec_ready;
+  cnk_rec_t     [      LANES-1:0]                  rec;
+  logic                                            rec_mismatch;
   cnk_disp_t                                       disp;
   cnk_rwin_t    [      LANES-1:0]                  rwin;
   logic                                            opix_valid;
@@ -214,6 +223,7 @@ module cnk_top
       .o_start           (start),
       .o_clear           (clear),
       .o_stop_issue      (stop_issue),
+      .o_rev             (rev),
       .i_rd_idle         (rd_idle),
       .i_rd_err          (rd_err),
       .i_wr_idle         (wr_idle),
@@ -229,7 +239,8 @@ module cnk_top
       .i_rect_right_fire (right_pix_valid & right_pix_ready),
       .i_rect_right_pix  (right_pix),
       .i_opix_fire       (opix_valid & opix_ready),
-      .i_opix            (opix)
+      .i_opix            (opix),
+      .i_rec_mismatch    (rec_mismatch)
   );
 
   cnk_rdma u_rdma (
@@ -239,6 +250,7 @@ module cnk_top
       .i_start             (start),
       .i_clear             (clear),
       .i_stop_issue        (stop_issue),
+      .i_rev               (rev),
       .o_arvalid           (o_axi_arvalid),
       .i_arready           (i_axi_arready),
       .o_arid              (o_axi_arid),
@@ -260,6 +272,8 @@ module cnk_top
       .i_lmesh_rows_allowed(lmesh_rows_allowed),
       .o_rmesh_beat        (rmesh_beat),
       .i_rmesh_rows_allowed(rmesh_rows_allowed),
+      .o_rec_beat          (rec_beat),
+      .i_rec_allowed       (rec_allowed),
       .o_idle              (rd_idle),
       .o_err               (rd_err)
   );
@@ -270,6 +284,7 @@ module cnk_top
       .i_desc        (desc),
       .i_start       (start),
       .i_clear       (clear),
+      .i_rev         (rev),
       .i_beat        (lmesh_beat),
       .o_rows_allowed(lmesh_rows_allowed),
       .o_bounds_valid(left_bounds_valid),
@@ -287,6 +302,7 @@ module cnk_top
       .i_desc        (desc),
       .i_start       (start),
       .i_clear       (clear),
+      .i_rev         (rev),
       .i_beat        (rmesh_beat),
       .o_rows_allowed(rmesh_rows_allowed),
       .o_bounds_valid(right_bounds_valid),
@@ -304,6 +320,7 @@ module cnk_top
       .i_desc        (desc),
       .i_start       (start),
       .i_clear       (clear),
+      .i_rev         (rev),
       .i_beat        (left_beat),
       .o_rows_allowed(left_rows_allowed),
       .i_bounds_valid(left_bounds_valid),
@@ -324,6 +341,7 @@ module cnk_top
       .i_desc        (desc),
       .i_start       (start),
       .i_clear       (clear),
+      .i_rev         (rev),
       .i_beat        (right_beat),
       .o_rows_allowed(right_rows_allowed),
       .i_bounds_valid(right_bounds_valid),
@@ -344,6 +362,7 @@ module cnk_top
       .i_desc       (desc),
       .i_start      (start),
       .i_clear      (clear),
+      .i_rev        (rev),
       .i_left_valid (left_pix_valid),
       .o_left_ready (left_pix_ready),
       .i_left_pix   (left_pix),
@@ -362,11 +381,13 @@ module cnk_top
       .i_desc       (desc),
       .i_start      (start),
       .i_clear      (clear),
+      .i_rev        (rev),
       .i_feat_valid (feat_valid),
       .o_feat_ready (feat_ready),
       .i_feat       (feat),
       .i_wb         (wb),
       .i_post_credit(post_credit),
+      .i_rev_credit (rev_credit),
       .o_dsi        (dsi)
   );
 
@@ -382,13 +403,32 @@ module cnk_top
       .o_ecc  (ecc[ECC_SGM])
   );
 
+  cnk_rev u_rev (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_desc        (desc),
+      .i_start       (start),
+      .i_clear       (clear),
+      .i_rev         (rev),
+      .i_sgm         (sgm),
+      .o_sum         (tsum),
+      .o_credit      (rev_credit),
+      .o_rec_valid   (rec_valid),
+      .i_rec_ready   (rec_ready),
+      .o_rec         (rec),
+      .i_rec_beat    (rec_beat),
+      .o_rec_allowed (rec_allowed),
+      .o_rec_mismatch(rec_mismatch),
+      .o_ecc         (ecc[ECC_REV])
+  );
+
   cnk_sel u_sel (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_desc (desc),
       .i_start(start),
       .i_clear(clear),
-      .i_sgm  (sgm),
+      .i_sum  (tsum),
       .o_disp (disp),
       .o_rwin (rwin),
       .o_ecc  (ecc[ECC_SEL])
@@ -416,9 +456,13 @@ module cnk_top
       .i_start     (start),
       .i_clear     (clear),
       .i_stop_issue(stop_issue),
+      .i_rev       (rev),
       .i_opix_valid(opix_valid),
       .o_opix_ready(opix_ready),
       .i_opix      (opix),
+      .i_rec_valid (rec_valid),
+      .i_rec       (rec),
+      .o_rec_ready (rec_ready),
       .o_awvalid   (o_axi_awvalid),
       .i_awready   (i_axi_awready),
       .o_awid      (o_axi_awid),

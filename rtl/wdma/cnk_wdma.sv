@@ -19,11 +19,21 @@ module cnk_wdma
     input logic      i_start,
     input logic      i_clear,
     input logic      i_stop_issue,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic      i_rev,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Output pixels
     input  logic      i_opix_valid,
     output logic      o_opix_ready,
     input  cnk_opix_t i_opix,
+
+    // Records of the reverse pass, one port per lane
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic     [LANES-1:0] i_rec_valid,
+    input  cnk_rec_t [LANES-1:0] i_rec,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     [LANES-1:0] o_rec_ready,
 
     // AXI4 write address
     output logic                  o_awvalid,
@@ -468,6 +478,9 @@ module cnk_wdma
 
   assign o_done = done_r;
   assign o_idle = (outstanding_r == '0) && !awvalid_r && !wvalid_r && !w_busy_r;
+
+  // Record writes, not yet built
+  assign o_rec_ready = '0;
 
   // Assertions
 `ifndef SYNTHESIS

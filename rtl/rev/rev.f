@@ -1,0 +1,1 @@
+rtl/rev/cnk_rev.sv
