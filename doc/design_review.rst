@@ -364,3 +364,85 @@ first clock tree of the path buffer block and from the release checks.
        block's tree at each corner.
      - ``make pnr BLOCK=mesh`` and ``make pnr BLOCK=sgm_pbuf``; open, see the
        README (Known issues)
+
+Review of the eight-path plan
+-----------------------------
+
+The section of the plan that adds eight-path mode was reviewed in the same
+way before its RTL was written, by a reviewer who had no part in it. The
+budget figures (6.21 cycles per pixel planned, about 6.30 with the measured
+four-path overhead per pass, the 12-bit sum, the bursts in flight and the
+read drain) were recomputed and hold. Each finding below was fixed in the
+plan and in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test, status
+   * - 27
+     - A CRC is affine over XOR, so an XOR of record CRCs does not change
+       when two record beats of a burst trade places, when a burst is read
+       back on the other lane's rows, or when the same bit flips in two
+       records. The map is then wrong and the status says OK.
+     - critical
+     - The CRC of each record is taken over the record and its coordinates
+       and added into a 64-bit sum, once when the record is written and once
+       when it is used.
+     - ``top8_damage_swap_beats``, ``top8_damage_move_burst``,
+       ``top8_damage_flip_one`` and ``top8_damage_flip_two`` (the memory
+       model damages the scratch region between the passes, and each job
+       must end with ``CORRUPT`` and ``REC_MISMATCH``)
+   * - 28
+     - A reverse sum rebuilt relative to its own minimum changes comparisons
+       across pixels and against a ratio. Sf 300 + Sb 300 against Sf 280 + Sb
+       460 (minimum 450) picks the wrong right-view winner, and 300 + 300
+       against 310 + 320 passes a uniqueness ratio of 17/16 that the full sum
+       fails.
+     - critical
+     - The record keeps Sb(kb) in 11 bits, and the expansion adds it back and
+       saturates at 2047.
+     - Model tests of the record against the exact reverse sum; the
+       eight-path top tests with uniqueness and the left-right check on
+       (``top8_feat_unique``, ``top8_feat_lr``, ``top8_feat_all``), bit-exact
+   * - 29
+     - A 16-beat record burst arrives back to back, because cnk_rdma cannot
+       hold a beat back, in the cycle in which the decoder must read a
+       pixel's record, and nothing may stall after issue. A beat is lost or
+       the pixel reaches cnk_sel without its reverse sum.
+     - critical
+     - A one-burst fill queue per lane in front of the record RAM, reads
+       take the port first, and a pixel's record moves into a register queue
+       before the scheduler may issue the pixel.
+     - cnk_rev bench with record bursts timed onto every record read cycle
+       of both lanes; ``top8_r_timing`` (random R timing at the top)
+   * - 30
+     - With the sum one bit wider, a four-path pixel with no second cost
+       would get a margin of 4095, so at ``CONF_SHIFT`` 9 its code would move
+       from 3 to 7.
+     - minor
+     - The margin without a second cost stays 2047 in four-path jobs and is
+       4095 in eight-path jobs.
+     - The four-path confidence tests stay bit-exact; ``top8_feat_conf``
+   * - 31
+     - The window flags of the two passes differ for ordinary meshes, not
+       only for spans above 64 rows. With lo(10) = 100 and lo(11) = 95 the
+       forward pass flags row 11 and the reverse pass does not.
+     - minor
+     - The specification states both window rules, and the model follows
+       them.
+     - ``top8_mesh_stepback`` and the reverse-pass cases of the rect bench
+   * - 32
+     - An eight-path frame at 1920x1280 takes about 35 ms, so the mode runs
+       at about 28 frame pairs per second, below the 30 of the requirements.
+     - major
+     - Eight-path mode is a quality mode at half the rate. The 30 frame
+       pairs per second are met in four-path mode, and eight-path mode
+       reaches 30 at 1920x1080. The README states the full-frame rate of
+       eight-path mode as below 30.
+     - ``top_perf_8path_1920x32`` in ``make perf`` (at most 6.4 cycles per
+       output pixel) and the derived frame rates
