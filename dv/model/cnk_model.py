@@ -445,7 +445,29 @@ def mesh_positions(desc: Desc, mesh: np.ndarray) -> tuple:
     return out[0], out[1]
 
 
-def rectify(desc: Desc, src: np.ndarray, mesh: np.ndarray) -> Rectified:
+def window_base(lo, hi, any_inside, height: int, reverse: bool = False) -> np.ndarray:
+    """Line-cache window base of every output row.
+
+    Forward rows run from 0 up and the base is a source row. Reverse rows run
+    from H - 1 down and the base is a mirrored row H - 1 - r.
+    """
+    base = np.zeros(height, np.int64)
+    current = 0
+    rows = range(height - 1, -1, -1) if reverse else range(height)
+    for y in rows:
+        if any_inside[y]:
+            low = height - 1 - int(hi[y]) if reverse else int(lo[y])
+            current = max(current, low)
+        base[y] = current
+    return base
+
+
+def rectify(desc: Desc, src: np.ndarray, mesh: np.ndarray, reverse: bool = False) -> Rectified:
+    """Rectified image L or R, or L' or R' of the reverse pass with reverse set.
+
+    Only the window rule differs between the passes. base is in mirrored row
+    numbers for the reverse pass, and lo and hi are real source rows in both.
+    """
     width, height = desc.width, desc.height
     src = np.asarray(src, np.int64)
     qu, qv = mesh_positions(desc, mesh)
@@ -465,12 +487,9 @@ def rectify(desc: Desc, src: np.ndarray, mesh: np.ndarray) -> Rectified:
     hi = np.where(inside, high, -1).max(axis=1)
     lo = np.where(any_inside, lo, 0)
     hi = np.where(any_inside, hi, 0)
-    base = np.zeros(height, np.int64)
-    current = 0
-    for y in range(height):
-        if any_inside[y]:
-            current = max(current, int(lo[y]))
-        base[y] = current
+    base = window_base(lo, hi, any_inside, height, reverse)
+    if reverse:
+        low, high = height - 1 - high, height - 1 - low
     out_of_window = inside & ((low < base[:, None]) | (high > base[:, None] + CACHE_ROWS - 1))
     flag = outside | out_of_window
 
@@ -795,6 +814,193 @@ def map_row_crcs(out_map) -> list:
 def crc_of_map(out_map) -> int:
     rows = map_row_crcs(out_map)
     return crc32(b"".join(struct.pack("<I", value) for value in rows))
+
+
+# Records of eight-path mode
+@dataclass(frozen=True)
+class RecordLayout:
+    """Split of the record bits between fine deltas and bin codes."""
+    fine_w: int = 6
+    bin_w: int = 3
+    bins: int = 24
+    bin_disp: int = 8
+    table: tuple = (0, 8, 16, 32, 64, 128, 256, 512)
+
+    @property
+    def fine_lsb(self) -> int:
+        return REC_FINE_LSB
+
+    @property
+    def bin_lsb(self) -> int:
+        return REC_FINE_LSB + REC_FINE * self.fine_w
+
+    @property
+    def fine_max(self) -> int:
+        return (1 << self.fine_w) - 1
+
+    def check(self) -> None:
+        if len(self.table) != 1 << self.bin_w or list(self.table) != sorted(self.table):
+            raise ValueError("the bin table needs 2^bin_w ascending entries")
+        if self.table[0] != 0:
+            raise ValueError("bin code 0 must stand for 0")
+        if self.bin_lsb + self.bins * self.bin_w > REC_BITS:
+            raise ValueError("record layout does not fit in 128 bits")
+        if self.bins * self.bin_disp < GROUP_DISP * MAX_GROUPS:
+            raise ValueError("the bins do not cover every level")
+
+
+REC_BITS = 128
+REC_BYTES = REC_BITS // 8
+REC_KB_W = 8
+REC_SB_LSB = 8
+REC_SB_W = 11
+REC_FINE = 4
+REC_FINE_LSB = REC_SB_LSB + REC_SB_W
+REC_FINE_OFFSETS = (-2, -1, 1, 2)
+SB_MAX = (1 << REC_SB_W) - 1
+
+# The layout of the specification
+RECORD_LAYOUT = RecordLayout()
+REC_FINE_W = RECORD_LAYOUT.fine_w
+REC_BIN_W = RECORD_LAYOUT.bin_w
+REC_BINS = RECORD_LAYOUT.bins
+REC_BIN_DISP = RECORD_LAYOUT.bin_disp
+REC_BIN_TABLE = RECORD_LAYOUT.table
+REC_BIN_LSB = RECORD_LAYOUT.bin_lsb
+
+
+class RecordFields(NamedTuple):
+    kb: np.ndarray
+    sb_kb: np.ndarray
+    fine: np.ndarray
+    codes: np.ndarray
+
+
+def record_fields(sb, layout: RecordLayout = RECORD_LAYOUT) -> RecordFields:
+    """Record fields of every pixel of sb (..., R)."""
+    sb = np.asarray(sb, np.int64)
+    levels = sb.shape[-1]
+    if sb.min(initial=0) < 0 or sb.max(initial=0) > SB_MAX:
+        raise ValueError("a reverse sum does not fit in 11 bits")
+    kb = sb.argmin(axis=-1)
+    sb_kb = np.take_along_axis(sb, kb[..., None], axis=-1)[..., 0]
+    delta = sb - sb_kb[..., None]
+
+    # Fine deltas
+    fine = []
+    for j in REC_FINE_OFFSETS:
+        k = kb + j
+        inside = (k >= 0) & (k < levels)
+        value = np.take_along_axis(delta, np.clip(k, 0, levels - 1)[..., None], axis=-1)[..., 0]
+        fine.append(np.where(inside, np.minimum(layout.fine_max, value), layout.fine_max))
+    fine = np.stack(fine, axis=-1)
+
+    # Bin codes, the fine neighbourhood and levels past R left out
+    k = np.arange(levels)
+    near = np.abs(k - kb[..., None]) <= 2
+    masked = np.where(near, _NEVER, delta)
+    span = layout.bins * layout.bin_disp
+    if levels < span:
+        masked = np.concatenate([masked, np.full(masked.shape[:-1] + (span - levels,), _NEVER)],
+                                axis=-1)
+    least = masked[..., :span].reshape(masked.shape[:-1] + (layout.bins, layout.bin_disp)).min(axis=-1)
+    table = np.asarray(layout.table, np.int64)
+    codes = np.searchsorted(table, least, side="right") - 1
+    codes = np.where(least >= _NEVER, 0, codes)
+    return RecordFields(kb, sb_kb, fine, codes)
+
+
+def _field_bits(bits: np.ndarray, lsb: int, width: int, value) -> None:
+    value = np.asarray(value, np.int64)
+    for i in range(width):
+        bits[..., lsb + i] = (value >> i) & 1
+
+
+def _read_bits(bits: np.ndarray, lsb: int, width: int) -> np.ndarray:
+    out = np.zeros(bits.shape[:-1], np.int64)
+    for i in range(width):
+        out |= bits[..., lsb + i].astype(np.int64) << i
+    return out
+
+
+def encode_records(sb_volume, layout: RecordLayout = RECORD_LAYOUT) -> np.ndarray:
+    """Records (..., 16) uint8, little-endian, of the reverse sums (..., R)."""
+    fields = record_fields(sb_volume, layout)
+    bits = np.zeros(fields.kb.shape + (REC_BITS,), np.uint8)
+    _field_bits(bits, 0, REC_KB_W, fields.kb)
+    _field_bits(bits, REC_SB_LSB, REC_SB_W, fields.sb_kb)
+    for n in range(REC_FINE):
+        _field_bits(bits, layout.fine_lsb + n * layout.fine_w, layout.fine_w, fields.fine[..., n])
+    for b in range(layout.bins):
+        _field_bits(bits, layout.bin_lsb + b * layout.bin_w, layout.bin_w, fields.codes[..., b])
+    return np.packbits(bits, axis=-1, bitorder="little")
+
+
+def decode_records(records, layout: RecordLayout = RECORD_LAYOUT) -> RecordFields:
+    """Fields of records (..., 16)."""
+    bits = np.unpackbits(np.asarray(records, np.uint8), axis=-1, bitorder="little")
+    kb = _read_bits(bits, 0, REC_KB_W)
+    sb_kb = _read_bits(bits, REC_SB_LSB, REC_SB_W)
+    fine = np.stack([_read_bits(bits, layout.fine_lsb + n * layout.fine_w, layout.fine_w)
+                     for n in range(REC_FINE)], axis=-1)
+    codes = np.stack([_read_bits(bits, layout.bin_lsb + b * layout.bin_w, layout.bin_w)
+                      for b in range(layout.bins)], axis=-1)
+    return RecordFields(kb, sb_kb, fine, codes)
+
+
+def expand_records(records, levels: int, layout: RecordLayout = RECORD_LAYOUT) -> np.ndarray:
+    """Expanded reverse sums E (..., R) of records (..., 16)."""
+    fields = decode_records(records, layout)
+    table = np.asarray(layout.table, np.int64)
+    k = np.arange(levels)
+    offset = k - fields.kb[..., None]
+    bin_index = np.minimum(k // layout.bin_disp, layout.bins - 1)
+    step = table[fields.codes[..., bin_index]]
+    for n, j in enumerate(REC_FINE_OFFSETS):
+        step = np.where(offset == j, fields.fine[..., n:n + 1], step)
+    step = np.where(offset == 0, 0, step)
+    return np.minimum(SB_MAX, fields.sb_kb[..., None] + step).astype(np.int32)
+
+
+def record_encode(sb, levels: int, layout: RecordLayout = RECORD_LAYOUT) -> int:
+    """The 128-bit record of one pixel from its R reverse sums."""
+    sb = np.asarray(sb, np.int64)
+    if sb.shape != (levels,):
+        raise ValueError("record_encode needs exactly R reverse sums")
+    return int.from_bytes(encode_records(sb, layout).tobytes(), "little")
+
+
+def record_bytes(record: int) -> bytes:
+    """The 16 bytes of a record in address order."""
+    return int(record).to_bytes(REC_BYTES, "little")
+
+
+def record_expand(record: int, levels: int, layout: RecordLayout = RECORD_LAYOUT) -> np.ndarray:
+    """The R expanded values E of one record."""
+    data = np.frombuffer(record_bytes(record), np.uint8)
+    return expand_records(data, levels, layout)
+
+
+def record_crc(record, x: int, y: int) -> int:
+    """CRC-32 of a record (int or 16 bytes) followed by x and y."""
+    data = record_bytes(record) if isinstance(record, int) else bytes(record)
+    return crc32(data + struct.pack("<HH", x, y))
+
+
+def record_crcs(records) -> np.ndarray:
+    """CRC of every record (H, W, 16) at its own coordinates."""
+    records = np.ascontiguousarray(records, np.uint8)
+    height, width = records.shape[:2]
+    out = np.empty((height, width), np.uint64)
+    for y in range(height):
+        for x in range(width):
+            out[y, x] = crc32(records[y, x].tobytes() + struct.pack("<HH", x, y))
+    return out
+
+
+def record_sum(records) -> int:
+    """Record signature of a frame of records (H, W, 16), modulo 2^64."""
+    return sum(int(value) for value in record_crcs(records).reshape(-1)) % (1 << 64)
 
 
 # Whole job

@@ -854,3 +854,286 @@ def test_strip_run_time(height):
     print(f"run_job 1920x{height} at 192 levels: {elapsed:.2f} s")
     assert result.status.cause == m.CAUSE_OK
     assert elapsed < 60
+
+
+# Eight-path mode: records
+def scalar_record(sb, levels):
+    """Record of one pixel as an integer, with plain loops."""
+    table = [0, 8, 16, 32, 64, 128, 256, 512]
+    kb = 0
+    for k in range(levels):
+        if sb[k] < sb[kb]:
+            kb = k
+    record = kb | sb[kb] << 8
+    for n, j in enumerate((-2, -1, 1, 2)):
+        k = kb + j
+        fine = 63 if k < 0 or k >= levels else min(63, sb[k] - sb[kb])
+        record |= fine << (19 + 6 * n)
+    for b in range(24):
+        least = None
+        for k in range(8 * b, 8 * b + 8):
+            if k < levels and abs(k - kb) > 2:
+                delta = sb[k] - sb[kb]
+                least = delta if least is None else min(least, delta)
+        code = 0
+        if least is not None:
+            for c in range(8):
+                if table[c] <= least:
+                    code = c
+        record |= code << (43 + 3 * b)
+    return record
+
+
+def scalar_expand(record, levels):
+    table = [0, 8, 16, 32, 64, 128, 256, 512]
+    kb = record & 0xFF
+    sb_kb = (record >> 8) & 0x7FF
+    out = []
+    for k in range(levels):
+        if k == kb:
+            step = 0
+        elif abs(k - kb) <= 2:
+            n = {-2: 0, -1: 1, 1: 2, 2: 3}[k - kb]
+            step = (record >> (19 + 6 * n)) & 63
+        else:
+            step = table[(record >> (43 + 3 * (k >> 3))) & 7]
+        out.append(min(2047, sb_kb + step))
+    return out
+
+
+def pack_record(kb, sb_kb, fine, codes):
+    value = kb | sb_kb << 8
+    for n, f in enumerate(fine):
+        value |= f << (19 + 6 * n)
+    for b, c in enumerate(codes):
+        value |= c << (43 + 3 * b)
+    return value
+
+
+def test_record_layout_constants():
+    assert (m.REC_FINE_W, m.REC_BIN_W, m.REC_BINS) == (6, 3, 24)
+    assert m.REC_BIN_TABLE == (0, 8, 16, 32, 64, 128, 256, 512)
+    assert m.REC_FINE_LSB == 19 and m.REC_BIN_LSB == 43
+    assert m.REC_BIN_LSB + m.REC_BINS * m.REC_BIN_W == 115
+
+
+def test_record_kb_at_zero():
+    sb = [1000] * 64
+    sb[0], sb[1], sb[2], sb[5], sb[9] = 100, 110, 163, 108, 300
+    codes = [1, 5] + [7] * 6 + [0] * 16
+    expected = pack_record(0, 100, [63, 63, 10, 63], codes)
+    assert m.record_encode(sb, 64) == expected
+    e = m.record_expand(expected, 64)
+    assert e[:4].tolist() == [100, 110, 163, 108]
+    assert e[9] == 100 + 128 and e[8] == 228 and e[16] == 612 and e[63] == 612
+
+
+def test_record_kb_at_last_level():
+    sb = [500] * 64
+    sb[63], sb[62], sb[61], sb[60] = 10, 12, 73, 18
+    codes = [6] * 7 + [1] + [0] * 16
+    expected = pack_record(63, 10, [63, 2, 63, 63], codes)
+    assert m.record_encode(sb, 64) == expected
+    e = m.record_expand(expected, 64)
+    assert e[63] == 10 and e[62] == 12 and e[61] == 73 and e[60] == 18 and e[0] == 266
+
+
+def test_record_ties_take_lowest_level():
+    sb = [400] * 128
+    sb[5] = sb[6] = sb[40] = sb[100] = 50
+    record = m.record_encode(sb, 128)
+    assert record & 0xFF == 5 and (record >> 8) & 0x7FF == 50
+    assert (record >> 31) & 63 == 0
+    # Bins holding another minimum get code 0, the others 350 -> code 6
+    codes = [(record >> (43 + 3 * b)) & 7 for b in range(24)]
+    assert codes == [6, 6, 6, 6, 6, 0, 6, 6, 6, 6, 6, 6, 0, 6, 6, 6] + [0] * 8
+    assert record == scalar_record(sb, 128)
+    e = m.record_expand(record, 128)
+    assert e[40] == 50 and e[100] == 50 and e[6] == 50
+
+
+def test_record_saturated_fine_deltas():
+    sb = [2047] * 64
+    sb[20], sb[18], sb[19], sb[21], sb[22] = 1000, 1064, 1063, 1500, 1001
+    record = m.record_encode(sb, 64)
+    fine = [(record >> (19 + 6 * n)) & 63 for n in range(4)]
+    assert fine == [63, 63, 63, 1]
+    e = m.record_expand(record, 64)
+    # Expansion loses the saturated deltas and saturates the sum at 2047
+    assert e[18:23].tolist() == [1063, 1063, 1000, 1063, 1001]
+    assert e[0] == min(2047, 1000 + 512) == 1512
+    # An encoded record never exceeds its true sums, so only a damaged one saturates
+    e = m.record_expand(pack_record(3, 2000, [63] * 4, [7] * 24), 64)
+    assert e[3] == 2000 and e[4] == 2047 and e[40] == 2047
+
+
+def test_record_bins_next_to_winner():
+    # kb = 8 leaves levels 6 and 7 out of bin 0 and 8 to 10 out of bin 1
+    sb = [900] * 64
+    sb[8], sb[6], sb[7], sb[9], sb[10] = 100, 101, 102, 103, 104
+    sb[3], sb[11] = 133, 117
+    record = m.record_encode(sb, 64)
+    codes = [(record >> (43 + 3 * b)) & 7 for b in range(24)]
+    assert codes[0] == 3 and codes[1] == 2
+    assert record == scalar_record(sb, 64)
+    e = m.record_expand(record, 64)
+    assert e[6:11].tolist() == [101, 102, 100, 103, 104]
+    assert e[0] == 132 and e[12] == 116
+
+
+@pytest.mark.parametrize("levels", [64, 128, 192])
+def test_record_bins_past_range(levels):
+    sb = [1500] * levels
+    sb[levels // 2] = 0
+    record = m.record_encode(sb, levels)
+    codes = [(record >> (43 + 3 * b)) & 7 for b in range(24)]
+    assert codes[:levels // 8] == [7] * (levels // 8)
+    assert codes[levels // 8:] == [0] * (24 - levels // 8)
+    assert record >> 115 == 0
+
+
+@pytest.mark.parametrize("levels", [64, 128, 192])
+def test_records_against_scalar(levels):
+    rng = np.random.default_rng(levels)
+    for spread in (4, 80, 2048):
+        sb = rng.integers(0, spread, (3, 7, levels))
+        sb[0, 0, :] = 2047
+        records = m.encode_records(sb)
+        assert records.shape == (3, 7, 16) and records.dtype == np.uint8
+        expanded = m.expand_records(records, levels)
+        for y in range(3):
+            for x in range(7):
+                ref = scalar_record(sb[y, x].tolist(), levels)
+                assert m.record_bytes(ref) == records[y, x].tobytes()
+                assert expanded[y, x].tolist() == scalar_expand(ref, levels)
+        # E is exact at kb and never above the true sum
+        kb = sb.argmin(axis=2)
+        assert np.array_equal(np.take_along_axis(expanded, kb[..., None], 2),
+                              np.take_along_axis(sb, kb[..., None], 2))
+        assert np.all(expanded <= sb) and np.all(expanded >= sb.min(axis=2, keepdims=True))
+
+
+def test_record_rejects_wide_sums():
+    with pytest.raises(ValueError):
+        m.record_encode([2048] + [0] * 63, 64)
+
+
+def test_record_bytes_and_crc():
+    record = pack_record(0x12, 0x345, [1, 2, 3, 4], [5] * 24)
+    data = m.record_bytes(record)
+    assert len(data) == 16 and data[0] == 0x12 and data[1] == 0x45 & 0xFF
+    assert int.from_bytes(data, "little") == record
+    tail = bytes([0x34, 0x12, 0x07, 0x00])
+    assert m.record_crc(record, 0x1234, 7) == scalar_crc32(data + tail)
+    assert m.record_crc(data, 0x1234, 7) == m.record_crc(record, 0x1234, 7)
+
+
+def test_record_sum_over_frame():
+    rng = np.random.default_rng(9)
+    records = m.encode_records(rng.integers(0, 2048, (3, 16, 64)))
+    total = 0
+    for y in range(3):
+        for x in range(16):
+            total += scalar_crc32(records[y, x].tobytes() + bytes([x, 0, y, 0]))
+    assert m.record_sum(records) == total % (1 << 64)
+
+    # Two records trading places or one bit flipped in two records change the sum
+    swapped = records.copy()
+    swapped[1, [3, 4]] = swapped[1, [4, 3]]
+    assert m.record_sum(swapped) != m.record_sum(records)
+    flipped = records.copy()
+    flipped[0, 2, 5] ^= 4
+    flipped[2, 9, 5] ^= 4
+    assert m.record_sum(flipped) != m.record_sum(records)
+
+
+# Eight-path mode: reverse window
+def scalar_reverse_flags(desc, mesh):
+    """Window flags of the reverse pass from the rule of the specification."""
+    w, h = desc.width, desc.height
+    pos = [[scalar_position(desc, mesh, x, y) for x in range(w)] for y in range(h)]
+    flag = [[False] * w for _ in range(h)]
+    base = 0
+    for y in range(h - 1, -1, -1):
+        inside = []
+        for x in range(w):
+            qu, qv = pos[y][x]
+            ui, au, vi, av = qu >> 4, qu & 15, qv >> 4, qv & 15
+            if (ui < 0 or vi < 0 or ui > w - 1 or vi > h - 1 or (au != 0 and ui == w - 1)
+                    or (av != 0 and vi == h - 1)):
+                flag[y][x] = True
+            else:
+                inside.append((x, vi, av))
+        if inside:
+            hi = max(vi + (1 if av else 0) for _, vi, av in inside)
+            base = max(base, h - 1 - hi)
+        for x, vi, av in inside:
+            if h - 1 - vi - (1 if av else 0) < base or h - 1 - vi > base + 63:
+                flag[y][x] = True
+    return flag
+
+
+def step_back_mesh(width, height):
+    # Node column 0 stays on source row 100, the others start at row 150 and
+    # drop 5 rows per output row, so lo(10) = 100 and lo(11) = 95
+    node_rows, node_cols = m.mesh_dims(m.Desc(width=width, height=height))
+    mesh = np.zeros((node_rows, node_cols, 2), np.int64)
+    mesh[..., 0] = np.arange(node_cols)[None, :] * 32 * 16
+    mesh[..., 1] = 100 * 16
+    mesh[0, 1:, 1] = 150 * 16
+    mesh[1, 1:, 1] = -10 * 16
+    return mesh
+
+
+def test_reverse_window_example():
+    width, height = 64, 160
+    desc = m.Desc(width=width, height=height)
+    rng = np.random.default_rng(3)
+    src = rng.integers(1, 256, (height, width), dtype=np.uint8)
+    mesh = step_back_mesh(width, height)
+    forward = m.rectify(desc, src, mesh)
+    reverse = m.rectify(desc, src, mesh, reverse=True)
+    assert forward.lo[10] == 100 and forward.lo[11] == 95 and forward.base[11] == 100
+
+    # Forward flags exactly the positions of row 11 on source rows 95 to 99
+    _, qv = m.mesh_positions(desc, mesh)
+    low, high = qv[11] >> 4, (qv[11] >> 4) + ((qv[11] & 15) != 0)
+    assert np.array_equal(forward.flag[11], low < 100)
+    assert forward.flag[11].any()
+    assert not reverse.flag[10].any() and not reverse.flag[11].any()
+    assert np.all(high[~forward.flag[11]] <= 100 + 63)
+
+    # Both passes sample alike wherever neither window flags
+    both = ~forward.flag & ~reverse.flag
+    assert np.array_equal(forward.pix[both], reverse.pix[both])
+    assert np.all(reverse.pix[reverse.flag] == 0)
+    assert reverse.flag.tolist() == scalar_reverse_flags(desc, mesh.tolist())
+
+
+@pytest.mark.parametrize("name,maker", TALL_MESHES)
+def test_reverse_window_against_scalar(name, maker):
+    rng = np.random.default_rng(len(name) + 50)
+    for width, height in ((64, 100), (48, 141)):
+        desc = m.Desc(width=width, height=height)
+        src = rng.integers(0, 256, (height, width), dtype=np.uint8)
+        mesh = maker(width, height, rng)
+        forward = m.rectify(desc, src, mesh)
+        reverse = m.rectify(desc, src, mesh, reverse=True)
+        assert reverse.flag.tolist() == scalar_reverse_flags(desc, mesh.tolist())
+        both = ~forward.flag & ~reverse.flag
+        assert np.array_equal(forward.pix[both], reverse.pix[both])
+        assert np.all(reverse.pix[reverse.flag] == 0)
+        assert np.all(np.diff(reverse.base[::-1]) >= 0)
+        assert np.array_equal(forward.lo, reverse.lo) and np.array_equal(forward.hi, reverse.hi)
+
+
+def test_reverse_window_identity_matches_forward():
+    width, height = 96, 70
+    rng = np.random.default_rng(8)
+    src = rng.integers(0, 256, (height, width), dtype=np.uint8)
+    desc = m.Desc(width=width, height=height)
+    mesh = m.identity_mesh(width, height)
+    forward = m.rectify(desc, src, mesh)
+    reverse = m.rectify(desc, src, mesh, reverse=True)
+    assert np.array_equal(forward.pix, reverse.pix) and not reverse.flag.any()
+    assert reverse.base.tolist() == [height - 1 - y for y in range(height)]
