@@ -32,6 +32,10 @@ HIST_BINS = 256
 HIST_BYTES = HIST_BINS * 4
 ADDR_SPACE = 1 << 32
 NO_SECOND_MARGIN = 2047
+NO_SECOND_MARGIN_EIGHT = 4095
+SCRATCH_ALIGN = 256
+REC_BITS = 128
+REC_BYTES = REC_BITS // 8
 CONF_MAX = 7
 
 CODE_NO_MATCH = 8
@@ -54,7 +58,21 @@ FEAT_UNIQUE = 1 << 1
 FEAT_LR = 1 << 2
 FEAT_MEDIAN = 1 << 3
 FEAT_CONF = 1 << 4
-FEATURES_ALL = 0x1F
+FEAT_EIGHT_PATH = 1 << 5
+FEATURES_ALL = 0x3F
+
+# ECC sources of the error counters
+ECC_RECT_L = 0
+ECC_RECT_R = 1
+ECC_COST = 2
+ECC_SGM = 3
+ECC_SEL = 4
+ECC_POST = 5
+ECC_MESH_L = 6
+ECC_MESH_R = 7
+ECC_HIST = 8
+ECC_REV = 9
+ECC_SOURCES = 10
 
 PATH_LEFT = 0
 PATH_UP_LEFT = 1
@@ -81,6 +99,7 @@ class Desc:
     lr_en: int = 0
     median_en: int = 0
     conf_en: int = 0
+    eight_path: int = 0
     uniq_ratio: int = 0
     lr_thresh: int = 1
     conf_shift: int = 0
@@ -101,6 +120,8 @@ class Desc:
     map_stride: int = 0
     hist_base: int = 0
     watchdog: int = 0x0400_0000
+    scratch_base: int = 0
+    scratch_stride: int = 0
 
     @property
     def levels(self) -> int:
@@ -116,12 +137,13 @@ class Desc:
 FIELD_BITS = {
     "tag": 8, "width": 11, "height": 11, "dmin": 8, "groups": 2,
     "subpix_en": 1, "uniq_en": 1, "lr_en": 1, "median_en": 1, "conf_en": 1,
+    "eight_path": 1,
     "uniq_ratio": 4, "lr_thresh": 2, "conf_shift": 4,
     "weight_census": 4, "weight_sad": 4, "cost_shift": 4, "p1": 8,
     "left_base": 32, "left_stride": 32, "right_base": 32, "right_stride": 32,
     "lmesh_base": 32, "lmesh_stride": 32, "rmesh_base": 32,
     "rmesh_stride": 32, "map_base": 32, "map_stride": 32, "hist_base": 32,
-    "watchdog": 32,
+    "watchdog": 32, "scratch_base": 32, "scratch_stride": 32,
 }
 
 ADDRESS_FIELDS = [
@@ -148,7 +170,8 @@ def desc_registers(desc: Desc) -> dict:
     """Staging register values, keyed by APB offset."""
     check_fields(desc)
     mode = (desc.subpix_en | desc.uniq_en << 1 | desc.lr_en << 2
-            | desc.median_en << 3 | desc.conf_en << 4 | desc.uniq_ratio << 8
+            | desc.median_en << 3 | desc.conf_en << 4 | desc.eight_path << 5
+            | desc.uniq_ratio << 8
             | desc.lr_thresh << 12 | desc.conf_shift << 16)
     regs = {
         0x040: desc.tag,
@@ -163,6 +186,8 @@ def desc_registers(desc: Desc) -> dict:
     for offset, name in zip(range(0x068, 0x094, 4), ADDRESS_FIELDS):
         regs[offset] = getattr(desc, name)
     regs[0x094] = desc.watchdog
+    regs[0x098] = desc.scratch_base
+    regs[0x09C] = desc.scratch_stride
     return regs
 
 
@@ -195,7 +220,7 @@ def descriptor_errors(desc: Desc, features: int = FEATURES_ALL) -> list:
     # Features of this build
     for enable, bit in (("subpix_en", FEAT_SUBPIX), ("uniq_en", FEAT_UNIQUE),
                         ("lr_en", FEAT_LR), ("median_en", FEAT_MEDIAN),
-                        ("conf_en", FEAT_CONF)):
+                        ("conf_en", FEAT_CONF), ("eight_path", FEAT_EIGHT_PATH)):
         if getattr(desc, enable) and not features & bit:
             errors.append(enable)
 
@@ -221,9 +246,33 @@ def descriptor_errors(desc: Desc, features: int = FEATURES_ALL) -> list:
     if desc.hist_base + HIST_BYTES > ADDR_SPACE:
         errors.append("hist wrap")
 
+    # Scratch region, checked only in eight-path mode
+    if desc.eight_path:
+        scratch = scratch_span(desc)
+        if desc.scratch_base % SCRATCH_ALIGN:
+            errors.append("scratch_base alignment")
+        if desc.scratch_stride % SCRATCH_ALIGN:
+            errors.append("scratch_stride alignment")
+        if desc.scratch_stride < REC_BYTES * width:
+            errors.append("scratch stride")
+        if scratch[1] > ADDR_SPACE:
+            errors.append("scratch wrap")
+        spans = [(name, (base, base + stride * max(rows - 1, 0) + row_bytes))
+                 for name, base, stride, rows, row_bytes in regions]
+        spans.append(("hist", (desc.hist_base, desc.hist_base + HIST_BYTES)))
+        for name, (start, end) in spans:
+            if start < scratch[1] and scratch[0] < end:
+                errors.append("scratch overlaps " + name)
+
     if desc.watchdog == 0:
         errors.append("watchdog")
     return errors
+
+
+def scratch_span(desc: Desc) -> tuple:
+    """First byte and end of the scratch region as the descriptor check sees it."""
+    end = desc.scratch_base + desc.scratch_stride * max(desc.height - 1, 0) + REC_BYTES * desc.width
+    return desc.scratch_base, end
 
 
 def check_descriptor(desc: Desc, features: int = FEATURES_ALL) -> bool:
@@ -233,7 +282,9 @@ def check_descriptor(desc: Desc, features: int = FEATURES_ALL) -> bool:
 def layout(desc: Desc, base: int = 0x0010_0000, gap: int = 0) -> Desc:
     """Copy of desc with every region placed one after the other from base.
 
-    Strides are the row sizes rounded up to 16 bytes plus gap.
+    Strides are the row sizes rounded up to 16 bytes plus gap. An eight-path
+    descriptor also gets a scratch region after the histogram, with base and
+    stride rounded up to 256 bytes.
     """
     out = desc.copy()
     node_rows, _ = mesh_dims(desc)
@@ -250,7 +301,15 @@ def layout(desc: Desc, base: int = 0x0010_0000, gap: int = 0) -> Desc:
         setattr(out, name + "_stride", stride)
         cursor = _round16(cursor + stride * rows)
     out.hist_base = cursor
+    if desc.eight_path:
+        cursor += HIST_BYTES
+        out.scratch_base = _round_up(cursor, SCRATCH_ALIGN)
+        out.scratch_stride = _round_up(REC_BYTES * desc.width + gap, SCRATCH_ALIGN)
     return out
+
+
+def _round_up(value: int, step: int) -> int:
+    return (value + step - 1) // step * step
 
 
 def _round16(value: int) -> int:
@@ -691,7 +750,8 @@ def select_detail(desc: Desc, sums, invalid, lflag) -> Selection:
 
     # Codes in priority order
     if desc.conf_en:
-        margin = np.where(has_second, second - best, NO_SECOND_MARGIN)
+        no_second = NO_SECOND_MARGIN_EIGHT if desc.eight_path else NO_SECOND_MARGIN
+        margin = np.where(has_second, second - best, no_second)
         code = np.minimum(CONF_MAX, margin >> desc.conf_shift)
     else:
         code = np.zeros(kstar.shape, np.int32)
@@ -849,8 +909,6 @@ class RecordLayout:
             raise ValueError("the bins do not cover every level")
 
 
-REC_BITS = 128
-REC_BYTES = REC_BITS // 8
 REC_KB_W = 8
 REC_SB_LSB = 8
 REC_SB_W = 11
@@ -1011,12 +1069,15 @@ class Status:
     corrupt: int = 0
     aborted: int = 0
     err_addr: int = 0
+    rec_mismatch: int = 0
+    eight_path: int = 0
 
     @property
     def word(self) -> int:
         """S_WORD with VALID set."""
         return (self.tag | self.cause << 8 | self.corrupt << 12
-                | self.aborted << 13 | 1 << 31)
+                | self.aborted << 13 | self.rec_mismatch << 14
+                | self.eight_path << 15 | 1 << 31)
 
 
 @dataclass
@@ -1037,6 +1098,17 @@ class JobResult:
     code: np.ndarray = None
     sums: np.ndarray = None
     invalid: np.ndarray = None
+    # Eight-path mode
+    records: np.ndarray = None
+    rec_write_sum: int = 0
+    rec_read_sum: int = 0
+    left_rev: Rectified = None
+    right_rev: Rectified = None
+    cost_rev: np.ndarray = None
+    invalid_rev: np.ndarray = None
+    sums_rev: np.ndarray = None
+    expanded: np.ndarray = None
+    sums_forward: np.ndarray = None
 
 
 def read_inputs(desc: Desc, memory: Memory) -> tuple:
@@ -1054,21 +1126,77 @@ def read_inputs(desc: Desc, memory: Memory) -> tuple:
 STRIP_ELEMENTS = 64 * MAX_WIDTH * 3 * GROUP_DISP
 
 
-def run_images(desc: Desc, left, right, lmesh, rmesh, keep: bool = False) -> JobResult:
+def _strip_rows(desc: Desc) -> int:
+    return max(1, STRIP_ELEMENTS // (desc.width * desc.levels))
+
+
+def reverse_pass(desc: Desc, left, right, lmesh, rmesh, keep: bool = False) -> dict:
+    """Records (H, W, 16) of the reverse pass, with its intermediates when keep is set.
+
+    The reverse paths run right, down-right, down and down-left. With the
+    volume turned by 180 degrees they are the four forward paths, so the
+    forward aggregation is reused on the turned strips, from the bottom strip
+    up, and its result turned back.
+    """
+    height, width = desc.height, desc.width
+    left_rect = rectify(desc, left, lmesh, reverse=True)
+    right_rect = rectify(desc, right, rmesh, reverse=True)
+    left_census = census(left_rect.pix)
+    right_census = census(right_rect.pix)
+    turned_pix = left_rect.pix[::-1, ::-1]
+    strip = _strip_rows(desc)
+
+    records = np.zeros((height, width, REC_BYTES), np.uint8)
+    kept = {"cost": [], "invalid": [], "sums": []}
+    above = None
+    for t0 in range(0, height, strip):
+        t1 = min(t0 + strip, height)
+        y0, y1 = height - t1, height - t0
+        cost, invalid = cost_volume(desc, left_rect.pix, left_rect.flag, right_rect.pix,
+                                    right_rect.flag, rows=(y0, y1), left_census=left_census,
+                                    right_census=right_census)
+        turned, _, above = _aggregate(desc, cost[::-1, ::-1], invalid[::-1, ::-1], turned_pix,
+                                      t0, above)
+        sums = turned[::-1, ::-1]
+        if sums.max(initial=0) > SB_MAX:
+            raise AssertionError("a reverse sum does not fit in 11 bits")
+        records[y0:y1] = encode_records(sums)
+        if keep:
+            kept["cost"].insert(0, cost)
+            kept["invalid"].insert(0, invalid)
+            kept["sums"].insert(0, sums.astype(np.int16))
+    out = {"left": left_rect, "right": right_rect, "records": records}
+    if keep:
+        out.update({name: np.concatenate(value) for name, value in kept.items()})
+    return out
+
+
+def run_images(desc: Desc, left, right, lmesh, rmesh, keep: bool = False,
+               records: np.ndarray = None) -> JobResult:
     """Process one job from arrays. The descriptor must pass the check.
 
     The cost volume is built and aggregated in strips of rows, carrying the
     upper paths from strip to strip, because a full frame does not fit in
-    memory at once. keep holds on to the sums and the invalid mask.
+    memory at once. keep holds on to the sums and the invalid mask, and in
+    eight-path mode to every intermediate of the reverse pass as well.
+
+    An eight-path job writes records from its reverse pass. records, when
+    given, replaces what the forward pass reads back, as if the scratch
+    region had been changed between the passes.
     """
     height, width = desc.height, desc.width
+    eight = bool(desc.eight_path)
+    reverse = reverse_pass(desc, left, right, lmesh, rmesh, keep) if eight else None
+    if eight:
+        used = reverse["records"] if records is None else np.asarray(records, np.uint8)
     left_rect = rectify(desc, left, lmesh)
     right_rect = rectify(desc, right, rmesh)
     left_census = census(left_rect.pix)
     right_census = census(right_rect.pix)
-    strip = max(1, STRIP_ELEMENTS // (width * desc.levels))
+    strip = _strip_rows(desc)
 
-    parts = {name: [] for name in Selection._fields + ("found", "d_right", "sums", "invalid")}
+    extra = ("found", "d_right", "sums", "invalid", "expanded", "sums_forward")
+    parts = {name: [] for name in Selection._fields + extra}
     above = None
     for y0 in range(0, height, strip):
         y1 = min(y0 + strip, height)
@@ -1077,6 +1205,12 @@ def run_images(desc: Desc, left, right, lmesh, rmesh, keep: bool = False) -> Job
                                     right_census=right_census)
         sums, _, above = _aggregate(desc, cost, invalid, left_rect.pix, y0, above)
         del cost
+        if eight:
+            expanded = expand_records(used[y0:y1], desc.levels)
+            if keep:
+                parts["sums_forward"].append(sums)
+                parts["expanded"].append(expanded.astype(np.int16))
+            sums = sums + expanded
         chosen = select_detail(desc, sums, invalid, left_rect.flag[y0:y1])
         found, d_right = right_winners(desc, sums, invalid)
         for name, value in zip(Selection._fields, chosen):
@@ -1093,22 +1227,70 @@ def run_images(desc: Desc, left, right, lmesh, rmesh, keep: bool = False) -> Job
                             joined["found"], joined["d_right"])
     filtered = median(desc, disp16, code)
     out_map = pack_map(filtered, code)
-    return JobResult(
-        desc=desc, status=Status(desc.tag, CAUSE_OK), map=out_map,
+    result = JobResult(
+        desc=desc, status=Status(desc.tag, CAUSE_OK, eight_path=desc.eight_path), map=out_map,
         hist=histogram(out_map), crc_left=crc32(left_rect.pix.tobytes()),
         crc_right=crc32(right_rect.pix.tobytes()), crc_map=crc_of_map(out_map),
         left=left_rect, right=right_rect, selection=chosen, found=joined["found"],
         d_right=joined["d_right"], disp_checked=disp16, code=code,
         sums=joined.get("sums"), invalid=joined.get("invalid"))
+    if eight:
+        result.records = reverse["records"]
+        result.rec_write_sum = record_sum(reverse["records"])
+        result.rec_read_sum = (result.rec_write_sum if records is None else record_sum(used))
+        if result.rec_read_sum != result.rec_write_sum:
+            result.status.rec_mismatch = 1
+            result.status.corrupt = 1
+        result.left_rev = reverse["left"]
+        result.right_rev = reverse["right"]
+        result.cost_rev = reverse.get("cost")
+        result.invalid_rev = reverse.get("invalid")
+        result.sums_rev = reverse.get("sums")
+        result.expanded = joined.get("expanded")
+        result.sums_forward = joined.get("sums_forward")
+    return result
+
+
+def read_records(desc: Desc, memory: Memory) -> np.ndarray:
+    """Records (H, W, 16) as they stand in the scratch region."""
+    rows = memory.read_rows(desc.scratch_base, desc.scratch_stride, desc.height,
+                            REC_BYTES * desc.width)
+    return rows.reshape(desc.height, desc.width, REC_BYTES)
+
+
+def write_records(desc: Desc, memory: Memory, records: np.ndarray) -> None:
+    rows = np.ascontiguousarray(records, np.uint8).reshape(desc.height, REC_BYTES * desc.width)
+    memory.write_rows(desc.scratch_base, desc.scratch_stride, rows)
+
+
+def damaged_status(result: JobResult, records: np.ndarray) -> Status:
+    """Status of an eight-path job whose scratch records read back as records.
+
+    The read sum covers the records at the addresses of the pixels that use
+    them, so swapped or moved records count with the new coordinates.
+    """
+    status = dataclasses.replace(result.status)
+    if result.status.cause != CAUSE_OK or not result.desc.eight_path:
+        return status
+    if record_sum(records) != result.rec_write_sum:
+        status.rec_mismatch = 1
+        status.corrupt = 1
+    return status
 
 
 def run_job(desc: Desc, memory: Memory, features: int = FEATURES_ALL,
             write: bool = True, keep: bool = False) -> JobResult:
-    """Run one job against a memory image, writing map and histogram back."""
+    """Run one job against a memory image, writing map and histogram back.
+
+    An eight-path job also leaves its records in the scratch region.
+    """
     if not check_descriptor(desc, features):
-        return JobResult(desc=desc, status=Status(desc.tag, CAUSE_BAD_DESC))
+        return JobResult(desc=desc, status=Status(desc.tag, CAUSE_BAD_DESC,
+                                                  eight_path=desc.eight_path))
     result = run_images(desc, *read_inputs(desc, memory), keep=keep)
     if write:
+        if desc.eight_path:
+            write_records(desc, memory, result.records)
         memory.write_rows(desc.map_base, desc.map_stride, result.map.astype("<u2").view(np.uint8))
         memory.write(desc.hist_base, result.hist.astype("<u4").tobytes())
     return result

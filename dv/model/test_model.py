@@ -124,15 +124,17 @@ def scalar_costs(desc, lpix, lflag, rpix, rflag):
 
 
 BF_STEPS = [(-1, 0), (-1, -1), (0, -1), (1, -1)]
+BF_REVERSE_STEPS = [(1, 0), (1, 1), (0, 1), (-1, 1)]
 
 
-def scalar_paths(desc, cost, lpix):
+def scalar_paths(desc, cost, lpix, steps=BF_STEPS):
     h, w, levels = len(cost), len(cost[0]), len(cost[0][0])
+    reverse = steps == BF_REVERSE_STEPS
     paths = []
-    for dx, dy in BF_STEPS:
+    for dx, dy in steps:
         lr = [[None] * w for _ in range(h)]
-        for y in range(h):
-            for x in range(w):
+        for y in (range(h - 1, -1, -1) if reverse else range(h)):
+            for x in (range(w - 1, -1, -1) if reverse else range(w)):
                 qx, qy = x + dx, y + dy
                 if not (0 <= qx < w and 0 <= qy < h):
                     lr[y][x] = list(cost[y][x])
@@ -153,7 +155,7 @@ def scalar_paths(desc, cost, lpix):
     return paths
 
 
-def scalar_select_pixel(desc, s, inv, outside):
+def scalar_select_pixel(desc, s, inv, outside, no_second=2047):
     """(disp16, dint, code) of one pixel before the left-right check."""
     levels = len(s)
     valid = [k for k in range(levels) if not inv[k]]
@@ -178,7 +180,7 @@ def scalar_select_pixel(desc, s, inv, outside):
     if code is not None:
         return 0, dint, code
     if desc.conf_en:
-        margin = 2047 if second is None else second - s[kstar]
+        margin = no_second if second is None else second - s[kstar]
         code = min(7, margin >> desc.conf_shift)
     else:
         code = 0
@@ -216,8 +218,27 @@ def scalar_job(desc, left, right, lmesh, rmesh):
     h, w, levels = len(cost), len(cost[0]), len(cost[0][0])
     sums = [[[sum(p[y][x][k] for p in paths) for k in range(levels)] for x in range(w)]
             for y in range(h)]
-    sel = [[scalar_select_pixel(desc, sums[y][x], inv[y][x], lflag[y][x]) for x in range(w)]
-           for y in range(h)]
+    extra = {}
+    no_second = 2047
+    if desc.eight_path:
+        # Reverse pass, records and the 12-bit sum
+        left_rev = scalar_rectify_reverse(desc, left.tolist(), lmesh.tolist())
+        right_rev = scalar_rectify_reverse(desc, right.tolist(), rmesh.tolist())
+        cost_rev, _ = scalar_costs(desc, left_rev[0], left_rev[1], right_rev[0], right_rev[1])
+        paths_rev = scalar_paths(desc, cost_rev, left_rev[0], BF_REVERSE_STEPS)
+        sums_rev = [[[sum(p[y][x][k] for p in paths_rev) for k in range(levels)]
+                     for x in range(w)] for y in range(h)]
+        records = [[scalar_record(sums_rev[y][x], levels) for x in range(w)] for y in range(h)]
+        expanded = [[scalar_expand(records[y][x], levels) for x in range(w)] for y in range(h)]
+        forward = sums
+        sums = [[[forward[y][x][k] + expanded[y][x][k] for k in range(levels)] for x in range(w)]
+                for y in range(h)]
+        no_second = 4095
+        extra = dict(left_rev=left_rev, right_rev=right_rev, cost_rev=cost_rev,
+                     sums_rev=sums_rev, records=records, expanded=expanded,
+                     sums_forward=forward)
+    sel = [[scalar_select_pixel(desc, sums[y][x], inv[y][x], lflag[y][x], no_second)
+            for x in range(w)] for y in range(h)]
     disp = [[sel[y][x][0] for x in range(w)] for y in range(h)]
     code = [[sel[y][x][2] for x in range(w)] for y in range(h)]
     if desc.lr_en:
@@ -260,7 +281,7 @@ def scalar_job(desc, left, right, lmesh, rmesh):
                 sel=sel, map=out_map, hist=hist,
                 crc_left=scalar_crc32([v for row in lpix for v in row]),
                 crc_right=scalar_crc32([v for row in right_rect[0] for v in row]),
-                crc_map=scalar_crc32(folded))
+                crc_map=scalar_crc32(folded), **extra)
 
 
 # Random small cases
@@ -1048,10 +1069,11 @@ def test_record_sum_over_frame():
 
 
 # Eight-path mode: reverse window
-def scalar_reverse_flags(desc, mesh):
-    """Window flags of the reverse pass from the rule of the specification."""
+def scalar_rectify_reverse(desc, src, mesh):
+    """L' or R' with the reverse window rule: (pix, flag)."""
     w, h = desc.width, desc.height
     pos = [[scalar_position(desc, mesh, x, y) for x in range(w)] for y in range(h)]
+    pix = [[0] * w for _ in range(h)]
     flag = [[False] * w for _ in range(h)]
     base = 0
     for y in range(h - 1, -1, -1):
@@ -1063,14 +1085,28 @@ def scalar_reverse_flags(desc, mesh):
                     or (av != 0 and vi == h - 1)):
                 flag[y][x] = True
             else:
-                inside.append((x, vi, av))
+                inside.append((x, ui, au, vi, av))
         if inside:
-            hi = max(vi + (1 if av else 0) for _, vi, av in inside)
+            hi = max(vi + (1 if av else 0) for _, _, _, vi, av in inside)
             base = max(base, h - 1 - hi)
-        for x, vi, av in inside:
+        for x, ui, au, vi, av in inside:
             if h - 1 - vi - (1 if av else 0) < base or h - 1 - vi > base + 63:
                 flag[y][x] = True
-    return flag
+                continue
+            total = (16 - au) * (16 - av) * int(src[vi][ui]) + 128
+            if au:
+                total += au * (16 - av) * int(src[vi][ui + 1])
+            if av:
+                total += (16 - au) * av * int(src[vi + 1][ui])
+            if au and av:
+                total += au * av * int(src[vi + 1][ui + 1])
+            pix[y][x] = total >> 8
+    return pix, flag
+
+
+def scalar_reverse_flags(desc, mesh):
+    src = [[0] * desc.width for _ in range(desc.height)]
+    return scalar_rectify_reverse(desc, src, mesh)[1]
 
 
 def step_back_mesh(width, height):
@@ -1137,3 +1173,253 @@ def test_reverse_window_identity_matches_forward():
     reverse = m.rectify(desc, src, mesh, reverse=True)
     assert np.array_equal(forward.pix, reverse.pix) and not reverse.flag.any()
     assert reverse.base.tolist() == [height - 1 - y for y in range(height)]
+
+
+# Eight-path mode: whole jobs
+EIGHT_SEEDS = [100, 101, 102, 103, 104, 105, 106]
+
+
+@pytest.fixture(scope="module")
+def eight_cases():
+    cases = []
+    for seed in EIGHT_SEEDS:
+        desc, left, right, lmesh, rmesh = random_case(seed, groups=2 if seed == 104 else 1)
+        desc = m.layout(desc.copy(eight_path=1))
+        if seed == 105:
+            desc.conf_shift = 9
+        cases.append((desc, left, right, lmesh, rmesh, scalar_job(desc, left, right, lmesh, rmesh)))
+    return cases
+
+
+def test_eight_path_intermediates(eight_cases):
+    for desc, left, right, lmesh, rmesh, scalar in eight_cases:
+        result = m.run_images(desc, left, right, lmesh, rmesh, keep=True)
+        assert result.left_rev.pix.tolist() == scalar["left_rev"][0]
+        assert result.left_rev.flag.tolist() == scalar["left_rev"][1]
+        assert result.right_rev.pix.tolist() == scalar["right_rev"][0]
+        assert result.right_rev.flag.tolist() == scalar["right_rev"][1]
+        assert result.cost_rev.tolist() == scalar["cost_rev"]
+        assert result.sums_rev.tolist() == scalar["sums_rev"]
+        assert [[int.from_bytes(r.tobytes(), "little") for r in row] for row in result.records] \
+            == scalar["records"]
+        assert result.expanded.tolist() == scalar["expanded"]
+        assert result.sums_forward.tolist() == scalar["sums_forward"]
+        assert result.sums.tolist() == scalar["sums"]
+        assert int(result.sums.max()) <= 4095
+
+
+def test_eight_path_whole_job(eight_cases):
+    for desc, left, right, lmesh, rmesh, scalar in eight_cases:
+        memory = m.Memory()
+        memory.place_job(desc, left, right, lmesh, rmesh)
+        result = m.run_job(desc, memory)
+        assert result.status.cause == m.CAUSE_OK and result.status.eight_path == 1
+        assert result.status.word == desc.tag | 1 << 15 | 1 << 31
+        assert result.map.tolist() == scalar["map"], desc
+        assert result.hist.tolist() == scalar["hist"]
+        assert (result.crc_left, result.crc_right, result.crc_map) == \
+            (scalar["crc_left"], scalar["crc_right"], scalar["crc_map"])
+        assert memory.read_map(desc).tolist() == scalar["map"]
+
+        # Records in the scratch region and both sums
+        stored = m.read_records(desc, memory)
+        assert np.array_equal(stored, result.records)
+        total = 0
+        for y in range(desc.height):
+            for x in range(desc.width):
+                data = m.record_bytes(scalar["records"][y][x])
+                total += scalar_crc32(data + bytes([x & 255, x >> 8, y & 255, y >> 8]))
+                assert memory.read(desc.scratch_base + y * desc.scratch_stride + 16 * x, 16) == data
+        assert result.rec_write_sum == result.rec_read_sum == total % (1 << 64)
+
+
+@pytest.mark.parametrize("strip_rows", [1, 2])
+def test_eight_path_strips(eight_cases, monkeypatch, strip_rows):
+    for desc, left, right, lmesh, rmesh, scalar in eight_cases:
+        monkeypatch.setattr(m, "STRIP_ELEMENTS", strip_rows * desc.width * desc.levels)
+        result = m.run_images(desc, left, right, lmesh, rmesh, keep=True)
+        assert result.map.tolist() == scalar["map"]
+        assert result.sums_rev.tolist() == scalar["sums_rev"]
+
+
+def test_eight_path_changes_results(eight_cases):
+    # The reverse sums must reach the map, or the checks above prove little
+    changed = 0
+    for desc, left, right, lmesh, rmesh, scalar in eight_cases:
+        four = m.run_images(desc.copy(eight_path=0), left, right, lmesh, rmesh)
+        changed += int(np.sum(four.map != np.asarray(scalar["map"])))
+        assert np.asarray(scalar["expanded"]).max() > 0
+    assert changed >= 5
+
+
+def test_eight_path_does_not_touch_four_path_layout():
+    desc = m.Desc(width=64, height=32)
+    four = m.layout(desc)
+    eight = m.layout(desc.copy(eight_path=1))
+    assert (four.scratch_base, four.scratch_stride) == (0, 0)
+    for name in m.ADDRESS_FIELDS:
+        assert getattr(four, name) == getattr(eight, name)
+    assert eight.scratch_base % 256 == 0 and eight.scratch_stride == 1024
+    assert eight.scratch_base >= eight.hist_base + m.HIST_BYTES
+    assert m.check_descriptor(eight)
+
+
+def test_eight_path_confidence_margin():
+    # Only k* and its neighbours valid: no second cost
+    desc = m.Desc(width=16, height=1, conf_en=1, conf_shift=9)
+    sums = np.full((1, 16, 64), 500, np.int32)
+    invalid = np.ones((1, 16, 64), bool)
+    invalid[..., 10:13] = False
+    sums[..., 11] = 100
+    flags = np.zeros((1, 16), bool)
+    assert m.select_detail(desc, sums, invalid, flags).code.tolist() == [[3] * 16]
+    desc.eight_path = 1
+    assert m.select_detail(desc, sums, invalid, flags).code.tolist() == [[7] * 16]
+    desc.conf_shift = 10
+    assert m.select_detail(desc, sums, invalid, flags).code.tolist() == [[3] * 16]
+
+
+def damage_cases(desc, records):
+    """Record frames changed the ways a memory fault could change them."""
+    swapped = records.copy()
+    swapped[1, [3, 4]] = swapped[1, [4, 3]]
+    moved = records.copy()
+    moved[1, 0:16] = records[0, 0:16]
+    flipped = records.copy()
+    flipped[0, 2, 7] ^= 0x10
+    flipped[1, 9, 7] ^= 0x10
+    single = records.copy()
+    single[0, 0, 15] ^= 0x80
+    return {"swapped": swapped, "moved": moved, "flipped": flipped, "single": single}
+
+
+def test_damaged_records_set_mismatch():
+    rng = np.random.default_rng(12)
+    width, height = 32, 4
+    desc = m.layout(m.Desc(width=width, height=height, eight_path=1, tag=9))
+    left = rng.integers(0, 256, (height, width), dtype=np.uint8)
+    right = np.roll(left, -3, axis=1)
+    mesh = m.identity_mesh(width, height)
+    memory = m.Memory()
+    memory.place_job(desc, left, right, mesh, mesh)
+    result = m.run_job(desc, memory)
+    assert result.status.word == 9 | 1 << 15 | 1 << 31
+    assert m.damaged_status(result, m.read_records(desc, memory)).word == result.status.word
+    for name, damaged in damage_cases(desc, result.records).items():
+        status = m.damaged_status(result, damaged)
+        assert (status.rec_mismatch, status.corrupt, status.cause) == (1, 1, m.CAUSE_OK), name
+        assert status.word == 9 | 1 << 12 | 1 << 14 | 1 << 15 | 1 << 31
+        rerun = m.run_images(desc, left, right, mesh, mesh, records=damaged)
+        assert rerun.status.word == status.word
+        assert rerun.rec_read_sum == m.record_sum(damaged)
+    # Four-path jobs and jobs with another cause keep their status
+    four = m.run_images(desc.copy(eight_path=0), left, right, mesh, mesh)
+    assert m.damaged_status(four, result.records).word == 9 | 1 << 31
+
+
+# Eight-path mode: descriptor and registers
+def eight_desc(**changes):
+    return m.layout(m.Desc(width=64, height=32, groups=1, eight_path=1)).copy(**changes)
+
+
+def test_eight_path_needs_feature():
+    desc = eight_desc()
+    assert m.descriptor_errors(desc, features=m.FEAT_EIGHT_PATH) == []
+    assert m.descriptor_errors(desc, features=m.FEATURES_ALL & ~m.FEAT_EIGHT_PATH) == ["eight_path"]
+    result = m.run_job(desc, m.Memory(), features=0)
+    assert result.status.cause == m.CAUSE_BAD_DESC
+    assert result.status.word == desc.tag | 4 << 8 | 1 << 15 | 1 << 31
+
+
+@pytest.mark.parametrize("name,value,error", [
+    ("scratch_base", 0x40_0010, "scratch_base alignment"),
+    ("scratch_base", 0x40_0080, "scratch_base alignment"),
+    ("scratch_stride", 1024 + 16, "scratch_stride alignment"),
+    ("scratch_stride", 768, "scratch stride"),
+    ("scratch_stride", 0, "scratch stride"),
+])
+def test_scratch_rules(name, value, error):
+    desc = eight_desc(scratch_base=0x40_0000, scratch_stride=1024)
+    assert m.check_descriptor(desc)
+    setattr(desc, name, value)
+    assert error in m.descriptor_errors(desc)
+    # Four-path jobs never check the scratch fields
+    assert m.check_descriptor(desc.copy(eight_path=0))
+
+
+def test_scratch_wrap():
+    desc = eight_desc(scratch_stride=1024)
+    end = 1024 * 31 + 16 * 64
+    desc.scratch_base = (1 << 32) - end
+    assert m.check_descriptor(desc)
+    desc.scratch_base += 256
+    assert "scratch wrap" in m.descriptor_errors(desc)
+    assert m.check_descriptor(desc.copy(eight_path=0))
+
+
+REGION_SPANS = [
+    ("left", "left_base", "left_stride", 32, 64),
+    ("right", "right_base", "right_stride", 32, 64),
+    ("lmesh", "lmesh_base", "lmesh_stride", 2, 16),
+    ("rmesh", "rmesh_base", "rmesh_stride", 2, 16),
+    ("map", "map_base", "map_stride", 32, 128),
+]
+
+
+@pytest.mark.parametrize("region,base_name,stride_name,rows,row_bytes", REGION_SPANS)
+def test_scratch_overlap(region, base_name, stride_name, rows, row_bytes):
+    desc = eight_desc(scratch_base=0x80_0000, scratch_stride=1024)
+    scratch_end = 0x80_0000 + 1024 * 31 + 1024
+    stride = getattr(desc, stride_name)
+    span = stride * (rows - 1) + row_bytes
+    # Region just below, touching, and one beat into the scratch span
+    for base, overlaps in ((0x80_0000 - span, False), (0x80_0000 - span + 16, True),
+                           (scratch_end, False), (scratch_end - 16, True),
+                           (0x80_0000 + 2048, True)):
+        setattr(desc, base_name, base)
+        errors = m.descriptor_errors(desc)
+        assert ("scratch overlaps " + region in errors) == overlaps, (base, errors)
+        assert m.check_descriptor(desc.copy(eight_path=0))
+
+
+def test_scratch_overlap_hist():
+    desc = eight_desc(scratch_base=0x80_0000, scratch_stride=1024)
+    scratch_end = 0x80_0000 + 1024 * 32
+    for base, overlaps in ((0x80_0000 - 1024, False), (0x80_0000 - 1008, True),
+                           (scratch_end, False), (scratch_end - 16, True)):
+        desc.hist_base = base
+        assert ("scratch overlaps hist" in m.descriptor_errors(desc)) == overlaps
+    # The rows between records count as the scratch span
+    desc.scratch_stride = 4096
+    desc.hist_base = 0x80_0000 + 2048
+    assert "scratch overlaps hist" in m.descriptor_errors(desc)
+
+
+def test_eight_path_registers_and_status():
+    desc = eight_desc(scratch_base=0x1234_5600, scratch_stride=0x0000_0400, conf_en=1)
+    regs = m.desc_registers(desc)
+    assert regs[0x04C] == 1 << 4 | 1 << 5 | 1 << 12
+    assert regs[0x098] == 0x1234_5600 and regs[0x09C] == 0x400
+    assert m.FIELD_BITS["eight_path"] == 1 and m.FIELD_BITS["scratch_base"] == 32
+    assert m.FEATURES_ALL == 0x3F and m.FEAT_EIGHT_PATH == 1 << 5
+    assert m.ECC_REV == 9 and m.ECC_SOURCES == 10
+    status = m.Status(tag=3, cause=m.CAUSE_OK, corrupt=1, rec_mismatch=1, eight_path=1)
+    assert status.word == 3 | 1 << 12 | 1 << 14 | 1 << 15 | 1 << 31
+    with pytest.raises(ValueError):
+        m.desc_registers(desc.copy(eight_path=2))
+
+
+# Run time of the eight-path strip the performance tests use
+def test_eight_path_strip_run_time():
+    height = 32
+    desc = m.layout(m.Desc(width=1920, height=height, groups=3, eight_path=1))
+    scene = m.plane_scene(1920, height, seed=1, levels=192)
+    memory = m.Memory()
+    mesh = m.identity_mesh(1920, height)
+    memory.place_job(desc, scene.left, scene.right, mesh, mesh)
+    start = time.monotonic()
+    result = m.run_job(desc, memory)
+    elapsed = time.monotonic() - start
+    print(f"run_job eight-path 1920x{height} at 192 levels: {elapsed:.2f} s")
+    assert result.status.cause == m.CAUSE_OK and result.rec_write_sum == result.rec_read_sum
+    assert elapsed < 90
