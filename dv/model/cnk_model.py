@@ -917,7 +917,8 @@ REC_FINE_LSB = REC_SB_LSB + REC_SB_W
 REC_FINE_OFFSETS = (-2, -1, 1, 2)
 SB_MAX = (1 << REC_SB_W) - 1
 
-# The layout of the specification
+# The layout of the specification. Every record function takes this one
+# unless given another, so a layout comparison only needs to replace it.
 RECORD_LAYOUT = RecordLayout()
 REC_FINE_W = RECORD_LAYOUT.fine_w
 REC_BIN_W = RECORD_LAYOUT.bin_w
@@ -934,8 +935,9 @@ class RecordFields(NamedTuple):
     codes: np.ndarray
 
 
-def record_fields(sb, layout: RecordLayout = RECORD_LAYOUT) -> RecordFields:
+def record_fields(sb, layout: RecordLayout = None) -> RecordFields:
     """Record fields of every pixel of sb (..., R)."""
+    layout = layout or RECORD_LAYOUT
     sb = np.asarray(sb, np.int64)
     levels = sb.shape[-1]
     if sb.min(initial=0) < 0 or sb.max(initial=0) > SB_MAX:
@@ -981,8 +983,9 @@ def _read_bits(bits: np.ndarray, lsb: int, width: int) -> np.ndarray:
     return out
 
 
-def encode_records(sb_volume, layout: RecordLayout = RECORD_LAYOUT) -> np.ndarray:
+def encode_records(sb_volume, layout: RecordLayout = None) -> np.ndarray:
     """Records (..., 16) uint8, little-endian, of the reverse sums (..., R)."""
+    layout = layout or RECORD_LAYOUT
     fields = record_fields(sb_volume, layout)
     bits = np.zeros(fields.kb.shape + (REC_BITS,), np.uint8)
     _field_bits(bits, 0, REC_KB_W, fields.kb)
@@ -994,8 +997,9 @@ def encode_records(sb_volume, layout: RecordLayout = RECORD_LAYOUT) -> np.ndarra
     return np.packbits(bits, axis=-1, bitorder="little")
 
 
-def decode_records(records, layout: RecordLayout = RECORD_LAYOUT) -> RecordFields:
+def decode_records(records, layout: RecordLayout = None) -> RecordFields:
     """Fields of records (..., 16)."""
+    layout = layout or RECORD_LAYOUT
     bits = np.unpackbits(np.asarray(records, np.uint8), axis=-1, bitorder="little")
     kb = _read_bits(bits, 0, REC_KB_W)
     sb_kb = _read_bits(bits, REC_SB_LSB, REC_SB_W)
@@ -1006,8 +1010,9 @@ def decode_records(records, layout: RecordLayout = RECORD_LAYOUT) -> RecordField
     return RecordFields(kb, sb_kb, fine, codes)
 
 
-def expand_records(records, levels: int, layout: RecordLayout = RECORD_LAYOUT) -> np.ndarray:
+def expand_records(records, levels: int, layout: RecordLayout = None) -> np.ndarray:
     """Expanded reverse sums E (..., R) of records (..., 16)."""
+    layout = layout or RECORD_LAYOUT
     fields = decode_records(records, layout)
     table = np.asarray(layout.table, np.int64)
     k = np.arange(levels)
@@ -1020,7 +1025,7 @@ def expand_records(records, levels: int, layout: RecordLayout = RECORD_LAYOUT) -
     return np.minimum(SB_MAX, fields.sb_kb[..., None] + step).astype(np.int32)
 
 
-def record_encode(sb, levels: int, layout: RecordLayout = RECORD_LAYOUT) -> int:
+def record_encode(sb, levels: int, layout: RecordLayout = None) -> int:
     """The 128-bit record of one pixel from its R reverse sums."""
     sb = np.asarray(sb, np.int64)
     if sb.shape != (levels,):
@@ -1033,7 +1038,7 @@ def record_bytes(record: int) -> bytes:
     return int(record).to_bytes(REC_BYTES, "little")
 
 
-def record_expand(record: int, levels: int, layout: RecordLayout = RECORD_LAYOUT) -> np.ndarray:
+def record_expand(record: int, levels: int, layout: RecordLayout = None) -> np.ndarray:
     """The R expanded values E of one record."""
     data = np.frombuffer(record_bytes(record), np.uint8)
     return expand_records(data, levels, layout)

@@ -9,6 +9,11 @@ still cost 255, ties still go to the lowest disparity, and the uniqueness
 test, the left-right check and the median follow their rules on real values.
 Confidence codes do not move a disparity, so they are left out. Nothing is
 shared with cnk_model; desc can be any object with the descriptor field names.
+
+In eight-path mode the four reverse paths (right to left, down-right, down
+and down-left) are added to the sum. Without a line-cache window the reverse
+pass sees the same images and costs as the forward one, and its sums are
+added exactly, with no record in between.
 """
 
 from __future__ import annotations
@@ -150,7 +155,24 @@ def _step(previous, cost, p1, p2):
 
 
 def aggregate(desc, cost, left):
-    """Sum over the four paths of the real path costs."""
+    """Sum of the real path costs, over eight paths in eight-path mode."""
+    total = aggregate_forward(desc, cost, left)
+    if getattr(desc, "eight_path", 0):
+        total += aggregate_reverse(desc, cost, left)
+    return total
+
+
+def aggregate_reverse(desc, cost, left):
+    """Sum over the right, down-right, down and down-left paths.
+
+    Turned by 180 degrees these are the left, up-left, up and up-right paths.
+    """
+    turned = aggregate_forward(desc, cost[::-1, ::-1], left[::-1, ::-1])
+    return turned[::-1, ::-1]
+
+
+def aggregate_forward(desc, cost, left):
+    """Sum over the left, up-left, up and up-right paths of the real path costs."""
     height, width, _ = cost.shape
     table = np.asarray(desc.p2, np.float64)
     p1 = float(desc.p1)

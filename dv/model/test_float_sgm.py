@@ -102,3 +102,59 @@ def test_scene_file_loads():
     assert len(names) == len(set(names))
     assert {spec.levels for spec in specs} == {64, 128, 192}
     assert all(spec.width >= 640 for spec in specs)
+
+
+def loop_paths(desc, cost, left, steps):
+    """Sum of real path costs with plain loops, each path in its own scan order."""
+    height, width, levels = cost.shape
+    total = np.zeros_like(cost)
+    for dx, dy in steps:
+        path = np.zeros_like(cost)
+        rows = range(height - 1, -1, -1) if dy < 0 else range(height)
+        columns = range(width - 1, -1, -1) if dx < 0 else range(width)
+        for y in rows:
+            for x in columns:
+                qx, qy = x - dx, y - dy
+                if not (0 <= qx < width and 0 <= qy < height):
+                    path[y, x] = cost[y, x]
+                    continue
+                previous = path[qy, qx]
+                low = previous.min()
+                index = min(15, int(abs(left[y, x] - left[qy, qx]) // 16))
+                p2 = desc.p2[index]
+                for k in range(levels):
+                    best = min(previous[k], low + p2)
+                    if k > 0:
+                        best = min(best, previous[k - 1] + desc.p1)
+                    if k < levels - 1:
+                        best = min(best, previous[k + 1] + desc.p1)
+                    path[y, x, k] = cost[y, x, k] + best - low
+        total += path
+    return total
+
+
+def test_float_paths_against_loops():
+    # Steps point from the predecessor to the pixel
+    forward = [(1, 0), (1, 1), (0, 1), (-1, 1)]
+    reverse = [(-1, 0), (-1, -1), (0, -1), (1, -1)]
+    rng = np.random.default_rng(7)
+    desc = settings(9, 6)
+    cost = rng.uniform(0, 60, (6, 9, 5))
+    left = rng.uniform(0, 255, (6, 9))
+    four = float_sgm.aggregate(desc, cost, left)
+    assert np.allclose(four, loop_paths(desc, cost, left, forward))
+    assert np.allclose(float_sgm.aggregate_reverse(desc, cost, left), loop_paths(desc, cost, left, reverse))
+    desc.eight_path = 1
+    assert np.allclose(float_sgm.aggregate(desc, cost, left),
+                       loop_paths(desc, cost, left, forward + reverse))
+
+
+def test_float_eight_path_plane():
+    scene = scenes.render(one_plane(12.0, noise=2.0))
+    desc = settings(160, 40, eight_path=1)
+    result = float_sgm.run(desc, scene.left, scene.right, scene.lmesh, scene.rmesh)
+    four = float_sgm.run(settings(160, 40), scene.left, scene.right, scene.lmesh, scene.rmesh)
+    measured = result.valid & np.isfinite(scene.disparity)
+    assert measured.sum() > 0.8 * measured.size
+    assert np.mean(np.abs(result.disparity[measured] - scene.disparity[measured]) <= 1.0) > 0.98
+    assert not np.array_equal(np.nan_to_num(result.disparity), np.nan_to_num(four.disparity))

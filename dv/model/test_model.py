@@ -1423,3 +1423,19 @@ def test_eight_path_strip_run_time():
     print(f"run_job eight-path 1920x{height} at 192 levels: {elapsed:.2f} s")
     assert result.status.cause == m.CAUSE_OK and result.rec_write_sum == result.rec_read_sum
     assert elapsed < 90
+
+
+def test_record_layout_can_be_replaced(monkeypatch):
+    # A layout with 3-bit fine deltas and 4-bit bin codes fills bits 30 to 126
+    table = (0, 4, 8, 12, 16, 24, 32, 48, 64, 96, 128, 192, 256, 384, 512, 768)
+    other = m.RecordLayout(fine_w=3, bin_w=4, table=table)
+    other.check()
+    assert other.bin_lsb == 31 and other.fine_max == 7
+    sb = np.full(64, 900)
+    sb[20], sb[21], sb[30] = 100, 105, 300
+    fields = m.decode_records(m.encode_records(sb, other), other)
+    assert fields.fine.tolist() == [7, 7, 5, 7] and fields.codes[3] == 11
+    monkeypatch.setattr(m, "RECORD_LAYOUT", other)
+    assert m.expand_records(m.encode_records(sb), 64)[30] == 100 + 192
+    with pytest.raises(ValueError):
+        m.RecordLayout(fine_w=6, bin_w=4, table=table).check()

@@ -33,10 +33,13 @@ RECOMMENDED = {
 }
 ALL_FEATURES = {"subpix_en": 1, "uniq_en": 1, "lr_en": 1, "median_en": 1, "conf_en": 1}
 
+# Modes and their EIGHT_PATH bit. The float SGM of each mode is the reference.
+MODES = {"four": 0, "eight": 1}
 
-def scene_desc(spec, tag=1, settings=None):
+
+def scene_desc(spec, tag=1, settings=None, eight_path=0):
     desc = model.Desc(tag=tag, width=spec.width, height=spec.height, dmin=spec.dmin,
-                      groups=spec.groups, **ALL_FEATURES)
+                      groups=spec.groups, eight_path=eight_path, **ALL_FEATURES)
     for name, value in (settings or RECOMMENDED).items():
         setattr(desc, name, list(value) if isinstance(value, list) else value)
     return model.layout(desc)
@@ -118,24 +121,30 @@ class Counts:
         return missed
 
 
-def measure(spec, settings=None):
-    """Render one scene, run both models and count. Returns (name, counts, seconds)."""
+def measure(spec, settings=None, modes=tuple(MODES)):
+    """Render one scene, run both models in each mode and count.
+
+    Returns (name, counts by mode, seconds).
+    """
     start = time.time()
     scene = scenes.render(spec)
-    desc = scene_desc(spec, settings=settings)
-    problems = model.descriptor_errors(desc)
-    if problems:
-        raise ValueError(f"{spec.name}: descriptor refused by the model: {problems}")
-    result = model.run_images(desc, scene.left, scene.right, scene.lmesh, scene.rmesh)
-    reference = float_sgm.run(desc, scene.left, scene.right, scene.lmesh, scene.rmesh)
-    counts = Counts.of(result.map, scene.disparity, scene.nonoccluded, reference.disparity)
+    counts = {}
+    for mode in modes:
+        desc = scene_desc(spec, settings=settings, eight_path=MODES[mode])
+        problems = model.descriptor_errors(desc)
+        if problems:
+            raise ValueError(f"{spec.name}: descriptor refused by the model: {problems}")
+        result = model.run_images(desc, scene.left, scene.right, scene.lmesh, scene.rmesh)
+        reference = float_sgm.run(desc, scene.left, scene.right, scene.lmesh, scene.rmesh)
+        counts[mode] = Counts.of(result.map, scene.disparity, scene.nonoccluded,
+                                 reference.disparity)
     return spec.name, counts, time.time() - start
 
 
 def _measure_safely(job):
-    spec, settings = job
+    spec, settings, modes = job
     try:
-        return measure(spec, settings), None
+        return measure(spec, settings, modes), None
     except Exception as error:  # noqa: BLE001 reported by the parent, which fails the run
         return None, f"{spec.name}: {type(error).__name__}: {error}"
 
@@ -145,8 +154,8 @@ def describe(spec):
     return (f"{spec.width}x{spec.height}", f"{spec.dmin}+{spec.levels}", f"{spec.noise:g}", pair)
 
 
-def row(name, shape, counts, verdict):
-    return (f"{name:24} {shape[0]:>8} {shape[1]:>7} {shape[2]:>5} {shape[3]:>8} "
+def row(name, mode, shape, counts, verdict):
+    return (f"{name:24} {mode:>5} {shape[0]:>8} {shape[1]:>7} {shape[2]:>5} {shape[3]:>8} "
             f"{100 * counts.bad_rate:7.2f} {100 * counts.valid_share:7.2f} "
             f"{100 * counts.bad_valid_rate:7.2f} {100 * counts.agreement:7.2f}  {verdict}")
 
@@ -189,10 +198,15 @@ def main():
                                                          "accuracy_scenes.json"))
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--only", help="run the scenes whose name contains this text")
+    parser.add_argument("--modes", default=",".join(MODES),
+                        help="comma-separated modes to run: four, eight or both")
     parser.add_argument("--set", action="append", default=[], metavar="NAME=VALUE",
                         help="change one recommended setting, to compare settings")
     args = parser.parse_args()
     settings = parse_settings(args.set)
+    modes = tuple(mode for mode in args.modes.split(",") if mode)
+    if not modes or any(mode not in MODES for mode in modes):
+        raise SystemExit(f"accuracy: modes must be taken from {', '.join(MODES)}")
     if args.check:
         return check_dump(args.check)
 
@@ -204,7 +218,7 @@ def main():
         raise SystemExit("accuracy: no scene selected")
     # A worker that dies breaks the pool, and the exception ends the run
     with concurrent.futures.ProcessPoolExecutor(max(1, args.jobs)) as pool:
-        outcomes = list(pool.map(_measure_safely, [(spec, settings) for spec in specs]))
+        outcomes = list(pool.map(_measure_safely, [(spec, settings, modes) for spec in specs]))
 
     if args.set:
         print("settings changed from the recommended ones: " + " ".join(args.set))
@@ -212,33 +226,37 @@ def main():
     print(f"limits: bad pixels at most {100 * BAD_PIXEL_LIMIT:.0f}% of non-occluded pixels "
           f"(invalid pixels counted as bad), at least {100 * FLOAT_AGREEMENT:.0f}% of valid "
           f"pixels within one disparity of the float SGM")
-    print(f"{'scene':24} {'size':>8} {'range':>7} {'noise':>5} {'meshes':>8} "
+    print(f"{'scene':24} {'mode':>5} {'size':>8} {'range':>7} {'noise':>5} {'meshes':>8} "
           f"{'bad%':>7} {'valid%':>7} {'badv%':>7} {'float%':>7}  verdict")
     failures = [problem for _, problem in outcomes if problem is not None]
-    totals = {True: Counts(), False: Counts()}
+    totals = {(mode, target): Counts() for mode in modes for target in (True, False)}
     missed = []
     for spec, (measured, problem) in zip(specs, outcomes):
         if problem is not None:
             print(f"{spec.name:24} ERROR {problem}")
             continue
-        name, counts, _ = measured
-        totals[spec.target] += counts
-        misses = counts.misses()
-        if spec.target:
-            verdict = "ok" if not misses else "MISS " + ",".join(misses)
-            missed += [name] if misses else []
-        else:
-            verdict = "outside the target set" + (" (" + ",".join(misses) + ")" if misses else "")
-        print(row(name, describe(spec), counts, verdict))
+        name, by_mode, _ = measured
+        for mode in modes:
+            counts = by_mode[mode]
+            totals[mode, spec.target] += counts
+            misses = counts.misses()
+            if spec.target:
+                verdict = "ok" if not misses else "MISS " + ",".join(misses)
+                missed += [f"{name} ({mode})"] if misses else []
+            else:
+                verdict = "outside the target set" + (" (" + ",".join(misses) + ")" if misses else "")
+            print(row(name, mode, describe(spec), counts, verdict))
 
-    if totals[True].measured:
-        misses = totals[True].misses()
-        verdict = "ok" if not misses else "MISS " + ",".join(misses)
-        print(row("overall (target set)", ("", "", "", ""), totals[True], verdict))
+    for mode in modes:
+        if totals[mode, True].measured:
+            misses = totals[mode, True].misses()
+            verdict = "ok" if not misses else "MISS " + ",".join(misses)
+            print(row("overall (target set)", mode, ("", "", "", ""), totals[mode, True], verdict))
     print("columns: bad% counts invalid pixels as bad, valid% is the share of non-occluded "
           "pixels that are valid, badv% is the bad share among those valid pixels, float% is "
-          "the share of valid map pixels within one disparity of the float SGM")
-    print(f"accuracy: {len(specs)} scenes, {len(missed)} missed"
+          "the share of valid map pixels within one disparity of the float SGM of the same "
+          "mode (four or eight paths)")
+    print(f"accuracy: {len(specs)} scenes in {len(modes)} modes, {len(missed)} missed"
           f"{' (' + ', '.join(missed) + ')' if missed else ''}, {len(failures)} errors, "
           f"wall time {time.time() - start:.0f} s with {args.jobs} processes")
     if failures:
