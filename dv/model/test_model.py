@@ -1439,3 +1439,20 @@ def test_record_layout_can_be_replaced(monkeypatch):
     assert m.expand_records(m.encode_records(sb), 64)[30] == 100 + 192
     with pytest.raises(ValueError):
         m.RecordLayout(fine_w=6, bin_w=4, table=table).check()
+
+
+def test_expanded_sums_pick_the_exact_winner():
+    # The record keeps Sb(kb), so the map follows eight-path SGM on exact sums
+    width, height = 160, 32
+    scene = m.plane_scene(width, height, seed=3, levels=64)
+    desc = m.layout(m.Desc(width=width, height=height, eight_path=1, subpix_en=1, uniq_en=1,
+                           lr_en=1, median_en=1, conf_en=1, uniq_ratio=1))
+    mesh = m.identity_mesh(width, height)
+    result = m.run_images(desc, scene.left, scene.right, mesh, mesh, keep=True)
+    exact = m.select_detail(desc, result.sums_forward + result.sums_rev, result.invalid,
+                            result.left.flag)
+    valid = exact.code < m.CODE_FIRST_INVALID
+    assert valid.mean() > 0.9
+    close = np.abs(exact.dint - result.selection.dint) <= 1
+    assert close[valid].mean() >= 0.99
+    assert np.all(result.expanded <= result.sums_rev)

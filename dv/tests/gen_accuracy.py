@@ -16,7 +16,17 @@ from accuracy import float_sgm, model, scenes  # noqa: E402
 TAG = 60
 
 
-def write(out, spec, seed):
+def place_scratch(desc, allocator, memory, rng):
+    """Eight-path mode with a scratch region after the other regions, filled at random."""
+    desc.eight_path = 1
+    desc.scratch_stride = model.REC_BYTES * desc.width
+    size = desc.scratch_stride * desc.height
+    start = allocator.take(size + model.SCRATCH_ALIGN)
+    desc.scratch_base = (start + model.SCRATCH_ALIGN - 1) // model.SCRATCH_ALIGN * model.SCRATCH_ALIGN
+    memory.write(desc.scratch_base, rng.integers(0, 256, size, dtype=np.uint8).tobytes())
+
+
+def write(out, spec, seed, eight_path=False):
     os.makedirs(out, exist_ok=True)
     scene = scenes.render(spec)
     rng = np.random.default_rng(seed)
@@ -24,7 +34,10 @@ def write(out, spec, seed):
     fields = dict(accuracy.RECOMMENDED)
     fields.update(accuracy.ALL_FEATURES)
     job = gen_top.Job(TAG, spec.width, spec.height, groups=spec.groups, dmin=spec.dmin, **fields)
-    desc = gen_top.build_desc(job, rng, gen_top.Allocator(rng), memory)
+    allocator = gen_top.Allocator(rng)
+    desc = gen_top.build_desc(job, rng, allocator, memory)
+    if eight_path:
+        place_scratch(desc, allocator, memory, rng)
     memory.place_job(desc, scene.left, scene.right, scene.lmesh, scene.rmesh)
     memory.to_hex(os.path.join(out, "mem.hex"))
 
@@ -55,7 +68,8 @@ def write(out, spec, seed):
              nonoccluded=scene.nonoccluded, float_disparity=reference.disparity)
     counts = accuracy.Counts.of(result.map, scene.disparity, scene.nonoccluded,
                                 reference.disparity)
-    print(f"{spec.name}: {spec.width}x{spec.height}, dmin {spec.dmin}, {spec.levels} levels, "
+    mode = "eight-path" if eight_path else "four-path"
+    print(f"{spec.name} ({mode}): {spec.width}x{spec.height}, dmin {spec.dmin}, {spec.levels} levels, "
           f"model map: bad {100 * counts.bad_rate:.2f}%, valid {100 * counts.valid_share:.2f}%, "
           f"float agreement {100 * counts.agreement:.2f}%")
 
@@ -66,12 +80,13 @@ def main():
     parser.add_argument("--name", help="scene of the file, the first one by default")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--eight-path", action="store_true", help="run the job in eight-path mode")
     args = parser.parse_args()
     specs = scenes.load_specs(args.scenes)
     chosen = [spec for spec in specs if args.name in (None, spec.name)]
     if not chosen:
         raise SystemExit(f"no scene {args.name} in {args.scenes}")
-    write(args.out, chosen[0], args.seed)
+    write(args.out, chosen[0], args.seed, args.eight_path)
 
 
 if __name__ == "__main__":
