@@ -1456,3 +1456,23 @@ def test_expanded_sums_pick_the_exact_winner():
     close = np.abs(exact.dint - result.selection.dint) <= 1
     assert close[valid].mean() >= 0.99
     assert np.all(result.expanded <= result.sums_rev)
+
+
+def test_record_constants_match_package():
+    import re
+    text = (Path(__file__).resolve().parents[2] / "rtl" / "common" / "cnk_pkg.sv").read_text()
+
+    def value(name):
+        match = re.search(rf"localparam int unsigned {name} = (\d+);", text)
+        assert match, name
+        return int(match.group(1))
+
+    assert value("REC_W") == m.REC_BITS and value("REC_FINE_W") == m.REC_FINE_W
+    assert value("REC_BIN_W") == m.REC_BIN_W and value("REC_BINS") == m.REC_BINS
+    assert value("REC_BIN_DISP") == m.REC_BIN_DISP and value("REC_FINE") == m.REC_FINE
+    assert value("REC_FINE_LSB") == m.REC_FINE_LSB and value("REC_SB_LSB") == m.REC_SB_LSB
+    assert value("ECC_REV") == m.ECC_REV and value("ECC_SOURCES") == m.ECC_SOURCES
+    assert value("FEAT_EIGHT_PATH") == m.FEAT_EIGHT_PATH.bit_length() - 1
+    table = re.search(r"REC_BIN_TABLE = \{([^}]*)\}", text).group(1)
+    entries = [int(v) for v in re.findall(r"'d(\d+)", table)]
+    assert tuple(reversed(entries)) == m.REC_BIN_TABLE
