@@ -26,6 +26,7 @@ void cnk_stage(const cnk_job_t *job) {
          field(job->lr_en, CNK_D_MODE_LR_EN_SHIFT, CNK_D_MODE_LR_EN_MASK) |
          field(job->median_en, CNK_D_MODE_MEDIAN_EN_SHIFT, CNK_D_MODE_MEDIAN_EN_MASK) |
          field(job->conf_en, CNK_D_MODE_CONF_EN_SHIFT, CNK_D_MODE_CONF_EN_MASK) |
+         field(job->eight_path, CNK_D_MODE_EIGHT_PATH_SHIFT, CNK_D_MODE_EIGHT_PATH_MASK) |
          field(job->uniq_ratio, CNK_D_MODE_UNIQ_RATIO_SHIFT, CNK_D_MODE_UNIQ_RATIO_MASK) |
          field(job->lr_thresh, CNK_D_MODE_LR_THRESH_SHIFT, CNK_D_MODE_LR_THRESH_MASK) |
          field(job->conf_shift, CNK_D_MODE_CONF_SHIFT_SHIFT, CNK_D_MODE_CONF_SHIFT_MASK);
@@ -57,6 +58,8 @@ void cnk_stage(const cnk_job_t *job) {
   cnk_hal_write32(CNK_REG_D_MAP_STRIDE, job->map_stride);
   cnk_hal_write32(CNK_REG_D_HIST_BASE, job->hist_base);
   cnk_hal_write32(CNK_REG_D_WATCHDOG, job->watchdog);
+  cnk_hal_write32(CNK_REG_D_SCRATCH_BASE, job->scratch_base);
+  cnk_hal_write32(CNK_REG_D_SCRATCH_STRIDE, job->scratch_stride);
 }
 
 /* Pushes the staged descriptor, -1 when the queue was full */
@@ -81,6 +84,9 @@ void cnk_decode_status(uint32_t word, cnk_status_t *status) {
   status->cause = (uint8_t)((word & CNK_S_WORD_CAUSE_MASK) >> CNK_S_WORD_CAUSE_SHIFT);
   status->corrupt = (uint8_t)((word & CNK_S_WORD_CORRUPT_MASK) >> CNK_S_WORD_CORRUPT_SHIFT);
   status->aborted = (uint8_t)((word & CNK_S_WORD_ABORTED_MASK) >> CNK_S_WORD_ABORTED_SHIFT);
+  status->rec_mismatch =
+      (uint8_t)((word & CNK_S_WORD_REC_MISMATCH_MASK) >> CNK_S_WORD_REC_MISMATCH_SHIFT);
+  status->eight_path = (uint8_t)((word & CNK_S_WORD_EIGHT_PATH_MASK) >> CNK_S_WORD_EIGHT_PATH_SHIFT);
 }
 
 /* Reads the head entry and pops it, -1 when the queue is empty */

@@ -24,6 +24,7 @@ typedef struct cnk_job {
   uint8_t lr_en;
   uint8_t median_en;
   uint8_t conf_en;
+  uint8_t eight_path;
   uint8_t uniq_ratio;
   uint8_t lr_thresh;
   uint8_t conf_shift;
@@ -44,6 +45,8 @@ typedef struct cnk_job {
   uint32_t map_stride;
   uint32_t hist_base;
   uint32_t watchdog;
+  uint32_t scratch_base;
+  uint32_t scratch_stride;
 } cnk_job_t;
 
 typedef struct cnk_status {
@@ -52,6 +55,8 @@ typedef struct cnk_status {
   uint8_t cause;
   uint8_t corrupt;
   uint8_t aborted;
+  uint8_t rec_mismatch;
+  uint8_t eight_path;
   uint32_t err_addr;
   uint32_t crc_left;
   uint32_t crc_right;
