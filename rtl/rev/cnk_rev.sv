@@ -10,9 +10,9 @@ module cnk_rev
     /* verilator lint_off UNUSEDSIGNAL */
     input cnk_desc_t i_desc,
     input logic      i_start,
-    input logic      i_clear,
     input logic      i_rev,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic      i_clear,
 
     // Path sums in, total sums out, REV_LATENCY cycles later
     input  cnk_sgm_out_t  i_sgm,
@@ -56,7 +56,7 @@ module cnk_rev
 
   // Delay line
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_r <= '0;
+    if (!i_rst_n || i_clear) valid_r <= '0;
     else valid_r <= {valid_r[REV_LATENCY-1:1], i_sgm.valid};
   end
 
