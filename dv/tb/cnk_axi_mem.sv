@@ -83,11 +83,40 @@ module cnk_axi_mem #(
     longint unsigned due;
   } write_resp_t;
 
+  // Error ranges answer reads, writes or both
+  typedef enum int {
+    ERROR_BOTH,
+    ERROR_READS,
+    ERROR_WRITES
+  } error_dir_e;
+
   typedef struct {
     longint unsigned base;
     longint unsigned size;
     logic [1:0] resp;
+    error_dir_e dir;
   } error_range_t;
+
+  // Damage done to stored data once a number of write bursts of one ID have
+  // their responses: two byte ranges swapped, or one bit flipped in one or
+  // two places
+  typedef enum int {
+    DAMAGE_SWAP,
+    DAMAGE_FLIP
+  } damage_kind_e;
+
+  typedef struct {
+    damage_kind_e kind;
+    longint unsigned first;
+    longint unsigned second;
+    int unsigned bytes;
+    int unsigned bit_index;
+    logic [3:0] write_id;
+    int unsigned after_bursts;
+    int unsigned responses;
+    bit done;
+    longint unsigned done_cycle;
+  } damage_t;
 
   // Storage
   logic [7:0] mem[MEM_BYTES];
@@ -138,6 +167,14 @@ module cnk_axi_mem #(
   bit expect_violations_q = 1'b0;
   logic [31:0] random_state = 32'h1234_5678;
   error_range_t error_ranges[$];
+  damage_t damages[$];
+
+  // Read IDs that must not be read while a damage is still to come
+  logic [IDS-1:0] damage_guarded_ids = '0;
+
+  // Read bursts sent back to back once started, in percent of bursts
+  int unsigned stream_pct_q = 0;
+  int stream_id_r = -1;
 
   // Long write stalls: AWREADY and WREADY are low before stall_until, and a
   // new random stall starts once open_until has passed
@@ -232,7 +269,46 @@ module cnk_axi_mem #(
 
   task automatic add_error(input longint unsigned base, input longint unsigned size,
                            input logic [1:0] resp);
-    error_ranges.push_back('{base: base, size: size, resp: resp});
+    error_ranges.push_back('{base: base, size: size, resp: resp, dir: ERROR_BOTH});
+  endtask
+
+  // dir 0 answers reads and writes, 1 reads only, 2 writes only
+  task automatic add_error_dir(input longint unsigned base, input longint unsigned size,
+                               input logic [1:0] resp, input int dir);
+    if (dir < 0 || dir > 2) begin
+      violation($sformatf("add_error_dir direction %0d out of range", dir));
+    end
+    error_ranges.push_back('{base: base, size: size, resp: resp, dir: error_dir_e'(dir)});
+  endtask
+
+  // Swap bytes at first and second, or flip bit_index of the byte range at
+  // first (and at second unless it is ~0), once after_bursts write bursts of
+  // write_id have their responses. Reads of guarded_ids before then fail.
+  task automatic add_damage(input bit flip, input longint unsigned first,
+                            input longint unsigned second, input int unsigned bytes,
+                            input int unsigned bit_index, input logic [3:0] write_id,
+                            input int unsigned after_bursts, input logic [IDS-1:0] guarded_ids);
+    damages.push_back('{kind: flip ? DAMAGE_FLIP : DAMAGE_SWAP, first: first, second: second,
+                      bytes: bytes, bit_index: bit_index, write_id: write_id,
+                      after_bursts: after_bursts, responses: 0, done: 1'b0, done_cycle: 0});
+    damage_guarded_ids = damage_guarded_ids | guarded_ids;
+  endtask
+
+  function automatic int unsigned damages_done();
+    int unsigned count;
+    count = 0;
+    foreach (damages[index]) begin
+      if (damages[index].done) count++;
+    end
+    return count;
+  endfunction
+
+  // Percent of read bursts whose beats follow each other without a gap
+  task automatic configure_read_streams(input int unsigned pct);
+    if (pct > 100) begin
+      violation($sformatf("configure_read_streams(%0d) out of range", pct));
+    end
+    stream_pct_q = pct;
   endtask
 
   task automatic clear_errors();
@@ -306,11 +382,14 @@ module cnk_axi_mem #(
   endfunction
 
   function automatic logic [1:0] response_for(input longint unsigned addr,
-                                              input longint unsigned bytes);
+                                              input longint unsigned bytes, input bit write);
     if (addr + bytes > MEM_SIZE) begin
       return RESP_DECERR;
     end
     foreach (error_ranges[index]) begin
+      if (error_ranges[index].dir == (write ? ERROR_READS : ERROR_WRITES)) begin
+        continue;
+      end
       if (addr < error_ranges[index].base + error_ranges[index].size &&
           error_ranges[index].base < addr + bytes) begin
         return error_ranges[index].resp;
@@ -354,6 +433,53 @@ module cnk_axi_mem #(
     end
   endfunction
 
+  function automatic void apply_damage(input int index);
+    damage_t damage;
+    damage = damages[index];
+    if (damage.first + damage.bytes > MEM_SIZE || damage.second != ~64'd0 &&
+        damage.second + damage.bytes > MEM_SIZE) begin
+      violation($sformatf("damage at 0x%08x outside the memory", damage.first));
+      return;
+    end
+    if (damage.kind == DAMAGE_SWAP) begin
+      for (int unsigned offset = 0; offset < damage.bytes; offset++) begin
+        logic [7:0] held;
+        held = mem[INDEX_W'(damage.first+64'(offset))];
+        mem[INDEX_W'(damage.first+64'(offset))] = mem[INDEX_W'(damage.second+64'(offset))];
+        mem[INDEX_W'(damage.second+64'(offset))] = held;
+      end
+      $display("cnk_axi_mem cycle %0d: %0d bytes at 0x%08x and 0x%08x swapped", cycle,
+               damage.bytes, damage.first, damage.second);
+    end else begin
+      mem[INDEX_W'(damage.first+64'(damage.bit_index/8))] ^= 8'(1 << (damage.bit_index % 8));
+      if (damage.second != ~64'd0) begin
+        mem[INDEX_W'(damage.second+64'(damage.bit_index/8))] ^= 8'(1 << (damage.bit_index % 8));
+      end
+      $display("cnk_axi_mem cycle %0d: bit %0d flipped at 0x%08x%s", cycle, damage.bit_index,
+               damage.first, damage.second != ~64'd0 ? $sformatf(" and 0x%08x", damage.second)
+               : "");
+    end
+    damages[index].done = 1'b1;
+    damages[index].done_cycle = cycle;
+  endfunction
+
+  // Counts a write response against the damages of its ID
+  function automatic void count_damage_response(input logic [3:0] id);
+    foreach (damages[index]) begin
+      if (!damages[index].done && damages[index].write_id == id) begin
+        damages[index].responses++;
+        if (damages[index].responses >= damages[index].after_bursts) apply_damage(index);
+      end
+    end
+  endfunction
+
+  function automatic bit damage_pending();
+    foreach (damages[index]) begin
+      if (!damages[index].done) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Pairs complete W bursts with their AW in order and commits them
   function automatic void commit_writes();
     while (write_addr_queue.size() != 0) begin
@@ -390,7 +516,7 @@ module cnk_axi_mem #(
                   burst.beats
                   ));
       end
-      resp = response_for(64'(burst.addr), 64'(burst.beats) * BEAT_BYTES);
+      resp = response_for(64'(burst.addr), 64'(burst.beats) * BEAT_BYTES, 1'b1);
       ready_at = burst.accepted;
       for (int unsigned beat = 0; beat <= last_index; beat++) begin
         if (write_beat_queue[0].accepted > ready_at) begin
@@ -425,6 +551,7 @@ module cnk_axi_mem #(
       write_addr_queue.delete();
       write_beat_queue.delete();
       write_resp_queue.delete();
+      stream_id_r = -1;
       reads_in_flight = 0;
       writes_in_flight = 0;
       ar_waiting_r = 1'b0;
@@ -468,6 +595,11 @@ module cnk_axi_mem #(
       // Address and data handshakes
       if (i_arvalid && o_arready) begin
         check_address("AR", i_araddr, i_arlen, i_arsize, i_arburst);
+        if (damage_guarded_ids[i_arid] && damage_pending()) begin
+          violation(
+              $sformatf(
+              "AR ID %0d at 0x%08x before the write responses that precede it", i_arid, i_araddr));
+        end
         read_queue[i_arid].push_back('{addr: i_araddr, beats: int'(i_arlen) + 1, sent: 0,
                                      due: cycle + 64'(pick_latency(rd_lat_min_q, rd_lat_max_q))});
         read_bursts++;
@@ -496,6 +628,7 @@ module cnk_axi_mem #(
         head.sent++;
         if (head.sent == head.beats) begin
           reads_in_flight--;
+          stream_id_r = -1;
         end else begin
           read_queue[read_id_r].push_front(head);
         end
@@ -505,6 +638,7 @@ module cnk_axi_mem #(
         bvalid_next = 1'b0;
         void'(write_resp_queue.pop_front());
         writes_in_flight--;
+        count_damage_response(bid_q);
       end
 
       // Next read beat, any ID whose head burst is due
@@ -516,11 +650,21 @@ module cnk_axi_mem #(
             due_ids.push_back(4'(id));
           end
         end
-        if (due_ids.size() != 0 && chance()) begin
+        if (stream_id_r >= 0 && read_queue[stream_id_r].size() != 0) begin
+          due_ids.delete();
+          due_ids.push_back(4'(stream_id_r));
+        end else begin
+          stream_id_r = -1;
+        end
+        if (due_ids.size() != 0 && (stream_id_r >= 0 || chance())) begin
           logic [3:0] id;
           longint unsigned beat_addr;
           logic [127:0] data;
           id = due_ids[next_random()%due_ids.size()];
+          if (stream_pct_q != 0 && read_queue[id][0].sent == 0 && read_queue[id][0].beats > 1 &&
+              (next_random() % 100) < stream_pct_q) begin
+            stream_id_r = int'(id);
+          end
           beat_addr = longint'(read_queue[id][0].addr) + read_queue[id][0].sent * BEAT_BYTES;
           for (int unsigned lane = 0; lane < BEAT_BYTES; lane++) begin
             data[8*lane+:8] = (beat_addr + 64'(lane) < MEM_SIZE) ?
@@ -530,7 +674,7 @@ module cnk_axi_mem #(
           rvalid_q <= 1'b1;
           rid_q <= id;
           rdata_q <= data;
-          rresp_q <= response_for(beat_addr, 64'(BEAT_BYTES));
+          rresp_q <= response_for(beat_addr, 64'(BEAT_BYTES), 1'b0);
           rlast_q <= read_queue[id][0].sent + 1 == read_queue[id][0].beats;
         end else begin
           rvalid_q <= 1'b0;

@@ -58,7 +58,7 @@ static const reg_info_t reg_table[] = {
     {CNK_REG_D_TAG, "D_TAG", ACCESS_RW, 0x000000FFu},
     {CNK_REG_D_SIZE, "D_SIZE", ACCESS_RW, 0x07FF07FFu},
     {CNK_REG_D_DISP, "D_DISP", ACCESS_RW, 0x000300FFu},
-    {CNK_REG_D_MODE, "D_MODE", ACCESS_RW, 0x000F3F1Fu},
+    {CNK_REG_D_MODE, "D_MODE", ACCESS_RW, 0x000F3F3Fu},
     {CNK_REG_D_COST, "D_COST", ACCESS_RW, 0x00000FFFu},
     {CNK_REG_D_P1, "D_P1", ACCESS_RW, 0x000000FFu},
     {CNK_REG_D_P2_0, "D_P2_0", ACCESS_RW, 0xFFFFFFFFu},
@@ -77,6 +77,8 @@ static const reg_info_t reg_table[] = {
     {CNK_REG_D_MAP_STRIDE, "D_MAP_STRIDE", ACCESS_RW, 0xFFFFFFFFu},
     {CNK_REG_D_HIST_BASE, "D_HIST_BASE", ACCESS_RW, 0xFFFFFFFFu},
     {CNK_REG_D_WATCHDOG, "D_WATCHDOG", ACCESS_RW, 0xFFFFFFFFu},
+    {CNK_REG_D_SCRATCH_BASE, "D_SCRATCH_BASE", ACCESS_RW, 0xFFFFFFFFu},
+    {CNK_REG_D_SCRATCH_STRIDE, "D_SCRATCH_STRIDE", ACCESS_RW, 0xFFFFFFFFu},
     {CNK_REG_D_PUSH, "D_PUSH", ACCESS_WO, 0u},
     {CNK_REG_S_WORD, "S_WORD", ACCESS_RO, 0u},
     {CNK_REG_S_ERR_ADDR, "S_ERR_ADDR", ACCESS_RO, 0u},
@@ -90,8 +92,8 @@ static const reg_info_t reg_table[] = {
 
 #define REG_COUNT (sizeof reg_table / sizeof reg_table[0])
 
-static const uint32_t unmapped[] = {0x02Cu, 0x03Cu, 0x098u, 0x09Cu, 0x0A4u, 0x0FCu,
-                                    0x11Cu, 0x1FCu, 0x248u, 0x27Cu, 0x284u, 0xFFCu};
+static const uint32_t unmapped[] = {0x02Cu, 0x03Cu, 0x0A4u, 0x0FCu, 0x11Cu, 0x1FCu,
+                                    0x250u, 0x27Cu, 0x284u, 0xFFCu};
 
 static uint32_t reset_value(const reg_info_t *reg, uint32_t features) {
   switch (reg->offset) {
@@ -143,7 +145,7 @@ static int seq_regmap(const char *arg) {
     const reg_info_t *reg = &reg_table[index];
     if (reg->offset == CNK_REG_FEATURES && !features_known) {
       uint32_t value = cnk_hal_read32(reg->offset);
-      printf("  note FEATURES = 0x%08x, only bits 31:5 checked\n", value);
+      printf("  note FEATURES = 0x%08x, only bits 31:6 checked\n", value);
       errors += cnk_check("FEATURES reserved bits", 0u, value & ~CNK_FEATURES_ALL_MASK);
       continue;
     }
@@ -398,6 +400,7 @@ static int set_job_field(cnk_job_t *job, const char *name, uint32_t value) {
   FIELD(lr_en)
   FIELD(median_en)
   FIELD(conf_en)
+  FIELD(eight_path)
   FIELD(uniq_ratio)
   FIELD(lr_thresh)
   FIELD(conf_shift)
@@ -417,6 +420,8 @@ static int set_job_field(cnk_job_t *job, const char *name, uint32_t value) {
   FIELD(map_stride)
   FIELD(hist_base)
   FIELD(watchdog)
+  FIELD(scratch_base)
+  FIELD(scratch_stride)
 #undef FIELD
   return -1;
 }

@@ -1,4 +1,5 @@
 dv/tb/cnk_tb_pkg.sv
+dv/tb/cnk_rec_ram_probe_pkg.sv
 dv/tb/cnk_axi_mem.sv
 dv/tb/cnk_apb_host.sv
 dv/tb/tb_common.sv
@@ -13,6 +14,7 @@ dv/tb/tb_post.sv
 dv/tb/tb_safe.sv
 dv/tb/tb_ram_tiles.sv
 dv/tb/cnk_axi_burst_monitor.sv
+dv/tb/cnk_rec_ram_probe.sv
 dv/tb/tb_top.sv
 dv/tb/sva/cnk_fifo_sva.sv
 dv/tb/sva/cnk_skid_sva.sv

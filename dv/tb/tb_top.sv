@@ -4,7 +4,10 @@ module tb_top;
 
   localparam int unsigned MEM_BYTES = 2 ** 24;
   localparam int unsigned EXPECT_BYTES = 2 ** 22;
-  localparam int unsigned READ_IDS = 4;
+  localparam int unsigned READ_IDS = 6;
+  localparam int unsigned IMAGE_IDS = 4;
+  localparam int unsigned REC_BURST_BYTES = REC_W / 8 * MAX_BURST_BEATS;
+  localparam int unsigned REC_BEAT_BYTES = REC_W / 8;
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned APB_WAIT_LIMIT = 16;
   localparam int unsigned IDLE_WAIT_LIMIT = 20000;
@@ -67,7 +70,8 @@ module tb_top;
   // Bits flipped in a stored word, below the narrowest data width (9)
   localparam int FLIP_BIT_SINGLE = 3;
   localparam int FLIP_BIT_SECOND = 6;
-  localparam int FLIP_TARGETS = 10;
+  localparam int FLIP_TARGETS = 12;
+  localparam int FLIP_REC_FIRST = 10;
 
   localparam logic [2:0] AXI_SIZE_16 = 3'd4;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
@@ -88,6 +92,9 @@ module tb_top;
     longint map_stride;
     longint hist_base;
     int expected_write_beats;
+    bit eight_path;
+    longint scratch_base;
+    longint scratch_stride;
     bit expect_start;
     bit expect_status;
     int expected_cause;
@@ -114,6 +121,19 @@ module tb_top;
     int rows_open;
     longint map_bytes;
 
+    // Eight-path passes: the cycle the reverse pass ended, record bursts
+    // written and answered, record beats read, and the last image row
+    // address of each stream in the reverse pass
+    longint switch_cycle;
+    longint first_rec_ar;
+    int rec_bursts_written;
+    int rec_responses;
+    int rec_beats_written;
+    int rec_beats_read;
+    bit rec_burst_seen[longint];
+    longint reverse_row[IMAGE_IDS];
+    longint reverse_next[IMAGE_IDS];
+
     // Events that end the job early
     bit race;
     longint abort_cycle;
@@ -138,10 +158,23 @@ module tb_top;
       abort_cycle = -1;
       error_cycle = -1;
       watchdog_limit = 0;
+      eight_path = 1'b0;
+      scratch_base = 0;
+      scratch_stride = 0;
+      switch_cycle = -1;
+      first_rec_ar = -1;
+      rec_bursts_written = 0;
+      rec_responses = 0;
+      rec_beats_written = 0;
+      rec_beats_read = 0;
       for (int id = 0; id < READ_IDS; id++) begin
         region_low[id] = 0;
         region_high[id] = 0;
         next_read_addr[id] = 0;
+      end
+      for (int id = 0; id < IMAGE_IDS; id++) begin
+        reverse_row[id]  = -1;
+        reverse_next[id] = 0;
       end
     endfunction
   endclass
@@ -155,6 +188,7 @@ module tb_top;
     int width;
     int height;
     longint offset;
+    int pixel_bytes;
   } map_check_t;
 
   typedef struct {
@@ -167,7 +201,18 @@ module tb_top;
     longint base;
     longint size;
     logic [1:0] resp;
+    int dir;
   } error_range_t;
+
+  // Damage to the scratch region between the passes, applied by the memory
+  typedef struct {
+    bit flip;
+    longint first;
+    longint second;
+    int bytes;
+    int bit_index;
+    int after_bursts;
+  } damage_plan_t;
 
   // One planned bit flip in a stored RAM word. The flip goes into the word
   // of a write seen at the wrapper's ports, and counts only once that word
@@ -304,7 +349,9 @@ module tb_top;
   bit apb_log;
   bit err_checks;
   error_range_t error_ranges[$];
+  damage_plan_t damage_plans[$];
   flip_plan_t flips[$];
+  logic rev_q;
   longint last_abort_cycle;
   int last_abort_tag;
   longint ar_presented;
@@ -358,6 +405,7 @@ module tb_top;
   int b_count;
   int w_beat_in_burst;
   logic rst_q;
+  int rec_reads_open;
 
   assign mem_awvalid = awvalid & ~hold_aw;
   assign awready = mem_awready & ~hold_aw;
@@ -595,9 +643,9 @@ module tb_top;
         if (running != null && running.tag == last_abort_tag && running.abort_cycle < 0) begin
           running.abort_cycle = cycle;
           $display(
-              "[%0d] abort of job %0d: %0d write beats so far, reads %0d/%0d/%0d/%0d, AW %0d, B %0d",
-              cycle, running.tag, running.write_beats, reads_open[0], reads_open[1], reads_open[2],
-              reads_open[3], aw_count, b_count);
+              "[%0d] abort of job %0d: %0d write beats so far, reads %s, AW %0d, B %0d, %s pass",
+              cycle, running.tag, running.write_beats, reads_text(), aw_count, b_count,
+              u_dut.rev ? "reverse" : "forward");
         end else if (running == null && u_dut.start && int'(u_dut.desc.tag) == last_abort_tag) begin
           // A job runs from the cycle its descriptor is taken, and the start
           // net follows that cycle, so an abort seen with the start net
@@ -653,6 +701,7 @@ module tb_top;
       if (running != null) fail($sformatf("job %0d starts while job %0d runs", tag, running.tag));
       if (!job.expect_start) fail($sformatf("job %0d starts but must not", tag));
       else if (job.starts > 1) fail($sformatf("job %0d starts %0d times", tag, job.starts));
+      arm_record_flips(job);
       if (next_start < start_order.size() && start_order[next_start] != job)
         fail($sformatf("job %0d starts, expected job %0d first", tag, start_order[next_start].tag));
       next_start++;
@@ -672,6 +721,8 @@ module tb_top;
              ));
       running = job;
     end
+
+    if (rst_n) monitor_passes();
 
     if (rst_n && u_dut.stat_push) begin
       job_record job;
@@ -730,6 +781,7 @@ module tb_top;
         end
         if (aw_count != b_count || wlast_count != b_count)
           fail($sformatf("job %0d done with writes outstanding", tag));
+        if (job.eight_path) check_record_traffic(job);
       end
       if (job.starts > 0) report_job(job);
       // A refused descriptor is its own event, taken in the cycle of its pop
@@ -738,6 +790,83 @@ module tb_top;
       running = null;
     end
     if (rst_n) check_restart_pending();
+  endfunction
+
+  // Reverse pass of an eight-path job, seen on the top-level rev net. At its
+  // end every record burst must have its response, and the image and mesh
+  // streams start again from their first row.
+  function automatic void monitor_passes();
+    if (running != null && u_dut.rev && !running.eight_path)
+      fail($sformatf("job %0d: reverse pass in a four-path job", running.tag));
+    if (running != null && rev_q && !u_dut.rev && running.eight_path) begin
+      running.switch_cycle = cycle;
+      $display("[%0d] job %0d: reverse pass ends, %0d record bursts written, %0d answered", cycle,
+               running.tag, running.rec_bursts_written, running.rec_responses);
+      if (job_event_cycle(running) < 0 && running.rec_responses != record_bursts(running))
+        fail($sformatf(
+             "job %0d: reverse pass ends with %0d of %0d record bursts answered",
+             running.tag,
+             running.rec_responses,
+             record_bursts(
+                 running
+             )
+             ));
+      if (aw_count != b_count || wlast_count != b_count)
+        fail($sformatf("job %0d: reverse pass ends with writes outstanding", running.tag));
+      for (int id = 0; id < READ_IDS; id++) begin
+        if (reads_open[id] != 0)
+          fail($sformatf(
+               "job %0d: reverse pass ends with %0d reads of ID %0d outstanding",
+               running.tag,
+               reads_open[id],
+               id
+               ));
+      end
+      for (int id = 0; id < IMAGE_IDS; id++) running.next_read_addr[id] = 0;
+    end
+    rev_q = u_dut.rev;
+  endfunction
+
+  function automatic int record_bursts(job_record job);
+    return job.width / int'(MAX_BURST_BEATS) * job.height;
+  endfunction
+
+  // Every record written once and read once in a job that completed
+  function automatic void check_record_traffic(job_record job);
+    if (job.switch_cycle < 0)
+      fail($sformatf("job %0d: eight-path job without a reverse pass", job.tag));
+    if (job.rec_bursts_written != record_bursts(job) || job.rec_responses != record_bursts(job))
+      fail($sformatf(
+           "job %0d: %0d record bursts written and %0d answered, expected %0d",
+           job.tag,
+           job.rec_bursts_written,
+           job.rec_responses,
+           record_bursts(
+               job
+           )
+           ));
+    if (job.rec_beats_read != job.width * job.height)
+      fail($sformatf(
+           "job %0d: %0d record beats read, expected %0d",
+           job.tag,
+           job.rec_beats_read,
+           job.width * job.height
+           ));
+  endfunction
+
+  function automatic string reads_text();
+    string text;
+    text = "";
+    for (int id = 0; id < READ_IDS; id++)
+    text = {text, (id == 0) ? "" : "/", $sformatf("%0d", reads_open[id])};
+    return text;
+  endfunction
+
+  function automatic int reads_total();
+    int total;
+    total = 0;
+    for (int id = 0; id < READ_IDS; id++) total += reads_open[id];
+    return total;
   endfunction
 
   // o_irq against the level the script holds it at
@@ -847,6 +976,7 @@ module tb_top;
     end
     if (!rst_n) begin
       for (int id = 0; id < READ_IDS; id++) reads_open[id] = 0;
+      rev_q           = 1'b0;
       aw_count        = 0;
       wlast_count     = 0;
       b_count         = 0;
@@ -858,12 +988,13 @@ module tb_top;
       if (arvalid && arready) begin
         read_bursts_total++;
         check_read_address();
-        if (int'(arid) < READ_IDS) reads_open[arid[1:0]]++;
+        if (int'(arid) < READ_IDS) reads_open[arid]++;
       end
       if (rvalid && rready) begin
-        if (int'(rid) >= READ_IDS || reads_open[rid[1:0]] == 0)
+        if (int'(rid) >= READ_IDS || reads_open[rid] == 0)
           fail($sformatf("read beat with ID %0d, which has no burst outstanding", rid));
-        else if (rlast) reads_open[rid[1:0]]--;
+        else if (rlast) reads_open[rid]--;
+        if (running != null && (rid == RID_REC_A || rid == RID_REC_B)) running.rec_beats_read++;
         if (running != null && rresp != AXI_RESP_OKAY && running.error_cycle < 0)
           running.error_cycle = cycle;
         if (running != null) begin
@@ -883,6 +1014,7 @@ module tb_top;
         if (wstrb !== '1) fail($sformatf("W beat with strobe %h", wstrb));
         if (running != null) running.write_beats++;
         else fail("W beat while no job runs");
+        if (running != null && u_dut.rev) running.rec_beats_written++;
         if (wlast) begin
           wlast_count++;
           w_beat_in_burst = 0;
@@ -891,7 +1023,8 @@ module tb_top;
         end
       end
       if (bvalid && bready) begin
-        if (bid != WID_MAP) fail($sformatf("write response with ID %0d", bid));
+        if (bid != WID_MAP && bid != WID_REC) fail($sformatf("write response with ID %0d", bid));
+        if (running != null && bid == WID_REC) running.rec_responses++;
         if (b_count >= aw_count || b_count >= wlast_count)
           fail("write response with no write burst outstanding");
         b_count++;
@@ -973,6 +1106,11 @@ module tb_top;
     end
     low  = longint'(araddr);
     high = low + (longint'(arlen) + 1) * BEAT_BYTES;
+    if (id >= int'(IMAGE_IDS)) check_record_read(low, high);
+    if (u_dut.rev && id < int'(IMAGE_IDS)) begin
+      check_reverse_read(id, low, high);
+      return;
+    end
     if (low < running.region_low[id] || high > running.region_high[id])
       fail($sformatf(
            "job %0d: AR ID %0d at %h..%h outside its region %h..%h",
@@ -988,6 +1126,110 @@ module tb_top;
     running.next_read_addr[id] = high;
   endfunction
 
+  // Image and mesh rows of the reverse pass come in decreasing row order,
+  // each row in increasing address order
+  function automatic void check_reverse_read(int id, longint low, longint high);
+    longint row;
+    longint stride;
+    if (low < running.region_low[id] || high > running.region_high[id])
+      fail($sformatf(
+           "job %0d: reverse pass AR ID %0d at %h..%h outside its region %h..%h",
+           running.tag,
+           id,
+           low,
+           high,
+           running.region_low[id],
+           running.region_high[id]
+           ));
+    stride = image_stride(id);
+    if (stride <= 0) return;
+    row = (low - running.region_low[id]) / stride;
+    if (running.reverse_row[id] >= 0 && (row > running.reverse_row[id] ||
+        row == running.reverse_row[id] && low < running.reverse_next[id]))
+      fail($sformatf(
+           "job %0d: reverse pass AR ID %0d at %h (row %0d) after row %0d up to %h",
+           running.tag,
+           id,
+           low,
+           row,
+           running.reverse_row[id],
+           running.reverse_next[id]
+           ));
+    running.reverse_row[id]  = row;
+    running.reverse_next[id] = high;
+  endfunction
+
+  // Row distance of a read stream, from the span of its region
+  function automatic longint image_stride(int id);
+    longint rows;
+    longint row_bytes;
+    rows = (id < 2) ? longint'(running.height) : longint'((running.height + 31) / 32 + 1);
+    row_bytes = (id < 2) ? longint'(running.width) :
+        16 * longint'(((running.width + 31) / 32 + 1 + 3) / 4);
+    if (rows <= 1) return 0;
+    return (running.region_high[id] - running.region_low[id] - row_bytes) / (rows - 1);
+  endfunction
+
+  // Record reads: forward pass only, after every record write response, even
+  // rows on ID 4 and odd rows on ID 5, inside the records of a row
+  function automatic void check_record_read(longint low, longint high);
+    longint row;
+    longint column_byte;
+    if (!running.eight_path) begin
+      fail($sformatf("job %0d: record read at %h in a four-path job", running.tag, low));
+      return;
+    end
+    if (running.first_rec_ar < 0) running.first_rec_ar = cycle;
+    if (u_dut.rev)
+      fail($sformatf("job %0d: record read at %h in the reverse pass", running.tag, low));
+    if (running.rec_responses != record_bursts(running))
+      fail($sformatf(
+           "job %0d: record read at %h with %0d of %0d record write responses in",
+           running.tag,
+           low,
+           running.rec_responses,
+           record_bursts(
+               running
+           )
+           ));
+    if (low < running.scratch_base || running.scratch_stride <= 0) return;
+    row = (low - running.scratch_base) / running.scratch_stride;
+    column_byte = (low - running.scratch_base) % running.scratch_stride;
+    if (row >= longint'(running.height) ||
+        column_byte + high - low > longint'(REC_BEAT_BYTES) * longint'(running.width))
+      fail($sformatf("job %0d: record read at %h outside the records", running.tag, low));
+    if (int'(row % 2) != int'(arid) - int'(RID_REC_A))
+      fail($sformatf("job %0d: record row %0d read on ID %0d", running.tag, row, arid));
+  endfunction
+
+  // Record bursts: reverse pass only, ID 1, 16 beats at a burst of the
+  // records, each written once
+  function automatic void check_record_write(longint low, longint high);
+    longint row;
+    longint column_byte;
+    if (!running.eight_path) begin
+      fail($sformatf("job %0d: record write at %h in a four-path job", running.tag, low));
+      return;
+    end
+    if (!u_dut.rev)
+      fail($sformatf("job %0d: record write at %h in the forward pass", running.tag, low));
+    running.rec_bursts_written++;
+    if (high - low != longint'(REC_BURST_BYTES))
+      fail($sformatf("job %0d: record burst at %h of %0d bytes", running.tag, low, high - low));
+    if (low < running.scratch_base || running.scratch_stride <= 0) begin
+      fail($sformatf("job %0d: record write at %h below the scratch region", running.tag, low));
+      return;
+    end
+    row = (low - running.scratch_base) / running.scratch_stride;
+    column_byte = (low - running.scratch_base) % running.scratch_stride;
+    if (row >= longint'(running.height) || column_byte % longint'(REC_BURST_BYTES) != 0 ||
+        column_byte + longint'(REC_BURST_BYTES) > longint'(REC_BEAT_BYTES) * longint'(running.width))
+      fail($sformatf("job %0d: record write at %h outside the records", running.tag, low));
+    if (running.rec_burst_seen.exists(low))
+      fail($sformatf("job %0d: record burst at %h written twice", running.tag, low));
+    running.rec_burst_seen[low] = 1'b1;
+  endfunction
+
   function automatic void check_write_address();
     string  problem;
     longint low;
@@ -996,7 +1238,7 @@ module tb_top;
     longint column_byte;
     problem = burst_shape_error(awaddr[7:0], awlen, awsize, awburst);
     if (problem != "") fail($sformatf("AW at %h: %s", awaddr, problem));
-    if (awid != WID_MAP) fail($sformatf("AW with ID %0d", awid));
+    if (awid != WID_MAP && awid != WID_REC) fail($sformatf("AW with ID %0d", awid));
     if (awlock != 1'b0 || awcache != AXI_CACHE_MODIFIABLE || awprot != 3'b000 || awqos != 4'b0000)
       fail($sformatf(
            "AW at %h with lock/cache/prot/qos %b/%b/%b/%b", awaddr, awlock, awcache, awprot, awqos
@@ -1006,9 +1248,16 @@ module tb_top;
       return;
     end
     running.write_bursts++;
-    if (running.first_aw < 0) running.first_aw = cycle;
     low  = longint'(awaddr);
     high = low + (longint'(awlen) + 1) * BEAT_BYTES;
+    if (awid == WID_REC) begin
+      check_record_write(low, high);
+      return;
+    end
+    if (u_dut.rev)
+      fail($sformatf("job %0d: map or histogram write at %h in the reverse pass", running.tag, low
+           ));
+    if (running.first_aw < 0) running.first_aw = cycle;
     if (low >= running.hist_base && high <= running.hist_base + longint'(HIST_BYTES)) begin
       if (running.hist_aw < 0) running.hist_aw = cycle;
       if (running.map_bytes != 2 * longint'(running.width) * longint'(running.height))
@@ -1074,6 +1323,17 @@ module tb_top;
     $write(" first_aw=%0d", relative(job.first_aw, job.desc_write));
     $write(" hist_aw=%0d", relative(job.hist_aw, job.desc_write));
     $write(" last_b=%0d", relative(job.last_b, job.desc_write));
+    if (job.eight_path)
+      $write(
+          " eight_path=1 switch=%0d first_rec_ar=%0d record_bursts=%0d",
+          relative(
+              job.switch_cycle, job.desc_write
+          ),
+          relative(
+              job.first_rec_ar, job.desc_write
+          ),
+          job.rec_bursts_written
+      );
     $display(" push=%0d read_bursts=%0d write_bursts=%0d", from_write, job.read_bursts,
              job.write_bursts);
     if (max_cycles_per_pixel > 0.0 && job.cause == int'(CAUSE_OK) && per_pixel > max_cycles_per_pixel)
@@ -1105,7 +1365,7 @@ module tb_top;
 
   // Nothing outstanding and no valid raised
   function automatic bit bus_quiet();
-    return reads_open[0] + reads_open[1] + reads_open[2] + reads_open[3] == 0 &&
+    return reads_total() == 0 &&
         aw_count == b_count && wlast_count == b_count && w_beat_in_burst == 0 &&
         !arvalid && !awvalid && !wvalid;
   endfunction
@@ -1215,12 +1475,9 @@ module tb_top;
     arm_restart(job, job.cause == int'(CAUSE_WATCHDOG) ? event_cycle - 1 : event_cycle);
     if (!bus_quiet())
       fail($sformatf(
-           "job %0d: status pushed with reads %0d/%0d/%0d/%0d, AW %0d, W bursts %0d, B %0d, W beat %0d, AR/AW/W valid %b%b%b",
+           "job %0d: status pushed with reads %s, AW %0d, W bursts %0d, B %0d, W beat %0d, AR/AW/W valid %b%b%b",
            job.tag,
-           reads_open[0],
-           reads_open[1],
-           reads_open[2],
-           reads_open[3],
+           reads_text(),
            aw_count,
            wlast_count,
            b_count,
@@ -1244,6 +1501,8 @@ module tb_top;
       7: return "mesh node RAM (right, granule 0)";
       8: return "histogram bins (granule 0)";
       9: return "rect line cache (right, bank 0)";
+      10: return "record buffer (lane 0)";
+      11: return "record buffer (lane 1)";
       default: return "unknown";
     endcase
   endfunction
@@ -1257,6 +1516,7 @@ module tb_top;
       7: return ECC_MESH_R;
       8: return ECC_HIST;
       9: return ECC_RECT_R;
+      10, 11: return ECC_REV;
       default: return ECC_POST;
     endcase
   endfunction
@@ -1360,7 +1620,7 @@ module tb_top;
     if (!rst_n || running == null) return;
     foreach (flips[index]) begin
       if (flips[index].tag == running.tag && flips[index].state != FLIP_DONE &&
-          flips[index].state != FLIP_PENDING) begin
+          flips[index].state != FLIP_PENDING && flips[index].target < FLIP_REC_FIRST) begin
         flip_port(flips[index].target, req, we, addr);
         if (req) begin
           case (flips[index].state)
@@ -1400,7 +1660,7 @@ module tb_top;
   /* verilator lint_off BLKSEQ */
   always @(negedge clk) begin
     foreach (flips[index]) begin
-      if (flips[index].state == FLIP_PENDING) begin
+      if (flips[index].state == FLIP_PENDING && flips[index].target < FLIP_REC_FIRST) begin
         flip_stored_bit(flips[index].target, flips[index].addr, FLIP_BIT_SINGLE);
         if (flips[index].bits == 2)
           flip_stored_bit(flips[index].target, flips[index].addr, FLIP_BIT_SECOND);
@@ -1421,9 +1681,42 @@ module tb_top;
   end
   /* verilator lint_on BLKSEQ */
 
+  // Record buffer flips are placed by the probes bound into the RAMs, armed
+  // when their job starts
+  function automatic void arm_record_flips(job_record job);
+    foreach (flips[index]) begin
+      if (flips[index].tag == job.tag && flips[index].target >= FLIP_REC_FIRST) begin
+        int lane;
+        lane = flips[index].target - FLIP_REC_FIRST;
+        if (!cnk_rec_ram_probe_pkg::present[lane])
+          fail($sformatf("job %0d: no record buffer RAM of lane %0d to flip bits in", job.tag, lane
+               ));
+        cnk_rec_ram_probe_pkg::arm(lane, flips[index].bits, flips[index].skip);
+      end
+    end
+  endfunction
+
+  function automatic void collect_record_flip(int index);
+    int lane;
+    lane = flips[index].target - FLIP_REC_FIRST;
+    flips[index].writes = cnk_rec_ram_probe_pkg::writes[lane];
+    flips[index].addr = cnk_rec_ram_probe_pkg::addr[lane];
+    flips[index].reads = cnk_rec_ram_probe_pkg::reads[lane];
+    flips[index].lost = cnk_rec_ram_probe_pkg::lost[lane];
+    case (cnk_rec_ram_probe_pkg::state[lane])
+      cnk_rec_ram_probe_pkg::PROBE_READ, cnk_rec_ram_probe_pkg::PROBE_DONE:
+      flips[index].state = FLIP_READ;
+      default: flips[index].state = FLIP_ARMED;
+    endcase
+    cnk_rec_ram_probe_pkg::state[lane] = cnk_rec_ram_probe_pkg::PROBE_IDLE;
+  endfunction
+
   // A flip counts once its word was read before the job ended
   function automatic void finish_flips(job_record job);
     foreach (flips[index]) begin
+      if (flips[index].tag == job.tag && flips[index].target >= FLIP_REC_FIRST &&
+          flips[index].state != FLIP_DONE)
+        collect_record_flip(index);
       if (flips[index].tag == job.tag && flips[index].state != FLIP_DONE) begin
         if (flips[index].state != FLIP_READ) begin
           fail($sformatf(
@@ -1529,9 +1822,7 @@ module tb_top;
           "writes":
           reached = aw_count > b_count &&
               running.write_beats + int'(RACE_BEATS_LEFT) <= running.expected_write_beats;
-          default:
-          reached = aw_count > b_count &&
-              reads_open[0] + reads_open[1] + reads_open[2] + reads_open[3] != 0;
+          default: reached = aw_count > b_count && reads_total() != 0;
         endcase
         if (reached && point == "reads" && running.first_aw >= 0)
           fail($sformatf("job %0d: writes started before its first image beat", tag));
@@ -1854,7 +2145,7 @@ module tb_top;
         job.width = int'(value[1]);
         job.height = int'(value[2]);
         job.groups = int'(value[3]);
-        for (int id = 0; id < READ_IDS; id++) begin
+        for (int id = 0; id < IMAGE_IDS; id++) begin
           job.region_low[id]  = value[4+2*id];
           job.region_high[id] = value[5+2*id];
         end
@@ -1886,7 +2177,72 @@ module tb_top;
         check.width = int'(value[3]);
         check.height = int'(value[4]);
         check.offset = value[5];
+        check.pixel_bytes = 2;
         map_checks.push_back(check);
+      end else if (kind == "eight") begin
+        // Scratch region of an eight-path job: tag, base, stride
+        count = $fscanf(fd, "%d %d %d", value[0], value[1], value[2]);
+        if (count != 3) begin
+          fail($sformatf("%s: short eight line", path));
+          break;
+        end
+        job = job_for_tag(int'(value[0]));
+        job.eight_path = 1'b1;
+        job.scratch_base = value[1];
+        job.scratch_stride = value[2];
+        for (int id = int'(IMAGE_IDS); id < READ_IDS; id++) begin
+          job.region_low[id] = value[1];
+          job.region_high[id] = value[1] + value[2] * longint'(job.height - 1) +
+              longint'(REC_BEAT_BYTES) * longint'(job.width);
+        end
+      end else if (kind == "rec") begin
+        // Records left in the scratch region, checked like a map
+        map_check_t check;
+        count = $fscanf(fd, "%d %d %d %d %d %d", value[0], value[1], value[2], value[3], value[4],
+                        value[5]);
+        if (count != 6) begin
+          fail($sformatf("%s: short rec line", path));
+          break;
+        end
+        check.tag = int'(value[0]);
+        check.base = value[1];
+        check.stride = value[2];
+        check.width = int'(value[3]);
+        check.height = int'(value[4]);
+        check.offset = value[5];
+        check.pixel_bytes = int'(REC_BEAT_BYTES);
+        map_checks.push_back(check);
+      end else if (kind == "damage") begin
+        // flip, first, second (-1 for none), bytes, bit, record bursts before it
+        damage_plan_t plan;
+        count = $fscanf(fd, "%d %d %d %d %d %d", value[0], value[1], value[2], value[3], value[4],
+                        value[5]);
+        if (count != 6) begin
+          fail($sformatf("%s: short damage line", path));
+          break;
+        end
+        plan = '{
+            flip: value[0] != 0,
+            first: value[1],
+            second: value[2],
+            bytes: int'(value[3]),
+            bit_index: int'(value[4]),
+            after_bursts: int'(value[5])
+        };
+        damage_plans.push_back(plan);
+      end else if (kind == "error_dir") begin
+        // An error range that answers reads (1) or writes (2) only
+        error_range_t range;
+        count = $fscanf(fd, "%d %d %d %d", value[0], value[1], value[2], value[3]);
+        if (count != 4 || value[3] < 1 || value[3] > 2) begin
+          fail($sformatf("%s: bad error_dir line", path));
+          break;
+        end
+        range.base = value[0];
+        range.size = value[1];
+        range.resp = 2'(value[2]);
+        range.dir  = int'(value[3]);
+        error_ranges.push_back(range);
       end else if (kind == "hist") begin
         hist_check_t check;
         count = $fscanf(fd, "%d %d %d", value[0], value[1], value[2]);
@@ -1908,6 +2264,7 @@ module tb_top;
         range.base = value[0];
         range.size = value[1];
         range.resp = 2'(value[2]);
+        range.dir  = 0;
         error_ranges.push_back(range);
       end else if (kind == "ecc") begin
         flip_plan_t plan;
@@ -2456,15 +2813,14 @@ module tb_top;
   task automatic wait_for_traffic();
     int waited;
     waited = 0;
-    while ((reads_open[0] + reads_open[1] + reads_open[2] + reads_open[3] == 0 || aw_count == b_count) &&
-           waited < IDLE_WAIT_LIMIT) begin
+    while ((reads_total() == 0 || aw_count == b_count) && waited < IDLE_WAIT_LIMIT) begin
       @(negedge clk);
       waited++;
     end
-    if (reads_open[0] + reads_open[1] + reads_open[2] + reads_open[3] == 0 || aw_count == b_count)
+    if (reads_total() == 0 || aw_count == b_count)
       fail("never saw reads and writes outstanding together");
-    $display("[%0d] reads outstanding %0d/%0d/%0d/%0d, write bursts %0d", cycle, reads_open[0],
-             reads_open[1], reads_open[2], reads_open[3], aw_count - b_count);
+    $display("[%0d] reads outstanding %s, write bursts %0d", cycle, reads_text(),
+             aw_count - b_count);
   endtask
 
   task automatic wait_cycles(int count);
@@ -2499,7 +2855,7 @@ module tb_top;
   task automatic wait_for_quiet();
     int waited;
     waited = 0;
-    while (waited < IDLE_WAIT_LIMIT && (reads_open[0] + reads_open[1] + reads_open[2] + reads_open[3] != 0 ||
+    while (waited < IDLE_WAIT_LIMIT && (reads_total() != 0 ||
            aw_count != b_count || wlast_count != b_count || arvalid || awvalid || wvalid)) begin
       @(negedge clk);
       waited++;
@@ -2529,30 +2885,40 @@ module tb_top;
       int wrong_pixels;
       int wrong_codes[16][16];
       longint span;
+      string what;
+      int step;
       check = map_checks[index];
+      step  = check.pixel_bytes;
+      what  = (step == 2) ? "map" : "records";
       if (jobs_by_tag.exists(
               check.tag
           ) && jobs_by_tag[check.tag].race && jobs_by_tag[check.tag].cause != int'(CAUSE_OK)) begin
-        $display("map of job %0d: not compared, the abort won the race", check.tag);
+        $display("%s of job %0d: not compared, the abort won the race", what, check.tag);
         continue;
       end
       wrong_pixels = 0;
       foreach (wrong_codes[want_code, got_code]) wrong_codes[want_code][got_code] = 0;
       for (longint y = 0; y < longint'(check.height); y++) begin
-        span = (y == longint'(check.height) - 1) ? 2 * longint'(check.width) : check.stride;
-        for (longint column = 0; column < span; column += 2) begin
+        span = (y == longint'(check.height) - 1) ? longint'(step) * longint'(check.width) :
+            check.stride;
+        for (longint column = 0; column < span; column += longint'(step)) begin
           longint address;
           longint slot;
-          logic [15:0] got;
-          logic [15:0] want;
+          logic [REC_W-1:0] got;
+          logic [REC_W-1:0] want;
           address = check.base + y * check.stride + column;
           slot = check.offset + y * check.stride + column;
-          got = {memory_byte(address + 1), memory_byte(address)};
-          want = {expected[EXPECT_ADDR_W'(slot+1)], expected[EXPECT_ADDR_W'(slot)]};
+          got = '0;
+          want = '0;
+          for (int part = 0; part < step; part++) begin
+            got[8*part+:8]  = memory_byte(address + longint'(part));
+            want[8*part+:8] = expected[EXPECT_ADDR_W'(slot+longint'(part))];
+          end
           if (got !== want) begin
-            if (column >= 2 * check.width) begin
+            if (column >= longint'(step) * longint'(check.width)) begin
               fail($sformatf(
-                   "map of job %0d: stride gap after row %0d, byte offset %0d, expected %h got %h (must be untouched)",
+                   "%s of job %0d: stride gap after row %0d, byte offset %0d, expected %h got %h (must be untouched)",
+                   what,
                    check.tag,
                    y,
                    column,
@@ -2562,15 +2928,16 @@ module tb_top;
             end else begin
               if (wrong_pixels == 0)
                 fail($sformatf(
-                     "map of job %0d: x %0d y %0d expected %h got %h",
+                     "%s of job %0d: x %0d y %0d expected %h got %h",
+                     what,
                      check.tag,
-                     column / 2,
+                     column / longint'(step),
                      y,
                      want,
                      got
                      ));
               wrong_pixels++;
-              wrong_codes[want[15:12]][got[15:12]]++;
+              if (step == 2) wrong_codes[want[15:12]][got[15:12]]++;
             end
           end
         end
@@ -2578,9 +2945,9 @@ module tb_top;
 
       // Summary by code pair, to tell one systematic fault from many
       if (wrong_pixels == 0) begin
-        $display("map of job %0d: %0dx%0d match", check.tag, check.width, check.height);
+        $display("%s of job %0d: %0dx%0d match", what, check.tag, check.width, check.height);
       end else begin
-        $display("map of job %0d: %0d of %0d pixels wrong", check.tag, wrong_pixels,
+        $display("%s of job %0d: %0d of %0d pixels wrong", what, check.tag, wrong_pixels,
                  check.width * check.height);
         foreach (wrong_codes[want_code, got_code]) begin
           if (wrong_codes[want_code][got_code] != 0)
@@ -2630,6 +2997,7 @@ module tb_top;
     foreach (map_checks[index]) begin
       map_check_t check;
       check = map_checks[index];
+      if (check.pixel_bytes != 2) continue;
       $fdisplay(fd, "map %0d %0d %0d", check.tag, check.width, check.height);
       for (longint y = 0; y < longint'(check.height); y++) begin
         string line;
@@ -2709,6 +3077,7 @@ module tb_top;
     int write_stall_max;
     int write_open_min;
     int write_open_max;
+    int read_stream_pct;
 
     // Options
     if (!$value$plusargs("vectors=%s", vectors)) begin
@@ -2731,6 +3100,7 @@ module tb_top;
     if (!$value$plusargs("wr_open_max=%d", write_open_max)) write_open_max = write_open_min;
     if (!$value$plusargs("wr_stall_row_end=%d", row_end_stall)) row_end_stall = 0;
     if (!$value$plusargs("apb_pprot=%d", direct_pprot)) direct_pprot = 3'b000;
+    if (!$value$plusargs("r_stream_pct=%d", read_stream_pct)) read_stream_pct = 0;
     apb_log = $test$plusargs("apb_log");
     err_checks = $test$plusargs("err_checks");
     $display(
@@ -2775,10 +3145,23 @@ module tb_top;
                write_stall_min, write_stall_max, write_open_min, write_open_max);
     end
     foreach (error_ranges[index]) begin
-      u_mem.add_error(64'(error_ranges[index].base), 64'(error_ranges[index].size),
-                      error_ranges[index].resp);
-      $display("memory error %0d at %h, %0d bytes", error_ranges[index].resp,
-               error_ranges[index].base, error_ranges[index].size);
+      u_mem.add_error_dir(64'(error_ranges[index].base), 64'(error_ranges[index].size),
+                          error_ranges[index].resp, error_ranges[index].dir);
+      $display(
+          "memory error %0d at %h, %0d bytes, %s", error_ranges[index].resp,
+          error_ranges[index].base, error_ranges[index].size,
+          error_ranges[index].dir == 1 ? "reads" : error_ranges[index].dir == 2 ? "writes" : "reads and writes");
+    end
+    foreach (damage_plans[index]) begin
+      u_mem.add_damage(damage_plans[index].flip, 64'(damage_plans[index].first),
+                       (damage_plans[index].second < 0) ? ~64'd0 : 64'(damage_plans[index].second),
+                       damage_plans[index].bytes, damage_plans[index].bit_index, WID_REC,
+                       damage_plans[index].after_bursts,
+                       16'(1 << int'(RID_REC_A)) | 16'(1 << int'(RID_REC_B)));
+    end
+    if (read_stream_pct > 0) begin
+      u_mem.configure_read_streams(read_stream_pct);
+      $display("%0d%% of read bursts sent back to back", read_stream_pct);
     end
 
     // First steps that the C sequence cannot take, such as a reset in mid-frame
@@ -2807,6 +3190,13 @@ module tb_top;
         "AXI: %0d read bursts, %0d write bursts, memory model peak outstanding reads %0d, writes %0d",
         read_bursts_total, write_bursts_total, u_mem.max_reads_outstanding,
         u_mem.max_writes_outstanding);
+
+    if (u_mem.damages_done() != damage_plans.size())
+      fail($sformatf(
+           "%0d of %0d planned scratch damages were applied",
+           u_mem.damages_done(),
+           damage_plans.size()
+           ));
 
     burst_problem = u_burst_monitor.report();
     if (burst_problem != "") fail(burst_problem);
