@@ -1808,6 +1808,8 @@ module tb_top;
   //   writes    a write burst is outstanding and many beats are still to come
   //   traffic   reads and writes are outstanding together
   //   event     an error response, abort or watchdog expiry has happened
+  //   reverse   its reverse pass has record bursts outstanding
+  //   forward   its forward pass has read a record beat
   task automatic wait_job(input int tag, input string point, output bit reached);
     int waited;
     waited  = 0;
@@ -1819,6 +1821,8 @@ module tb_top;
           "started": reached = 1'b1;
           "reads": reached = running.first_image_beat >= 0;
           "event": reached = job_event_cycle(running) >= 0;
+          "reverse": reached = u_dut.rev && running.rec_bursts_written >= 2 && aw_count > b_count;
+          "forward": reached = running.switch_cycle >= 0 && running.rec_beats_read > 0;
           "writes":
           reached = aw_count > b_count &&
               running.write_beats + int'(RACE_BEATS_LEFT) <= running.expected_write_beats;
@@ -2074,6 +2078,83 @@ module tb_top;
                "abort take: ERR_CAUSE");
     apb_write(REG_IRQ_STATUS, IRQ_DONE_ERROR);
     apb_write(REG_ERR_CLEAR, 32'h1);
+  endtask
+
+  // Register write of the length of a finished job's reverse pass, counted
+  // from its take, plus delta
+  task automatic write_switch_cycles(input logic [APB_ADDR_W-1:0] addr, input int tag,
+                                     input int delta);
+    job_record job;
+    longint value;
+    job = job_for_tag(tag);
+    if (job.switch_cycle < 0 || job.take_cycle < 0) begin
+      fail($sformatf("w_switch: job %0d has no reverse pass end to measure", tag));
+      return;
+    end
+    value = job.switch_cycle - job.take_cycle + longint'(delta);
+    $display("[%0d] reverse pass of job %0d took %0d cycles, register %h set to %0d", cycle, tag,
+             job.switch_cycle - job.take_cycle, addr, value);
+    apb_write(addr, APB_DATA_W'(value));
+  endtask
+
+  // Every record burst of the job is out and the last responses are held, so
+  // the job waits at the end of its reverse pass when the abort lands
+  task automatic abort_at_switch(input int tag);
+    job_record job;
+    bit reached;
+    int waited;
+    wait_job(tag, "started", reached);
+    if (!reached) return;
+    job = jobs_by_tag[tag];
+    waited = 0;
+    while (job.rec_beats_written < job.width * job.height && job.pushes == 0 &&
+           waited < int'(JOB_WAIT_LIMIT)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (job.rec_beats_written < job.width * job.height || job.pushes != 0) begin
+      fail($sformatf("abort at the switch: job %0d never sent its last record beat", tag));
+      return;
+    end
+    hold_b = 1'b1;
+    wait_cycles(B_HOLD_CYCLES);
+    if (!u_dut.rev || job.switch_cycle >= 0)
+      fail($sformatf("abort at the switch: job %0d left its reverse pass with responses held", tag
+           ));
+    $display("[%0d] abort at the switch: job %0d, %0d of %0d record responses taken", cycle, tag,
+             job.rec_responses, record_bursts(job));
+    apb_write(REG_ABORT, APB_DATA_W'(tag));
+    wait_cycles(B_HOLD_CYCLES);
+    hold_b = 1'b0;
+  endtask
+
+  // The abort lands while the memory holds WREADY low in the middle of the
+  // last record burst, so the drain must finish that burst
+  task automatic abort_in_record_burst(input int tag);
+    job_record job;
+    bit reached;
+    int waited;
+    int target;
+    wait_job(tag, "started", reached);
+    if (!reached) return;
+    job = jobs_by_tag[tag];
+    target = job.width * job.height - int'(MAX_BURST_BEATS) / 2;
+    waited = 0;
+    while (job.rec_beats_written < target && job.pushes == 0 && waited < int'(JOB_WAIT_LIMIT)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (job.rec_beats_written < target || job.pushes != 0) begin
+      fail($sformatf("abort in the last record burst: job %0d never got there", tag));
+      return;
+    end
+    u_mem.hold_writes(4 * B_HOLD_CYCLES);
+    wait_cycles(2);
+    $display("[%0d] abort in the last record burst: job %0d, %0d of %0d record beats out", cycle,
+             tag, job.rec_beats_written, job.width * job.height);
+    if (job.rec_beats_written >= job.width * job.height || w_beat_in_burst == 0)
+      fail($sformatf("abort in the last record burst: job %0d is not inside its last burst", tag));
+    apb_write(REG_ABORT, APB_DATA_W'(tag));
   endtask
 
   task automatic poll_status();
@@ -2382,6 +2463,11 @@ module tb_top;
   //   abort_take <prev tag> <tag> <offset> <3 CRCs of prev> <3 CRCs of tag>
   //   abort_take_hits                 offsets -1, 0 and +1 each met once
   //   irq_watch off|0|1|fatal         o_irq held every cycle, see monitor_irq
+  //   statusm <word> <mask> <err_addr>  status head compared under a mask
+  //   w_switch <addr> <tag> <delta>   write the cycles from the take of job tag
+  //                                   to the end of its reverse pass, plus delta
+  //   abort_switch <tag>              abort while the last record response is held
+  //   abort_rec_burst <tag>           abort while the last record burst is stalled
   task automatic run_apb_script(string path);
     int fd;
     int fields;
@@ -2574,6 +2660,26 @@ module tb_top;
             endcase
             $display("[%0d] o_irq watch %s", cycle, point);
           end
+        end
+        "statusm": begin
+          fields = $fscanf(fd, "%h %h %h", data, mask, addr) - 1;
+          if (fields == 2) begin
+            poll_status();
+            apb_expect(REG_S_WORD, mask, data & mask, {path, ": S_WORD"});
+            apb_expect(REG_S_ERR_ADDR, '1, addr, {path, ": S_ERR_ADDR"});
+          end
+        end
+        "w_switch": begin
+          fields = $fscanf(fd, "%h %h %d", addr, data, delta) - 1;
+          if (fields == 2) write_switch_cycles(addr[APB_ADDR_W-1:0], int'(data), delta);
+        end
+        "abort_switch": begin
+          fields = $fscanf(fd, "%h", data) + 1;
+          if (fields == 2) abort_at_switch(int'(data));
+        end
+        "abort_rec_burst": begin
+          fields = $fscanf(fd, "%h", data) + 1;
+          if (fields == 2) abort_in_record_burst(int'(data));
         end
         "meet_push_hits": begin
           fields = 2;

@@ -37,6 +37,17 @@ ECC_ONLY_TARGETS.update(MESH_TARGETS)
 ECC_ONLY_TARGETS["hist"] = 8
 # Right line cache, bank 0, also outside the campaign draws
 ECC_ONLY_TARGETS["rect_r"] = 9
+# Record buffers of lanes 0 and 1 (eight-path jobs only)
+ECC_ONLY_TARGETS["rec_a"] = 10
+ECC_ONLY_TARGETS["rec_b"] = 11
+
+# Error ranges that answer reads or writes only
+ERROR_READS = 1
+ERROR_WRITES = 2
+
+# S_WORD bit that an eight-path job ended by an event or with an
+# uncorrectable record buffer error may have set or clear
+REC_MISMATCH_BIT = 1 << 14
 
 # Interrupt and status bits
 IRQ_DONE_ERROR = 0x3
@@ -46,8 +57,12 @@ STATUS_BUSY_IDLE_HALTED = 0x7
 STATUS_HALTED = 0x4
 
 
-def status_word(tag, cause, corrupt=0, aborted=0):
-    return model.Status(tag, cause, corrupt, aborted).word
+def status_word(tag, cause, corrupt=0, aborted=0, eight=0):
+    status = model.Status(tag, cause, corrupt, aborted)
+    if eight:
+        top.require_eight_path()
+        status.eight_path = 1
+    return status.word
 
 
 def aligned_inside(low, high):
@@ -74,6 +89,7 @@ class Plan:
         self.script = []
         self.checks = []
         self.errors = []
+        self.errors_dir = []
         self.flips = []
         self.races = []
         self.final = []
@@ -141,6 +157,14 @@ class Plan:
         self.errors.append((address, model.BEAT_BYTES, resp))
         return address
 
+    def record_error(self, desc, resp, x, y, write):
+        """One failing record beat, on a read or a write only. A write fails
+        as its whole burst, which starts 16 records before x."""
+        x = x // 16 * 16 if write else x
+        address = top.record_address(desc, x, y)
+        self.errors_dir.append((address, model.BEAT_BYTES, resp, ERROR_WRITES if write else ERROR_READS))
+        return address
+
     def flip(self, desc, target, bits, skip):
         number = FLIP_TARGETS.get(target, ECC_ONLY_TARGETS.get(target))
         self.flips.append((desc.tag, number, bits, skip))
@@ -154,8 +178,12 @@ class Plan:
     def status(self, desc, cause, err_addr=0, corrupt=0, aborted=0, check_crc=False, log=True):
         """Waits for the job's status, compares and pops it, and checks the
         interrupt and the error log."""
-        word = status_word(desc.tag, cause, corrupt, aborted)
-        self.script.append(f"status {word:08x} {err_addr:08x}")
+        eight = top.is_eight(desc)
+        word = status_word(desc.tag, cause, corrupt, aborted, eight)
+        if eight and (cause != model.CAUSE_OK or corrupt):
+            self.script.append(f"statusm {word:08x} {0xFFFFFFFF ^ REC_MISMATCH_BIT:08x} {err_addr:08x}")
+        else:
+            self.script.append(f"status {word:08x} {err_addr:08x}")
         if check_crc:
             self.outcome[desc.tag] = "ok"
             self.script.append(f"crc {desc.tag}")
@@ -206,6 +234,7 @@ class Plan:
         for entry in self.checks:
             if entry[0] == "start":
                 lines.append(top.start_line(self.descs[entry[1]]))
+                lines += top.eight_lines(self.descs[entry[1]])
             else:
                 lines.append(f"status {entry[1]} {entry[2]}")
         for tag in self.races:
@@ -220,10 +249,18 @@ class Plan:
             expect.write(offset, final.read(desc.hist_base, model.HIST_BYTES))
             lines.append(f"hist {tag} {desc.hist_base} {offset}")
             offset += model.HIST_BYTES
+            if top.is_eight(desc):
+                low, high = top.region_span(desc.scratch_base, desc.scratch_stride, desc.height,
+                                            top.RECORD_BYTES * desc.width)
+                expect.write(offset, final.read(low, high - low))
+                lines.append(f"rec {tag} {low} {desc.scratch_stride} {desc.width} {desc.height} {offset}")
+                offset = (offset + high - low + 15) // 16 * 16
         if offset > top.EXPECT_BYTES:
             raise SystemExit(f"expected data needs {offset} bytes")
         for address, size, resp in self.errors:
             lines.append(f"error {address} {size} {resp}")
+        for address, size, resp, direction in self.errors_dir:
+            lines.append(f"error_dir {address} {size} {resp} {direction}")
         for tag, target, bits, skip in self.flips:
             lines.append(f"ecc {tag} {target} {bits} {skip}")
         expect.to_hex(os.path.join(out, "expect.hex"))
@@ -661,6 +698,133 @@ def case_ecc(plan, target, skip=None):
     plan.script.append("ecc_check")
 
 
+# Eight-path cases
+def case_eight_bus(plan):
+    """SLVERR and DECERR in the reverse pass (an image read and a record
+    write), at the switch (the record burst of row 0 that holds column 0,
+    the last one the reverse scan completes) and in the forward pass (a
+    record read and a map write), each job queued behind the one before. A
+    refused eight-path descriptor sits between them."""
+    width, height = 128, 12
+    victims = []
+    events = [("left", RESP_SLVERR), ("record_write", RESP_DECERR), ("switch", RESP_SLVERR),
+              ("record_read", RESP_DECERR), ("map", RESP_SLVERR), ("record_read", RESP_SLVERR)]
+    for index, (where, resp) in enumerate(events):
+        desc = plan.job(0x90 + index, width, height, groups=1 + index % 3, dmin=index, eight_path=1,
+                        lmesh="shift")
+        if where == "left":
+            # The reverse pass reads the bottom row first
+            address = plan.read_error(desc, "left", resp, row=height - 1)
+        elif where == "record_write":
+            address = plan.record_error(desc, resp, 48, height // 2, write=True)
+        elif where == "switch":
+            address = plan.record_error(desc, resp, 0, 0, write=True)
+        elif where == "record_read":
+            address = plan.record_error(desc, resp, 37 + 16 * index, height // 2 + index % 2,
+                                        write=False)
+        else:
+            address = plan.write_error(desc, "map", resp)
+        victims.append((desc, CAUSE_OF_RESP[resp], address))
+    refused = plan.job(0x9E, 64, 4, groups=1, eight_path=1)
+    refused.scratch_base += 16
+    clean = plan.job(0x9F, 96, 8, groups=2, eight_path=1)
+    order = [desc for desc, _, _ in victims]
+    order.insert(3, refused)
+    plan.push(order[0])
+    for index, desc in enumerate(order):
+        plan.push(order[index + 1] if index + 1 < len(order) else clean)
+        if desc is refused:
+            plan.checks.append(("status", desc.tag, model.CAUSE_BAD_DESC))
+            plan.status(desc, model.CAUSE_BAD_DESC)
+            continue
+        cause, address = next((cause, address) for victim, cause, address in victims if victim is desc)
+        plan.started(desc, cause)
+        plan.status(desc, cause, address)
+    plan.started(clean, model.CAUSE_OK, "ok")
+    plan.status(clean, model.CAUSE_OK, check_crc=True)
+
+
+def case_eight_watchdog(plan):
+    """A reference eight-path job, then the same job with watchdog limits in
+    its reverse pass, at the cycle its reverse pass ended and in its forward
+    pass, and one limit above its length."""
+    reference = plan.job(0x70, 128, 24, groups=2, eight_path=1, lmesh="shift")
+    clones = [
+        (plan.clone(reference, 0x71), "w_cycles 094 1 4 0", model.CAUSE_WATCHDOG),
+        (plan.clone(reference, 0x72), f"w_switch 094 {reference.tag:x} 0", model.CAUSE_WATCHDOG),
+        (plan.clone(reference, 0x73), "w_cycles 094 3 4 0", model.CAUSE_WATCHDOG),
+        (plan.clone(reference, 0x74), "w_cycles 094 1 1 64", model.CAUSE_OK),
+    ]
+    plan.push(reference)
+    plan.started(reference, model.CAUSE_OK, "ok")
+    word = status_word(reference.tag, model.CAUSE_OK, eight=1)
+    plan.script.append(f"status {word:08x} 00000000")
+    plan.script.append(f"crc {reference.tag}")
+    for desc, limit, _ in clones:
+        for address, value in sorted(model.desc_registers(desc).items()):
+            if address != 0x094:
+                plan.script.append(f"w {address:03x} {value:08x}")
+        plan.script.append(limit)
+        plan.script.append("w 0a0 00000001")
+    plan.script.append("w 118 00000001")
+    for desc, _, cause in clones:
+        plan.started(desc, cause, "ok" if cause == model.CAUSE_OK else None)
+        plan.status(desc, cause, check_crc=cause == model.CAUSE_OK, log=False)
+    log_word = 1 << 31 | clones[0][0].tag << 8 | model.CAUSE_WATCHDOG
+    plan.script.append(f"r 020 ffffffff {log_word:08x}")
+    plan.script.append(f"r 014 {IRQ_ERROR:08x} {IRQ_ERROR:08x}")
+
+
+def case_eight_abort(plan):
+    """Aborts in the reverse pass, at the switch with the last record
+    responses held, during the last record burst and in the forward pass,
+    and an abort with another tag that the job ignores."""
+    victims = [
+        (plan.job(0x60, 128, 16, groups=2, eight_path=1), "wait_job 60 reverse\nw 01c 00000060"),
+        (plan.job(0x61, 96, 12, groups=1, eight_path=1, dmin=3), "abort_switch 61"),
+        (plan.job(0x62, 128, 8, groups=3, eight_path=1), "abort_rec_burst 62"),
+        (plan.job(0x63, 128, 16, groups=1, eight_path=1, lmesh="shift"),
+         "wait_job 63 forward\nw 01c 00000063"),
+    ]
+    wrong = plan.job(0x64, 64, 8, groups=2, eight_path=1)
+    plan.push(victims[0][0])
+    for index, (desc, action) in enumerate(victims):
+        plan.push(victims[index + 1][0] if index + 1 < len(victims) else wrong)
+        plan.script += action.split("\n")
+        plan.started(desc, model.CAUSE_ABORT)
+        plan.status(desc, model.CAUSE_ABORT, aborted=1)
+    plan.script.append("wait_job 64 reverse")
+    plan.script.append("w 01c 00000077")
+    plan.script.append("w 01c 00000063")
+    plan.started(wrong, model.CAUSE_OK, "ok")
+    plan.status(wrong, model.CAUSE_OK, check_crc=True)
+
+
+def case_eight_ecc(plan, lane):
+    """One flipped bit in a record buffer word is corrected and counted under
+    source 9, two flipped bits mark the job corrupt."""
+    target = "rec_a" if lane == "a" else "rec_b"
+    single = plan.job(0x84, 128, 12, groups=2, eight_path=1)
+    double = plan.job(0x85, 96, 10, groups=1, eight_path=1)
+    clean = plan.job(0x86, 64, 6, groups=1, eight_path=1)
+    # Records moved into the buffer of the lane before the one that takes the flip
+    plan.flip(single, target, 1, 3 * 128 // 2 + 5)
+    plan.flip(double, target, 2, 96 // 2 + 9)
+    plan.script.append("ecc_check")
+    plan.push(single)
+    plan.started(single, model.CAUSE_OK, "ok")
+    plan.status(single, model.CAUSE_OK, check_crc=True)
+    plan.script.append("ecc_check")
+    plan.push(double)
+    plan.started(double, model.CAUSE_OK, "corrupt")
+    plan.status(double, model.CAUSE_OK, corrupt=1)
+    plan.script.append("ecc_check")
+    plan.push(clean)
+    plan.started(clean, model.CAUSE_OK, "ok")
+    plan.status(clean, model.CAUSE_OK, check_crc=True)
+    plan.script.append("ecc_check")
+
+
 def break_descriptor(desc, rng):
     """One rule of the descriptor check broken, the regions left in place."""
     rule = int(rng.integers(0, 4))
@@ -1086,6 +1250,10 @@ def main():
         case_irq_fatal(plan)
     elif case == "mid_row":
         case_mid_row(plan, argument)
+    elif case == "eight":
+        {"bus": case_eight_bus, "watchdog": case_eight_watchdog, "abort": case_eight_abort,
+         "ecc_a": lambda plan: case_eight_ecc(plan, "a"),
+         "ecc_b": lambda plan: case_eight_ecc(plan, "b")}[argument](plan)
     elif case == "phase":
         {"bus": case_phase_bus, "bus_queued": lambda plan: case_phase_bus(plan, queued=True),
          "watchdog": case_phase_watchdog, "abort": case_phase_abort}[argument](plan)

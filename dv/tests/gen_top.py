@@ -29,6 +29,24 @@ FEATURE_BITS = {
     "conf_en": model.FEAT_CONF,
 }
 
+# Eight-path mode: FEATURES bit, record size and scratch alignment of the
+# specification, and the memory damage the testbench can do between passes
+EIGHT_PATH_BIT = 1 << 5
+RECORD_BYTES = 16
+RECORD_BURST_BYTES = 256
+SCRATCH_ALIGN = 256
+
+
+def require_eight_path():
+    """Stops the generator when the reference model has no eight-path mode."""
+    missing = [name for name in ("FEAT_EIGHT_PATH", "read_records", "write_records")
+               if not hasattr(model, name)]
+    if not hasattr(model.Desc(), "eight_path"):
+        missing.append("Desc.eight_path")
+    if missing:
+        raise SystemExit("the reference model has no eight-path mode (missing "
+                         + ", ".join(missing) + ")")
+
 
 class Allocator:
     """Places regions one after another with a little random slack."""
@@ -115,6 +133,16 @@ def make_mesh(kind, width, height):
         return model.far_column_mesh(width, height, 0 if value is None else int(value))
     if name == "spread":
         return model.spread_mesh(width, height, 10.0 if value is None else value)
+    if name == "stepback":
+        # Node row 1 moves down and node row 2 up by the same amount, so past
+        # 16 pixels the lowest source row falls from output row 32 to row 64
+        mesh = model.identity_mesh(width, height)
+        step = int(round(16 * (20.0 if value is None else value)))
+        if mesh.shape[0] < 4:
+            raise SystemExit("a stepback mesh needs four node rows, a height above 64")
+        mesh[1, :, 1] += step
+        mesh[2, :, 1] -= step
+        return mesh
     raise SystemExit(f"unknown mesh {kind}")
 
 
@@ -143,6 +171,16 @@ def build_desc(job, rng, allocator, memory):
         memory.write(base, rng.integers(0, 256, size, dtype=np.uint8).tobytes())
     desc.hist_base = allocator.take(model.HIST_BYTES)
     memory.write(desc.hist_base, rng.integers(0, 256, model.HIST_BYTES, dtype=np.uint8).tobytes())
+    if job.fields.get("eight_path"):
+        require_eight_path()
+        gap = RECORD_BURST_BYTES * int(rng.integers(0, 2))
+        stride = -(-(RECORD_BYTES * job.width) // SCRATCH_ALIGN) * SCRATCH_ALIGN + gap
+        size = stride * (job.height - 1) + RECORD_BYTES * job.width
+        base = -(-allocator.take(size + SCRATCH_ALIGN) // SCRATCH_ALIGN) * SCRATCH_ALIGN
+        desc.scratch_base = base
+        desc.scratch_stride = stride
+        memory.write(base, rng.integers(0, 256, stride * (job.height - 1) + RECORD_BYTES * job.width,
+                                        dtype=np.uint8).tobytes())
     for name, value in job.fields.items():
         setattr(desc, name, value)
     return desc
@@ -188,11 +226,82 @@ def start_line(desc):
         region_span(desc.rmesh_base, desc.rmesh_stride, node_rows, mesh_bytes),
     ]
     beats = 2 * desc.width * desc.height // model.BEAT_BYTES + model.HIST_BYTES // model.BEAT_BYTES
+    if is_eight(desc):
+        beats += desc.width * desc.height
     numbers = [desc.tag, desc.width, desc.height, desc.groups]
     for low, high in spans:
         numbers += [low, high]
     numbers += [desc.map_base, desc.map_stride, desc.hist_base, beats]
     return "start " + " ".join(str(int(value)) for value in numbers)
+
+
+def is_eight(desc):
+    return bool(getattr(desc, "eight_path", 0))
+
+
+def eight_lines(desc):
+    """Check lines that follow the start line of an eight-path job."""
+    if not is_eight(desc):
+        return []
+    return [f"eight {desc.tag} {desc.scratch_base} {desc.scratch_stride}"]
+
+
+def record_bursts(desc):
+    return desc.width // 16 * desc.height
+
+
+def record_address(desc, x, y):
+    return desc.scratch_base + y * desc.scratch_stride + RECORD_BYTES * x
+
+
+def plan_damage(desc, kind, memory, rng):
+    """Memory damage of one kind on the records of desc as memory holds them
+    after the reverse pass, as (flip, first, second, bytes, bit). Positions
+    are drawn until the damage changes a record."""
+    width, height = desc.width, desc.height
+    for _ in range(200):
+        if kind == "swap_beats":
+            y = int(rng.integers(0, height))
+            m = int(rng.integers(0, width // 16))
+            a, b = sorted(int(v) for v in rng.choice(16, 2, replace=False))
+            first, second = record_address(desc, 16 * m + a, y), record_address(desc, 16 * m + b, y)
+            plan = (0, first, second, RECORD_BYTES, 0)
+        elif kind == "move_burst":
+            if height < 2:
+                raise SystemExit("moving a record burst to the other lane needs two rows")
+            y = int(rng.integers(0, height - 1))
+            m = int(rng.integers(0, width // 16))
+            first, second = record_address(desc, 16 * m, y), record_address(desc, 16 * m, y + 1)
+            plan = (0, first, second, RECORD_BURST_BYTES, 0)
+        elif kind in ("flip_one", "flip_two"):
+            # A bit of Sb(kb), so the expanded sums move by a power of two
+            bit = 8 + int(rng.integers(0, 11))
+            first = record_address(desc, int(rng.integers(0, width)), int(rng.integers(0, height)))
+            second = -1
+            if kind == "flip_two":
+                second = record_address(desc, int(rng.integers(0, width)), int(rng.integers(0, height)))
+                if second == first:
+                    continue
+            plan = (1, first, second, RECORD_BYTES, bit)
+        else:
+            raise SystemExit(f"unknown damage {kind}")
+        if plan[0] == 1 or memory.read(plan[1], plan[3]) != memory.read(plan[2], plan[3]):
+            return plan
+    raise SystemExit(f"job {desc.tag}: no {kind} damage that changes a record")
+
+
+def apply_damage(memory, plan):
+    flip, first, second, size, bit = plan
+    if flip:
+        for address in (first, second):
+            if address >= 0:
+                byte = bytearray(memory.read(address + bit // 8, 1))
+                byte[0] ^= 1 << (bit % 8)
+                memory.write(address + bit // 8, bytes(byte))
+    else:
+        one, two = memory.read(first, size), memory.read(second, size)
+        memory.write(first, two)
+        memory.write(second, one)
 
 
 def enabled_features(desc):
@@ -312,7 +421,8 @@ def check_floors(desc, counts, floors):
 
 
 def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_kind="mid",
-                  need_effect=False, need_ties=(), floors=None, apb_script=False):
+                  need_effect=False, need_ties=(), floors=None, apb_script=False, damage=None,
+                  reset_point=None):
     """Run the jobs through the model and write the testbench files into out."""
     os.makedirs(out, exist_ok=True)
     rng = np.random.default_rng(seed)
@@ -334,13 +444,33 @@ def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_ki
     checks, job_text = [], []
     for desc in pre_descs:
         checks.append(start_line(desc))
+        checks += eight_lines(desc)
         if reset_kind == "idle":
             # The spec, not the model, gives this one: an abort of the running job
             checks.append(f"status {desc.tag} {model.CAUSE_ABORT}")
     floors = floors or {}
+    damage = damage or {}
+    bursts_before = 0
     for desc in job_descs:
         counted = bool(enabled_features(desc)) and model.check_descriptor(desc, features)
         result = model.run_job(desc, final, features=features, keep=counted)
+        if is_eight(desc) and result.status.cause == model.CAUSE_OK:
+            bursts_before += record_bursts(desc)
+            if desc.tag in damage:
+                # The forward pass reads the damaged records, and the map,
+                # histogram and status follow from them
+                plan = plan_damage(desc, damage[desc.tag], final, np.random.default_rng(seed + 77))
+                apply_damage(final, plan)
+                result = model.run_images(desc, *model.read_inputs(desc, final), keep=counted,
+                                          records=model.read_records(desc, final))
+                final.write_rows(desc.map_base, desc.map_stride, result.map.astype("<u2").view(np.uint8))
+                final.write(desc.hist_base, result.hist.astype("<u4").tobytes())
+                checks.append("damage " + " ".join(str(int(value)) for value in plan)
+                              + f" {bursts_before}")
+                print(f"job {desc.tag}: {damage[desc.tag]} damage {plan}, status word "
+                      f"{result.status.word:#010x}")
+                if not (result.status.corrupt and getattr(result.status, "rec_mismatch", 0)):
+                    raise SystemExit(f"job {desc.tag}: the model does not see the {damage[desc.tag]} damage")
         if result.status.cause != model.CAUSE_OK:
             print(f"job {desc.tag}: model status cause {result.status.cause}")
         describe_result(desc, result, final, need_effect, desc.tag in need_ties)
@@ -354,6 +484,13 @@ def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_ki
         checks.append(f"status {desc.tag} {result.status.cause}")
         if result.status.cause == model.CAUSE_OK:
             checks.append(start_line(desc))
+            checks += eight_lines(desc)
+        if is_eight(desc) and result.status.cause == model.CAUSE_OK:
+            low, high = region_span(desc.scratch_base, desc.scratch_stride, desc.height,
+                                    RECORD_BYTES * desc.width)
+            expect.write(offset, final.read(low, high - low))
+            checks.append(f"rec {desc.tag} {low} {desc.scratch_stride} {desc.width} {desc.height} {offset}")
+            offset = (offset + high - low + 15) // 16 * 16
         map_low, map_high = region_span(desc.map_base, desc.map_stride, desc.height, 2 * desc.width)
         if map_high <= MEM_BYTES:
             expect.write(offset, final.read(map_low, map_high - map_low))
@@ -384,6 +521,11 @@ def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_ki
                     handle.write(f"w {address:03x} {value:08x}\n")
                 handle.write("w 0a0 00000001\n")
             handle.write("wait_start\n")
+            if reset_point is not None:
+                handle.write(f"wait_job {pre_descs[-1].tag:x} {reset_point}\n")
+                handle.write("wait_traffic\n")
+                handle.write("reset_all\n")
+                return job_descs
             handle.write(f"wait {RESET_DELAY:x}\n")
             if reset_kind == "idle":
                 handle.write("w 00c 00000001\n")
@@ -705,6 +847,32 @@ def bad_jobs():
     return jobs
 
 
+def bad_eight_jobs():
+    """Eight-path descriptors that each break one scratch rule of the check."""
+    cases = [{"scratch_base": "unaligned"}, {"scratch_stride": "unaligned"},
+             {"scratch_stride": "short"}, {"scratch_base": "wrap"}]
+    cases += [{"overlap": name} for name in ("left", "right", "lmesh", "rmesh", "map", "hist")]
+    jobs = []
+    for number, change in enumerate(cases):
+        job = eight(0xD0 + number, 32, 4, groups=1)
+        job.bad = change
+        jobs.append(job)
+    return jobs
+
+
+def apply_bad_eight(desc, change):
+    for name, value in change.items():
+        if value == "unaligned":
+            setattr(desc, name, getattr(desc, name) + 16)
+        elif value == "short":
+            desc.scratch_stride = RECORD_BYTES * desc.width - SCRATCH_ALIGN
+        elif value == "wrap":
+            desc.scratch_base = (1 << 32) - SCRATCH_ALIGN
+        else:
+            base = getattr(desc, value + "_base")
+            desc.scratch_base = base // SCRATCH_ALIGN * SCRATCH_ALIGN
+
+
 def apply_bad(desc, change):
     for name, value in change.items():
         if name == "left_base":
@@ -767,6 +935,88 @@ def feature_case_jobs(case, seed, height_arg, groups_arg):
     if case == "perf_feat":
         return [Job(38, 1920, height_arg, groups=groups_arg, dmin=0, lmesh="shift:0.25", rmesh="shift:-0.25",
                     **with_features(rng, ALL_FEATURES))]
+    return None
+
+
+def eight(tag, width, height, groups=1, dmin=0, **fields):
+    """An eight-path job."""
+    return Job(tag, width, height, groups=groups, dmin=dmin, eight_path=1, **fields)
+
+
+# Eight-path cases: the jobs, the damage of each damaged job, and the point of
+# the job started before a reset at which the reset comes
+DAMAGE_CASES = ("swap_beats", "move_burst", "flip_one", "flip_two")
+
+
+def eight_case_jobs(case, seed, height_arg):
+    """Jobs of an eight-path case as (jobs, pre_jobs, damage, reset point),
+    or None for another case."""
+    rng = np.random.default_rng(seed + 8000)
+    if case == "e8_range64":
+        return [eight(0xA0, 128, 12, groups=1, lmesh="shift", rmesh="shift:-0.5")], [], {}, None
+    if case == "e8_range128":
+        return [eight(0xA1, 160, 10, groups=2, dmin=3, lmesh="rotate:0.5")], [], {}, None
+    if case == "e8_range192":
+        return [eight(0xA2, 192, 8, groups=3, rmesh="shift:0.75")], [], {}, None
+    if case == "e8_dmin_limit":
+        return [eight(0xA3, 320, 4, groups=1, dmin=192), eight(0xA4, 320, 3, groups=2, dmin=128),
+                eight(0xA5, 288, 3, groups=3, dmin=64, lmesh="shift")], [], {}, None
+    if case == "e8_width16":
+        return [eight(0xA6, 16, 9, groups=1), eight(0xA7, 16, 2, groups=3, dmin=2)], [], {}, None
+    if case == "e8_width48":
+        return [eight(0xA8, 48, 7, groups=2, dmin=1, lmesh="shift")], [], {}, None
+    if case == "e8_width1920":
+        return [eight(0xA9, 1920, 2, groups=3, lmesh="shift")], [], {}, None
+    if case == "e8_height1":
+        return [eight(0xAA, 128, 1, groups=1), eight(0xAB, 48, 1, groups=2, dmin=5)], [], {}, None
+    if case == "e8_height2":
+        return [eight(0xAC, 96, 2, groups=2)], [], {}, None
+    if case == "e8_height_odd":
+        return [eight(0xAD, 80, 33, groups=1, lmesh="shift"), eight(0xAE, 32, 7, groups=3)], [], {}, None
+    if case.startswith("e8_feat_"):
+        name = case[len("e8_feat_"):]
+        enables = {} if name == "none" else FEATURE_SETS[name]
+        fields = with_features(rng, enables)
+        return [eight(0xB0, 96, 10, groups=2, lmesh="shift:0.25", **fields)], [], {}, None
+    if case == "e8_mixed_queue":
+        # Four-path and eight-path jobs of other sizes and ranges in a drawn
+        # order, pushed as fast as the queue takes them
+        jobs = [eight(0xB1, 64, 8, groups=1, **random_features(rng)),
+                Job(0xB2, 128, 6, groups=3, dmin=10, lmesh="shift", **random_features(rng)),
+                eight(0xB3, 48, 12, groups=2, dmin=40, **random_features(rng)),
+                Job(0xB4, 96, 5, groups=1, dmin=100, **random_features(rng)),
+                eight(0xB5, 160, 6, groups=3, dmin=2, rmesh="rotate:0.5", **random_features(rng)),
+                Job(0xB6, 16, 4, groups=2, **random_features(rng)),
+                eight(0xB7, 32, 3, groups=1, dmin=7, **random_features(rng))]
+        order = [int(index) for index in rng.permutation(len(jobs))]
+        return [jobs[index] for index in order], [], {}, None
+    if case == "e8_mesh_outside":
+        return [eight(0xB8, 128, 16, groups=1, lmesh="outside", rmesh="outside:1.2",
+                      **with_features(rng, ALL_FEATURES)),
+                eight(0xB9, 96, 12, groups=2, lmesh="far", rmesh="far:2"),
+                eight(0xBA, 64, 8, groups=3, lmesh="shift:-40", rmesh="shift:20")], [], {}, None
+    if case == "e8_mesh_stepback":
+        return [eight(0xBB, 64, 80, groups=1, lmesh="stepback", rmesh="stepback:18",
+                      **with_features(rng, ALL_FEATURES))], [], {}, None
+    if case == "e8_traffic":
+        return [eight(0xBC, 256, 12, groups=2, dmin=2, lmesh="shift", **random_features(rng)),
+                eight(0xBD, 64, 6, groups=1)], [], {}, None
+    if case == "e8_scratch_ignored":
+        # A four-path job ignores the scratch fields, whatever they hold
+        return [Job(0xBE, 64, 8, groups=1, scratch_base=0xFFFF_FFF8, scratch_stride=8),
+                eight(0xBF, 64, 4, groups=1)], [], {}, None
+    if case.startswith("e8_damage_"):
+        kind = case[len("e8_damage_"):]
+        if kind not in DAMAGE_CASES:
+            raise SystemExit(f"unknown damage {kind}")
+        victim = eight(0xC0, 96, 8, groups=2, lmesh="shift", **with_features(rng, ALL_FEATURES))
+        return [victim, eight(0xC1, 64, 6, groups=1)], [], {victim.tag: kind}, None
+    if case in ("e8_reset_reverse", "e8_reset_forward"):
+        point = case[len("e8_reset_"):]
+        return [eight(0xC3, 64, 8, groups=1)], [eight(0xC2, 128, 24, groups=2)], {}, point
+    if case == "e8_perf":
+        return [eight(0xC4, 1920, height_arg, groups=3, dmin=0, lmesh="shift:0.25",
+                      rmesh="shift:-0.25")], [], {}, None
     return None
 
 
@@ -887,11 +1137,41 @@ def main():
         write_bad_vectors(args.out, descs, regions, memory)
         return
 
+    if args.case == "e8_bad_desc":
+        require_eight_path()
+        jobs = bad_eight_jobs()
+        rng = np.random.default_rng(args.seed)
+        allocator = Allocator(rng)
+        memory = model.Memory()
+        descs, regions = [], []
+        for job in jobs:
+            job.place = False
+            desc = build_desc(job, rng, allocator, memory)
+            regions.append((desc.map_base, desc.map_stride, desc.width, desc.height, desc.hist_base))
+            apply_bad_eight(desc, job.bad)
+            if model.check_descriptor(desc):
+                raise SystemExit(f"job {job.tag}: {job.bad} passes the model's descriptor check")
+            descs.append(desc)
+        write_bad_vectors(args.out, descs, regions, memory)
+        return
+
     if args.case == "gls":
         # The smallest job the specification allows, for the gate-level bench
         job = Job(90, 16, 1, groups=1)
         write_vectors(args.out, [job], args.seed, model.FEATURES_ALL, apb_script=True)
         print(f"job {job.tag}: {job.width}x{job.height}, dmin {job.dmin}, {job.groups} groups")
+        return
+
+    eight_case = eight_case_jobs(args.case, args.seed, args.height)
+    if eight_case is not None:
+        require_eight_path()
+        jobs, pre_jobs, damage, reset_point = eight_case
+        descs = write_vectors(args.out, jobs, args.seed, model.FEATURES_ALL, pre_jobs, damage=damage,
+                              reset_point=reset_point)
+        for desc in descs:
+            print(f"job {desc.tag}: {desc.width}x{desc.height}, dmin {desc.dmin}, {desc.groups} groups, "
+                  f"{'eight' if is_eight(desc) else 'four'}-path, features "
+                  f"{', '.join(enabled_features(desc)) or 'none'}")
         return
 
     jobs, pre_jobs = case_jobs(args.case, args.height)

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Strip rate and frame rate from the logs of the two performance tests."""
+"""Strip rate and frame rate from the logs of the performance tests."""
 
 import argparse
 import os
@@ -14,6 +14,10 @@ TESTS = ("top_perf_1920x32", "top_perf_1920x64")
 # 1920x32 strips with all five features, by groups of 64 levels
 FEATURE_TESTS = (("top_perf_feat_1920x32_r64", 1), ("top_perf_feat_1920x32_r128", 2),
                  ("top_perf_feat_1920x32", 3))
+# Eight-path 1920x32 strip at 192 levels and its limit from the specification
+EIGHT_TEST = "top_perf_8path_1920x32"
+TARGET_EIGHT_CYCLES_PER_PIXEL = 6.4
+EIGHT_FRAME_HEIGHTS = (1280, 1080)
 
 # Events of the PERF line, in cycles from the first descriptor write
 EVENTS = (
@@ -117,6 +121,29 @@ def main():
         if groups == 3 and per_pixel > TARGET_CYCLES_PER_PIXEL:
             failures.append(f"1920x32 strip with all features at {per_pixel:.3f} cycles per pixel, "
                             f"required at most {TARGET_CYCLES_PER_PIXEL}")
+
+    # Eight-path mode. The frame rates scale the strip's rate per pixel to a
+    # frame and are estimates, because the strip's start-up and tail are
+    # spread over its 32 rows.
+    print()
+    perf, verdict = read_perf(os.path.join(args.out, EIGHT_TEST, "run.log"))
+    shape = (int(perf["width"]), int(perf["height"]), int(perf["groups"]))
+    if shape != (FRAME_WIDTH, 32, 3):
+        raise SystemExit(f"{EIGHT_TEST} ran a {shape[0]}x{shape[1]} job at {64 * shape[2]} levels, "
+                         f"not 1920x32 at 192")
+    per_pixel = float(perf["cycles_per_pixel"])
+    print(f"{EIGHT_TEST}: {verdict}")
+    print(f"{'eight-path 1920x32 at 192 levels, cyc/pixel':48} {per_pixel:>10.3f}")
+    for height in EIGHT_FRAME_HEIGHTS:
+        frame_rate = CLOCK_HZ / (per_pixel * FRAME_WIDTH * height)
+        print(f"{f'eight-path 1920x{height} frame pairs per second':48} {frame_rate:>10.1f}")
+    if "TEST PASSED" not in verdict:
+        failures.append(f"{EIGHT_TEST} failed its checks, so its figures are not a result")
+    if int(perf["cause"]) != 0:
+        failures.append(f"{EIGHT_TEST} ended with cause {perf['cause']}")
+    if per_pixel > TARGET_EIGHT_CYCLES_PER_PIXEL:
+        failures.append(f"eight-path 1920x32 strip at {per_pixel:.3f} cycles per pixel, "
+                        f"required at most {TARGET_EIGHT_CYCLES_PER_PIXEL}")
 
     for failure in failures:
         print(f"FAIL {failure}")
