@@ -3023,24 +3023,40 @@ module tb_top;
           if (got !== want) begin
             if (column >= longint'(step) * longint'(check.width)) begin
               fail($sformatf(
-                   "%s of job %0d: stride gap after row %0d, byte offset %0d, expected %h got %h (must be untouched)",
+                   "%s of job %0d: stride gap after row %0d, byte offset %0d, expected %s got %s (must be untouched)",
                    what,
                    check.tag,
                    y,
                    column,
-                   want,
-                   got
+                   (step == 2) ? $sformatf(
+                       "%h", want[15:0]
+                   ) : $sformatf(
+                       "%h", want
+                   ),
+                   (step == 2) ? $sformatf(
+                       "%h", got[15:0]
+                   ) : $sformatf(
+                       "%h", got
+                   )
                    ));
             end else begin
               if (wrong_pixels == 0)
                 fail($sformatf(
-                     "%s of job %0d: x %0d y %0d expected %h got %h",
+                     "%s of job %0d: x %0d y %0d expected %s got %s",
                      what,
                      check.tag,
                      column / longint'(step),
                      y,
-                     want,
-                     got
+                     (step == 2) ? $sformatf(
+                         "%h", want[15:0]
+                     ) : $sformatf(
+                         "%h", want
+                     ),
+                     (step == 2) ? $sformatf(
+                         "%h", got[15:0]
+                     ) : $sformatf(
+                         "%h", got
+                     )
                      ));
               wrong_pixels++;
               if (step == 2) wrong_codes[want[15:12]][got[15:12]]++;
