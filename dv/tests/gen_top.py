@@ -422,7 +422,7 @@ def check_floors(desc, counts, floors):
 
 def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_kind="mid",
                   need_effect=False, need_ties=(), floors=None, apb_script=False, damage=None,
-                  reset_point=None):
+                  reset_point=None, need_window_flags=()):
     """Run the jobs through the model and write the testbench files into out."""
     os.makedirs(out, exist_ok=True)
     rng = np.random.default_rng(seed)
@@ -454,6 +454,14 @@ def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_ki
     for desc in job_descs:
         counted = bool(enabled_features(desc)) and model.check_descriptor(desc, features)
         result = model.run_job(desc, final, features=features, keep=counted)
+        if desc.tag in need_window_flags:
+            # The two passes must flag different pixels, or the case shows nothing
+            full = model.run_images(desc, *model.read_inputs(desc, final), keep=True)
+            differ = sum(int(np.count_nonzero(forward.flag != reverse.flag))
+                         for forward, reverse in ((full.left, full.left_rev), (full.right, full.right_rev)))
+            print(f"job {desc.tag}: {differ} pixels flagged in one pass only")
+            if differ == 0:
+                raise SystemExit(f"job {desc.tag}: the window flags of the two passes agree")
         if is_eight(desc) and result.status.cause == model.CAUSE_OK:
             bursts_before += record_bursts(desc)
             if desc.tag in damage:
@@ -1167,7 +1175,8 @@ def main():
         require_eight_path()
         jobs, pre_jobs, damage, reset_point = eight_case
         descs = write_vectors(args.out, jobs, args.seed, model.FEATURES_ALL, pre_jobs, damage=damage,
-                              reset_point=reset_point)
+                              reset_point=reset_point,
+                              need_window_flags=(0xBB,) if args.case == "e8_mesh_stepback" else ())
         for desc in descs:
             print(f"job {desc.tag}: {desc.width}x{desc.height}, dmin {desc.dmin}, {desc.groups} groups, "
                   f"{'eight' if is_eight(desc) else 'four'}-path, features "
