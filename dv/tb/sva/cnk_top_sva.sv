@@ -32,7 +32,11 @@ module cnk_top_sva
     input logic [           2:0] stat_count,
     input logic [           7:0] staging_tag,
     input logic                  watchdog_fault,
-    input logic                  abort_match
+    input logic                  abort_match,
+    input logic                  rev,
+    input logic                  eight_path,
+    input logic [  AXI_ID_W-1:0] o_axi_arid,
+    input logic [  AXI_ID_W-1:0] o_axi_awid
 );
 
   // Jobs pushed, statuses pushed and statuses popped
@@ -171,6 +175,19 @@ module cnk_top_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    armed_r && since_r > 3'd3 && new_ar |-> ar_fire_r && !late_read_r);
 
+  // Record traffic by pass: no record read and no map or histogram write in
+  // the reverse pass, which only an eight-path job has
+  a_reverse_only_eight_path :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rev && busy |-> eight_path);
+
+  a_no_record_read_in_reverse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rev && o_axi_arvalid |-> o_axi_arid != RID_REC_A && o_axi_arid != RID_REC_B);
+
+  a_only_records_written_in_reverse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rev && o_axi_awvalid |-> o_axi_awid == WID_REC);
+
 endmodule
 
 bind cnk_top cnk_top_sva u_top_sva (
@@ -202,5 +219,9 @@ bind cnk_top cnk_top_sva u_top_sva (
     .stat_count    (u_csr.stat_count),
     .staging_tag   (u_csr.staging_r.tag),
     .watchdog_fault(u_safe.watchdog_fault),
-    .abort_match   (u_safe.abort_match)
+    .abort_match   (u_safe.abort_match),
+    .rev           (rev),
+    .eight_path    (desc.eight_path),
+    .o_axi_arid    (o_axi_arid),
+    .o_axi_awid    (o_axi_awid)
 );
