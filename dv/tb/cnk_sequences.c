@@ -58,7 +58,7 @@ static const reg_info_t reg_table[] = {
     {CNK_REG_D_TAG, "D_TAG", ACCESS_RW, 0x000000FFu},
     {CNK_REG_D_SIZE, "D_SIZE", ACCESS_RW, 0x07FF07FFu},
     {CNK_REG_D_DISP, "D_DISP", ACCESS_RW, 0x000300FFu},
-    {CNK_REG_D_MODE, "D_MODE", ACCESS_RW, 0x000F3F1Fu},
+    {CNK_REG_D_MODE, "D_MODE", ACCESS_RW, 0x000F3F3Fu},
     {CNK_REG_D_COST, "D_COST", ACCESS_RW, 0x00000FFFu},
     {CNK_REG_D_P1, "D_P1", ACCESS_RW, 0x000000FFu},
     {CNK_REG_D_P2_0, "D_P2_0", ACCESS_RW, 0xFFFFFFFFu},
@@ -77,6 +77,8 @@ static const reg_info_t reg_table[] = {
     {CNK_REG_D_MAP_STRIDE, "D_MAP_STRIDE", ACCESS_RW, 0xFFFFFFFFu},
     {CNK_REG_D_HIST_BASE, "D_HIST_BASE", ACCESS_RW, 0xFFFFFFFFu},
     {CNK_REG_D_WATCHDOG, "D_WATCHDOG", ACCESS_RW, 0xFFFFFFFFu},
+    {CNK_REG_D_SCRATCH_BASE, "D_SCRATCH_BASE", ACCESS_RW, 0xFFFFFFFFu},
+    {CNK_REG_D_SCRATCH_STRIDE, "D_SCRATCH_STRIDE", ACCESS_RW, 0xFFFFFFFFu},
     {CNK_REG_D_PUSH, "D_PUSH", ACCESS_WO, 0u},
     {CNK_REG_S_WORD, "S_WORD", ACCESS_RO, 0u},
     {CNK_REG_S_ERR_ADDR, "S_ERR_ADDR", ACCESS_RO, 0u},
@@ -90,8 +92,8 @@ static const reg_info_t reg_table[] = {
 
 #define REG_COUNT (sizeof reg_table / sizeof reg_table[0])
 
-static const uint32_t unmapped[] = {0x02Cu, 0x03Cu, 0x098u, 0x09Cu, 0x0A4u, 0x0FCu,
-                                    0x11Cu, 0x1FCu, 0x248u, 0x27Cu, 0x284u, 0xFFCu};
+static const uint32_t unmapped[] = {0x02Cu, 0x03Cu, 0x0A4u, 0x0A8u, 0x0FCu, 0x11Cu,
+                                    0x1FCu, 0x250u, 0x27Cu, 0x284u, 0xFFCu};
 
 static uint32_t reset_value(const reg_info_t *reg, uint32_t features) {
   switch (reg->offset) {
@@ -222,6 +224,9 @@ static int seq_regmap(const char *arg) {
   errors += strobe_expect(CNK_REG_D_SIZE, "D_SIZE", 0u, 0xFFFFFFFFu, 0x4u, 0x00FF0000u);
   errors += strobe_expect(CNK_REG_D_SIZE, "D_SIZE", 0u, 0xFFFFFFFFu, 0x3u, 0x000007FFu);
   errors += strobe_expect(CNK_REG_D_MODE, "D_MODE", 0u, 0xFFFFFFFFu, 0x2u, 0x00003F00u);
+  errors += strobe_expect(CNK_REG_D_MODE, "D_MODE", 0u, 0xFFFFFFFFu, 0x1u, 0x0000003Fu);
+  errors += strobe_expect(CNK_REG_D_SCRATCH_STRIDE, "D_SCRATCH_STRIDE", 0x11223344u, 0xAABBCCDDu,
+                          0x6u, 0x11BBCC44u);
   errors += strobe_expect(CNK_REG_D_P2_2, "D_P2_2", 0x01020304u, 0xF0F0F0F0u, 0x9u, 0xF00203F0u);
   errors += strobe_expect(CNK_REG_D_WATCHDOG, "D_WATCHDOG", 0u, 0x12345678u, 0xFu, 0x12345678u);
   errors += strobe_expect(CNK_REG_CTRL, "CTRL", 0u, 0x1u, 0xEu, 0u);
@@ -417,6 +422,9 @@ static int set_job_field(cnk_job_t *job, const char *name, uint32_t value) {
   FIELD(map_stride)
   FIELD(hist_base)
   FIELD(watchdog)
+  FIELD(eight_path)
+  FIELD(scratch_base)
+  FIELD(scratch_stride)
 #undef FIELD
   return -1;
 }

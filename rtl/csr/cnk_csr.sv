@@ -158,6 +158,7 @@ module cnk_csr
       (APB_DATA_W'(staging_r.lr_en) << MODE_LR) |
       (APB_DATA_W'(staging_r.median_en) << MODE_MEDIAN) |
       (APB_DATA_W'(staging_r.conf_en) << MODE_CONF) |
+      (APB_DATA_W'(staging_r.eight_path) << MODE_EIGHT_PATH) |
       (APB_DATA_W'(staging_r.uniq_ratio) << MODE_UNIQ_RATIO_LSB) |
       (APB_DATA_W'(staging_r.lr_thresh) << MODE_LR_THRESH_LSB) |
       (APB_DATA_W'(staging_r.conf_shift) << MODE_CONF_SHIFT_LSB);
@@ -224,6 +225,8 @@ module cnk_csr
       REG_D_MAP_STRIDE: read_data = staging_r.map_stride;
       REG_D_HIST_BASE: read_data = staging_r.hist_base;
       REG_D_WATCHDOG: read_data = staging_r.watchdog;
+      REG_D_SCRATCH_BASE: read_data = staging_r.scratch_base;
+      REG_D_SCRATCH_STRIDE: read_data = staging_r.scratch_stride;
       REG_S_WORD: read_data = stat_empty ? '0 : s_word_value;
       REG_S_ERR_ADDR: read_data = stat_empty ? '0 : stat_head.err_addr;
       REG_S_CRC_LEFT: read_data = stat_empty ? '0 : stat_head.crc_left;
@@ -269,6 +272,7 @@ module cnk_csr
           staging_nxt.lr_en = merged[MODE_LR];
           staging_nxt.median_en = merged[MODE_MEDIAN];
           staging_nxt.conf_en = merged[MODE_CONF];
+          staging_nxt.eight_path = merged[MODE_EIGHT_PATH];
           staging_nxt.uniq_ratio = merged[MODE_UNIQ_RATIO_LSB+:4];
           staging_nxt.lr_thresh = merged[MODE_LR_THRESH_LSB+:2];
           staging_nxt.conf_shift = merged[MODE_CONF_SHIFT_LSB+:4];
@@ -319,6 +323,12 @@ module cnk_csr
           staging_nxt.hist_base = merge(staging_r.hist_base, i_pwdata, strobe_mask);
         end
         REG_D_WATCHDOG: staging_nxt.watchdog = merge(staging_r.watchdog, i_pwdata, strobe_mask);
+        REG_D_SCRATCH_BASE: begin
+          staging_nxt.scratch_base = merge(staging_r.scratch_base, i_pwdata, strobe_mask);
+        end
+        REG_D_SCRATCH_STRIDE: begin
+          staging_nxt.scratch_stride = merge(staging_r.scratch_stride, i_pwdata, strobe_mask);
+        end
         default: ;
       endcase
     end

@@ -2,7 +2,8 @@
 // first stage evaluates the field limits and splits each region's
 // stride x (rows - 1) into two 16 x 11 products, the second adds them to the
 // region's base and row bytes, and the third compares every end address with
-// the top of the address space. The slot index travels with the descriptor.
+// the top of the address space and, in eight-path mode, the scratch span with
+// every other span. The slot index travels with the descriptor.
 module cnk_csr_desc_check
   import cnk_pkg::*;
 #(
@@ -22,20 +23,26 @@ module cnk_csr_desc_check
     output logic              o_ok
 );
 
-  localparam int unsigned REGIONS = 5;
+  localparam int unsigned REGIONS = 6;
   localparam int unsigned REGION_LEFT = 0;
   localparam int unsigned REGION_RIGHT = 1;
   localparam int unsigned REGION_LMESH = 2;
   localparam int unsigned REGION_RMESH = 3;
   localparam int unsigned REGION_MAP = 4;
+  localparam int unsigned REGION_SCRATCH = 5;
+  localparam int unsigned OTHER_SPANS = 6;
+  localparam int unsigned SPAN_HIST = 5;
   localparam int unsigned HALF_W = AXI_ADDR_W / 2;
   localparam int unsigned FACTOR_W = ROW_W;
   localparam int unsigned HALF_PRODUCT_W = HALF_W + FACTOR_W;
   localparam int unsigned PRODUCT_W = AXI_ADDR_W + FACTOR_W;
   localparam int unsigned END_W = PRODUCT_W + 1;
-  localparam int unsigned ROW_BYTES_W = COL_W + 2;
+  localparam int unsigned SPAN_W = AXI_ADDR_W + 1;
+  localparam int unsigned ROW_BYTES_W = COL_W + 4;
   localparam int unsigned MESH_COL_W = COL_W - 4;
   localparam int unsigned ALIGN_BITS = 4;
+  localparam int unsigned SCRATCH_ALIGN_BITS = 8;
+  localparam int unsigned RECORD_BYTES_SHIFT = 4;
   localparam logic [END_W-1:0] ADDR_SPACE = END_W'(64'h1_0000_0000);
   localparam int unsigned DISP_SUM_W = DINT_W + 2;
 
@@ -47,48 +54,64 @@ module cnk_csr_desc_check
   } region_t;
 
   // Derived sizes
-  logic      [ MESH_COL_W-1:0]                     mesh_cols;
-  logic      [ MESH_COL_W-1:0]                     mesh_beats;
-  logic      [ROW_BYTES_W-1:0]                     image_row_bytes;
-  logic      [ROW_BYTES_W-1:0]                     map_row_bytes;
-  logic      [ROW_BYTES_W-1:0]                     mesh_row_bytes;
-  logic      [   FACTOR_W-1:0]                     image_rows_minus_one;
-  logic      [   FACTOR_W-1:0]                     mesh_rows_minus_one;
-  region_t   [    REGIONS-1:0]                     region;
+  logic      [    MESH_COL_W-1:0]                     mesh_cols;
+  logic      [    MESH_COL_W-1:0]                     mesh_beats;
+  logic      [   ROW_BYTES_W-1:0]                     image_row_bytes;
+  logic      [   ROW_BYTES_W-1:0]                     map_row_bytes;
+  logic      [   ROW_BYTES_W-1:0]                     mesh_row_bytes;
+  logic      [   ROW_BYTES_W-1:0]                     record_row_bytes;
+  logic      [      FACTOR_W-1:0]                     image_rows_minus_one;
+  logic      [      FACTOR_W-1:0]                     mesh_rows_minus_one;
+  region_t   [       REGIONS-1:0]                     region;
 
   // Field limits
-  logic                                            size_ok;
-  logic                                            range_ok;
-  logic                                            feature_ok;
-  logic                                            align_ok;
-  logic                                            stride_ok;
-  logic                                            watchdog_ok;
-  logic      [ DISP_SUM_W-1:0]                     disp_end;
-  logic      [     FEAT_W-1:0]                     feature_enables;
-  cnk_addr_t [           10:0]                     aligned_field;
-  logic      [    REGIONS-1:0]                     stride_fits;
-  logic      [ AXI_ADDR_W : 0]                     hist_end;
+  logic                                               size_ok;
+  logic                                               range_ok;
+  logic                                               feature_ok;
+  logic                                               align_ok;
+  logic                                               stride_ok;
+  logic                                               watchdog_ok;
+  logic                                               scratch_ok;
+  logic      [    DISP_SUM_W-1:0]                     disp_end;
+  logic      [        FEAT_W-1:0]                     feature_enables;
+  cnk_addr_t [              10:0]                     aligned_field;
+  logic      [REGION_SCRATCH-1:0]                     stride_fits;
+  logic      [    AXI_ADDR_W : 0]                     hist_end;
+  cnk_addr_t [   OTHER_SPANS-1:0]                     span_base;
 
   // Stage 1 registers
-  logic                                            s1_valid_r;
-  logic      [     SLOT_W-1:0]                     s1_slot_r;
-  logic                                            s1_rules_ok_r;
-  logic      [ AXI_ADDR_W : 0]                     s1_hist_end_r;
-  logic      [    REGIONS-1:0][HALF_PRODUCT_W-1:0] s1_low_product_r;
-  logic      [    REGIONS-1:0][HALF_PRODUCT_W-1:0] s1_high_product_r;
-  logic      [    REGIONS-1:0][    AXI_ADDR_W : 0] s1_base_end_r;
+  logic                                               s1_valid_r;
+  logic      [        SLOT_W-1:0]                     s1_slot_r;
+  logic                                               s1_rules_ok_r;
+  logic                                               s1_eight_path_r;
+  logic                                               s1_scratch_ok_r;
+  logic      [    AXI_ADDR_W : 0]                     s1_hist_end_r;
+  logic      [       REGIONS-1:0][HALF_PRODUCT_W-1:0] s1_low_product_r;
+  logic      [       REGIONS-1:0][HALF_PRODUCT_W-1:0] s1_high_product_r;
+  logic      [       REGIONS-1:0][    AXI_ADDR_W : 0] s1_base_end_r;
+  cnk_addr_t [   OTHER_SPANS-1:0]                     s1_span_base_r;
+  cnk_addr_t                                          s1_scratch_base_r;
 
   // Stage 2 registers
-  logic                                            s2_valid_r;
-  logic      [     SLOT_W-1:0]                     s2_slot_r;
-  logic                                            s2_rules_ok_r;
-  logic      [ AXI_ADDR_W : 0]                     s2_hist_end_r;
-  logic      [    REGIONS-1:0][         END_W-1:0] s2_end_r;
-  logic      [    REGIONS-1:0][         END_W-1:0] region_end;
+  logic                                               s2_valid_r;
+  logic      [        SLOT_W-1:0]                     s2_slot_r;
+  logic                                               s2_rules_ok_r;
+  logic                                               s2_eight_path_r;
+  logic                                               s2_scratch_ok_r;
+  logic      [    AXI_ADDR_W : 0]                     s2_hist_end_r;
+  logic      [       REGIONS-1:0][         END_W-1:0] s2_end_r;
+  logic      [       REGIONS-1:0][         END_W-1:0] region_end;
+  cnk_addr_t [   OTHER_SPANS-1:0]                     s2_span_base_r;
+  cnk_addr_t                                          s2_scratch_base_r;
 
   // Stage 3
-  logic      [    REGIONS-1:0]                     region_fits;
-  logic                                            hist_fits;
+  logic      [       REGIONS-1:0]                     region_fits;
+  logic                                               hist_fits;
+  logic      [   OTHER_SPANS-1:0][        SPAN_W-1:0] span_end;
+  logic      [        SPAN_W-1:0]                     scratch_end;
+  logic      [   OTHER_SPANS-1:0]                     overlap;
+  logic                                               four_path_ok;
+  logic                                               eight_path_ok;
 
   // Mesh geometry: NC = ceil(W / 32) + 1, a mesh row is ceil(NC / 4) beats
   assign mesh_cols = MESH_COL_W'(({1'b0, i_desc.width} + (COL_W + 1)'(MESH_SPACING - 1)) >> 5) +
@@ -98,6 +121,7 @@ module cnk_csr_desc_check
   assign mesh_rows_minus_one = FACTOR_W'(({1'b0, i_desc.height} + (ROW_W + 1)'(MESH_SPACING - 1)) >> 5);
   assign image_row_bytes = ROW_BYTES_W'(i_desc.width);
   assign map_row_bytes = ROW_BYTES_W'(i_desc.width) << 1;
+  assign record_row_bytes = ROW_BYTES_W'(i_desc.width) << RECORD_BYTES_SHIFT;
   assign image_rows_minus_one = i_desc.height - ROW_W'(1);
 
   // Region table
@@ -131,6 +155,12 @@ module cnk_csr_desc_check
           rows_minus_one: image_rows_minus_one,
           row_bytes: map_row_bytes
       };
+  assign region[REGION_SCRATCH] = '{
+          base: i_desc.scratch_base,
+          stride: i_desc.scratch_stride,
+          rows_minus_one: image_rows_minus_one,
+          row_bytes: record_row_bytes
+      };
 
   // Size, range and features
   assign size_ok = (i_desc.width[3:0] == '0) &&
@@ -147,6 +177,7 @@ module cnk_csr_desc_check
   assign feature_enables[FEAT_LR] = i_desc.lr_en;
   assign feature_enables[FEAT_MEDIAN] = i_desc.median_en;
   assign feature_enables[FEAT_CONF] = i_desc.conf_en;
+  assign feature_enables[FEAT_EIGHT_PATH] = i_desc.eight_path;
   assign feature_ok = (feature_enables & ~FEATURES_BUILT) == '0;
 
   assign watchdog_ok = i_desc.watchdog != '0;
@@ -176,12 +207,25 @@ module cnk_csr_desc_check
   end
 
   // Stride against row bytes
-  for (genvar r = 0; r < REGIONS; r++) begin : g_stride
+  for (genvar r = 0; r < REGION_SCRATCH; r++) begin : g_stride
     assign stride_fits[r] = region[r].stride >= AXI_ADDR_W'(region[r].row_bytes);
   end
   assign stride_ok = &stride_fits;
 
-  assign hist_end  = {1'b0, i_desc.hist_base} + (AXI_ADDR_W + 1)'(HIST_BYTES);
+  // Scratch fields count in eight-path mode only
+  assign scratch_ok = (i_desc.scratch_base[SCRATCH_ALIGN_BITS-1:0] == '0) &&
+      (i_desc.scratch_stride[SCRATCH_ALIGN_BITS-1:0] == '0) &&
+      (i_desc.scratch_stride >= AXI_ADDR_W'(record_row_bytes));
+
+  assign hist_end = {1'b0, i_desc.hist_base} + (AXI_ADDR_W + 1)'(HIST_BYTES);
+
+  // Spans the scratch region must not touch
+  assign span_base[REGION_LEFT] = i_desc.left_base;
+  assign span_base[REGION_RIGHT] = i_desc.right_base;
+  assign span_base[REGION_LMESH] = i_desc.lmesh_base;
+  assign span_base[REGION_RMESH] = i_desc.rmesh_base;
+  assign span_base[REGION_MAP] = i_desc.map_base;
+  assign span_base[SPAN_HIST] = i_desc.hist_base;
 
   // Stage 1: limits, split products, base plus row bytes
   always_ff @(posedge i_clk) begin
@@ -195,7 +239,11 @@ module cnk_csr_desc_check
   always_ff @(posedge i_clk) begin
     s1_slot_r <= i_slot;
     s1_rules_ok_r <= size_ok & range_ok & feature_ok & align_ok & stride_ok & watchdog_ok;
+    s1_eight_path_r <= i_desc.eight_path;
+    s1_scratch_ok_r <= scratch_ok;
     s1_hist_end_r <= hist_end;
+    s1_span_base_r <= span_base;
+    s1_scratch_base_r <= i_desc.scratch_base;
     for (int r = 0; r < REGIONS; r++) begin
       s1_low_product_r[r] <= HALF_PRODUCT_W'(region[r].stride[HALF_W-1:0]) *
           HALF_PRODUCT_W'(region[r].rows_minus_one);
@@ -223,8 +271,12 @@ module cnk_csr_desc_check
   always_ff @(posedge i_clk) begin
     s2_slot_r <= s1_slot_r;
     s2_rules_ok_r <= s1_rules_ok_r;
+    s2_eight_path_r <= s1_eight_path_r;
+    s2_scratch_ok_r <= s1_scratch_ok_r;
     s2_hist_end_r <= s1_hist_end_r;
     s2_end_r <= region_end;
+    s2_span_base_r <= s1_span_base_r;
+    s2_scratch_base_r <= s1_scratch_base_r;
   end
 
   // Stage 3: wrap compare
@@ -233,9 +285,26 @@ module cnk_csr_desc_check
   end
   assign hist_fits = END_W'(s2_hist_end_r) <= ADDR_SPACE;
 
+  // Overlap with the scratch span. Ends are cut to 33 bits, which is exact
+  // whenever every region fits, and a descriptor with a region that does not
+  // fit fails on that rule anyway.
+  for (genvar r = 0; r < REGION_SCRATCH; r++) begin : g_span_end
+    assign span_end[r] = s2_end_r[r][SPAN_W-1:0];
+  end
+  assign span_end[SPAN_HIST] = s2_hist_end_r;
+  assign scratch_end = s2_end_r[REGION_SCRATCH][SPAN_W-1:0];
+
+  for (genvar r = 0; r < OTHER_SPANS; r++) begin : g_overlap
+    assign overlap[r] = (SPAN_W'(s2_scratch_base_r) < span_end[r]) &&
+        (SPAN_W'(s2_span_base_r[r]) < scratch_end);
+  end
+
+  assign four_path_ok = s2_rules_ok_r & hist_fits & (&region_fits[REGION_SCRATCH-1:0]);
+  assign eight_path_ok = s2_scratch_ok_r & region_fits[REGION_SCRATCH] & ~(|overlap);
+
   assign o_valid = s2_valid_r;
   assign o_slot = s2_slot_r;
-  assign o_ok = s2_rules_ok_r & hist_fits & (&region_fits);
+  assign o_ok = four_path_ok & (~s2_eight_path_r | eight_path_ok);
 
   // Fields without a limit
   logic unused_fields;

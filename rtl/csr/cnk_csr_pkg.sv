@@ -43,6 +43,8 @@ package cnk_csr_pkg;
   localparam cnk_word_addr_t REG_D_MAP_STRIDE = cnk_word_addr_t'(12'h08C >> 2);
   localparam cnk_word_addr_t REG_D_HIST_BASE = cnk_word_addr_t'(12'h090 >> 2);
   localparam cnk_word_addr_t REG_D_WATCHDOG = cnk_word_addr_t'(12'h094 >> 2);
+  localparam cnk_word_addr_t REG_D_SCRATCH_BASE = cnk_word_addr_t'(12'h098 >> 2);
+  localparam cnk_word_addr_t REG_D_SCRATCH_STRIDE = cnk_word_addr_t'(12'h09C >> 2);
   localparam cnk_word_addr_t REG_D_PUSH = cnk_word_addr_t'(12'h0A0 >> 2);
 
   // Status queue head
@@ -95,6 +97,7 @@ package cnk_csr_pkg;
   localparam int unsigned MODE_LR = 2;
   localparam int unsigned MODE_MEDIAN = 3;
   localparam int unsigned MODE_CONF = 4;
+  localparam int unsigned MODE_EIGHT_PATH = 5;
   localparam int unsigned MODE_UNIQ_RATIO_LSB = 8;
   localparam int unsigned MODE_LR_THRESH_LSB = 12;
   localparam int unsigned MODE_CONF_SHIFT_LSB = 16;

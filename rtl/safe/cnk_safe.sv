@@ -1,9 +1,11 @@
 // Job sequencer of the engine. It takes a checked descriptor from the queue,
 // starts the datapath, and ends every job through one drain: stop issuing
 // bursts, wait for both DMA units to go idle, push exactly one status and clear
-// the datapath. The first error, watchdog expiry or matching abort sets the
-// cause, and a drain that outlasts the drain limit halts the engine, after
-// which every queued descriptor is returned with a not-started status.
+// the datapath. An eight-path job first runs a reverse pass, which ends like a
+// job but without a status, then a clear and the forward pass. The first
+// error, watchdog expiry or matching abort sets the cause, and a drain that
+// outlasts the drain limit halts the engine, after which every queued
+// descriptor is returned with a not-started status.
 module cnk_safe
   import cnk_pkg::*;
 (
@@ -62,9 +64,7 @@ module cnk_safe
     input cnk_opix_t i_opix,
 
     // Record signature of an eight-path job
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic i_rec_mismatch
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned CYCLES_W = 32;
@@ -72,17 +72,20 @@ module cnk_safe
   localparam logic [CYCLES_W-1:0] CYCLES_MAX = '1;
 
   typedef enum logic [2:0] {
-    ST_IDLE  = 3'd0,
-    ST_RUN   = 3'd1,
-    ST_DRAIN = 3'd2,
-    ST_CLEAR = 3'd3,
-    ST_HALT  = 3'd4
+    ST_IDLE   = 3'd0,
+    ST_RUN    = 3'd1,
+    ST_DRAIN  = 3'd2,
+    ST_CLEAR  = 3'd3,
+    ST_HALT   = 3'd4,
+    ST_SWITCH = 3'd5,
+    ST_TURN   = 3'd6
   } state_e;
 
   state_e                    state_r;
   state_e                    state_nxt;
   cnk_desc_t                 desc_r;
   logic                      start_r;
+  logic                      rev_r;
   logic       [         7:0] run_tag_r;
   logic       [CYCLES_W-1:0] cycles_r;
   logic       [ DRAIN_W-1:0] drain_count_r;
@@ -106,6 +109,8 @@ module cnk_safe
   logic                      watchdog_fault;
   logic                      abort_match;
   logic                      fault;
+  logic                      turn;
+  logic                      rec_flag;
   cnk_cause_e                fault_cause;
   cnk_addr_t                 fault_addr;
   cnk_cause_e                cause_now;
@@ -115,7 +120,8 @@ module cnk_safe
   logic       [        31:0] crc_right;
   logic       [        31:0] crc_map;
 
-  assign running = (state_r == ST_RUN) || (state_r == ST_DRAIN);
+  assign running = (state_r == ST_RUN) || (state_r == ST_DRAIN) ||
+      (state_r == ST_SWITCH) || (state_r == ST_TURN);
 
   // Taking the head. A halted engine returns every descriptor, whatever STOP says.
   assign take = i_head_valid & i_stat_room &
@@ -167,9 +173,21 @@ module cnk_safe
         end
       end
       ST_RUN: begin
-        if (fault || i_map_done) begin
+        if (fault) begin
           state_nxt = ST_DRAIN;
+        end else if (i_map_done) begin
+          state_nxt = rev_r ? ST_SWITCH : ST_DRAIN;
         end
+      end
+      ST_SWITCH: begin
+        if (fault) begin
+          state_nxt = ST_DRAIN;
+        end else if (i_rd_idle && i_wr_idle) begin
+          state_nxt = ST_TURN;
+        end
+      end
+      ST_TURN: begin
+        state_nxt = fault ? ST_DRAIN : ST_RUN;
       end
       ST_DRAIN: begin
         if (finish) begin
@@ -184,10 +202,14 @@ module cnk_safe
     endcase
   end
 
+  // The forward pass of an eight-path job starts after the clear between the passes
+  assign turn = (state_r == ST_TURN) & ~fault;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
       start_r <= 1'b0;
+      rev_r <= 1'b0;
       run_tag_r <= '0;
       cycles_r <= '0;
       drain_count_r <= '0;
@@ -198,7 +220,14 @@ module cnk_safe
       corrupt_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
-      start_r <= launch;
+      start_r <= launch | turn;
+
+      // Reverse pass from the job start to the clear that ends it, or to a halt
+      if (launch) begin
+        rev_r <= i_head_desc.eight_path;
+      end else if (o_clear || drain_expired) begin
+        rev_r <= 1'b0;
+      end
 
       if (take) begin
         run_tag_r <= i_head_desc.tag;
@@ -246,14 +275,18 @@ module cnk_safe
     end
   end
 
+  // A record signature mismatch counts only for an eight-path job that ends well
+  assign rec_flag = desc_r.eight_path & i_rec_mismatch & ~drain_expired & (cause_now == CAUSE_OK);
+
   // Status entry
   always_comb begin
     o_stat_entry = '0;
     if (running) begin
       o_stat_entry.tag = desc_r.tag;
       o_stat_entry.cause = drain_expired ? CAUSE_DRAIN_TIMEOUT : cause_now;
-      o_stat_entry.corrupt = corrupt_r | uncorr_any;
+      o_stat_entry.corrupt = corrupt_r | uncorr_any | rec_flag;
       o_stat_entry.abort_applied = aborted_r | abort_match;
+      o_stat_entry.rec_mismatch = rec_flag;
       o_stat_entry.eight_path = desc_r.eight_path;
       o_stat_entry.err_addr = err_addr_now;
       o_stat_entry.crc_left = crc_left;
@@ -272,8 +305,10 @@ module cnk_safe
   // Outputs
   assign o_desc = desc_r;
   assign o_start = start_r;
-  assign o_clear = state_r == ST_CLEAR;
-  assign o_stop_issue = (state_r == ST_DRAIN) || (state_r == ST_HALT);
+  assign o_clear = (state_r == ST_CLEAR) || (state_r == ST_TURN);
+  assign o_stop_issue = (state_r == ST_DRAIN) || (state_r == ST_HALT) ||
+      (state_r == ST_SWITCH) || (state_r == ST_TURN);
+  assign o_rev = rev_r;
   assign o_busy = running;
   assign o_idle = ~running & i_rd_idle & i_wr_idle;
   assign o_halted = state_r == ST_HALT;
@@ -291,24 +326,22 @@ module cnk_safe
       .o_event       (o_ecc_event)
   );
 
-  // Signatures
+  // Signatures. The rectifiers also fire on the rotated images of the reverse
+  // pass, which the signatures leave out.
   cnk_safe_sig u_sig (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_restart   (launch),
-      .i_left_fire (i_rect_left_fire),
+      .i_left_fire (i_rect_left_fire & ~rev_r),
       .i_left_pix  (i_rect_left_pix),
-      .i_right_fire(i_rect_right_fire),
+      .i_right_fire(i_rect_right_fire & ~rev_r),
       .i_right_pix (i_rect_right_pix),
-      .i_opix_fire (i_opix_fire),
+      .i_opix_fire (i_opix_fire & ~rev_r),
       .i_opix      (i_opix),
       .o_crc_left  (crc_left),
       .o_crc_right (crc_right),
       .o_crc_map   (crc_map)
   );
-
-  // Pass sequencer, not yet built
-  assign o_rev = 1'b0;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -337,7 +370,7 @@ module cnk_safe
 
   a_start_after_idle_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start |-> $past(
-      state_r == ST_IDLE && launch
+      (state_r == ST_IDLE && launch) || (state_r == ST_TURN && !fault)
   ));
 
   a_start_with_dma_idle :
@@ -354,6 +387,61 @@ module cnk_safe
 
   a_drain_within_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(drain_count_r) <= DRAIN_LIMIT);
+
+  // Two passes of an eight-path job
+  logic rev_done_r;
+  logic rev_idle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || launch) begin
+      rev_done_r <= 1'b0;
+      rev_idle_r <= 1'b0;
+    end else if (state_r == ST_SWITCH) begin
+      rev_idle_r <= i_rd_idle && i_wr_idle;
+    end else if (state_r == ST_RUN && rev_r && i_map_done) begin
+      rev_done_r <= 1'b1;
+    end
+  end
+
+  a_no_status_between_passes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ST_SWITCH || state_r == ST_TURN |-> !o_stat_push);
+
+  a_one_start_per_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start && !$past(
+      launch
+  ) |-> desc_r.eight_path && !o_rev && rev_done_r);
+
+  a_forward_after_reverse_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_start && !o_rev && desc_r.eight_path |-> rev_done_r && rev_idle_r);
+
+  a_forward_start_dma_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_start && !o_rev && desc_r.eight_path |-> $past(
+      i_rd_idle && i_wr_idle, 2
+  ));
+
+  a_rev_stable_in_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      o_rev
+  ) |-> (o_start && o_rev) || (!o_rev && $past(
+      o_clear || drain_expired
+  )));
+
+  a_rev_in_eight_path_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rev |-> desc_r.eight_path && (running || o_clear));
+
+  a_rev_from_job_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start && $past(
+      launch
+  ) |-> o_rev == desc_r.eight_path);
+
+  a_rec_mismatch_only_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_stat_push && o_stat_entry.rec_mismatch |->
+                   o_stat_entry.cause == CAUSE_OK && o_stat_entry.corrupt && o_stat_entry.eight_path);
 `endif
 
 endmodule
