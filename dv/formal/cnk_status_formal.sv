@@ -48,6 +48,7 @@ module cnk_status_formal
   logic start;
   logic clear;
   logic stop_issue;
+  logic rev;
 
   cnk_csr u_csr (
       .i_clk             (i_clk),
@@ -104,7 +105,7 @@ module cnk_status_formal
       .o_start           (start),
       .o_clear           (clear),
       .o_stop_issue      (stop_issue),
-      .o_rev             (),
+      .o_rev             (rev),
       .i_rd_idle         (i_rd_idle),
       .i_rd_err          (i_rd_err),
       .i_wr_idle         (i_wr_idle),
@@ -231,6 +232,51 @@ module cnk_status_formal
     end
   end
 
+  // Two passes of an eight-path job: the forward pass starts only after the
+  // reverse pass saw its last record response and both DMA units idle, and
+  // the pass flag moves only with a start or after a clear
+  logic rev_done_r;
+  logic rev_idle_r;
+  logic rev_prev_r;
+  logic rev_fall_ok_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rev_done_r <= 1'b0;
+      rev_idle_r <= 1'b0;
+      rev_prev_r <= 1'b0;
+      rev_fall_ok_r <= 1'b0;
+    end else begin
+      rev_prev_r <= rev;
+      rev_fall_ok_r <= clear || (u_safe.state_r == 3'd2 && u_safe.drain_expired);
+      if (head_pop) begin
+        rev_done_r <= 1'b0;
+        rev_idle_r <= 1'b0;
+      end else if (rev && busy) begin
+        if (i_map_done) begin
+          rev_done_r <= 1'b1;
+        end
+        if ((rev_done_r || i_map_done) && i_rd_idle && i_wr_idle) begin
+          rev_idle_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n && !first_cycle) begin
+      a_no_status_between_passes :
+      assert (!stat_push || !(u_safe.state_r == 3'd5 || u_safe.state_r == 3'd6));
+      if (start && !rev && desc.eight_path) begin
+        a_forward_after_reverse : assert (rev_done_r && rev_idle_r);
+      end
+      if (rev != rev_prev_r) begin
+        a_rev_moves_at_pass_edges : assert ((start && rev) || (!rev && rev_fall_ok_r));
+      end
+      a_rev_in_eight_path_job : assert (!rev || (desc.eight_path && (busy || clear)));
+    end
+  end
+
   // Induction helpers
   logic [31:0] tracked_slot;
   assign tracked_slot = (32'(u_csr.u_desc_queue.rd_ptr_r) + 32'(ahead_r)) % DESC_QUEUE_DEPTH;
@@ -242,10 +288,17 @@ module cnk_status_formal
       assert ((32'(u_csr.u_desc_queue.rd_ptr_r) + 32'(u_csr.u_desc_queue.count_r))
                                 % DESC_QUEUE_DEPTH == 32'(u_csr.u_desc_queue.wr_ptr_r));
       h_stat_count : assert (32'(u_csr.u_stat_queue.count_r) <= STAT_QUEUE_DEPTH);
-      h_state : assert (u_safe.state_r <= 3'd4);
+      h_state : assert (u_safe.state_r <= 3'd6);
       h_room_while_running : assert (!busy || !u_csr.stat_full);
       h_drain_count : assert (32'(u_safe.drain_count_r) <= DRAIN_LIMIT);
       h_run_tag : assert (!busy || u_safe.desc_r.tag == run_tag);
+      h_switch : assert (!(u_safe.state_r == 3'd5) || (rev && rev_done_r));
+      h_turn : assert (!(u_safe.state_r == 3'd6) || (rev && rev_done_r && rev_idle_r));
+      h_forward_start :
+      assert (!(u_safe.start_r && !rev && desc.eight_path) || (rev_done_r && rev_idle_r));
+      h_rev_state :
+      assert (!rev || u_safe.state_r == 3'd1 || u_safe.state_r == 3'd2 || u_safe.state_r == 3'd3
+              || u_safe.state_r == 3'd5 || u_safe.state_r == 3'd6);
       for (int unsigned slot = 0; slot < DESC_QUEUE_DEPTH; slot++) begin
         if (track_r == TRACK_QUEUED && tracked_slot == slot) begin
           assert (u_csr.u_desc_queue.entry_r[slot].tag == symbol);

@@ -278,13 +278,15 @@ module cnk_stop_formal
       ar_stalled_r <= arvalid && !i_arready;
       aw_stalled_r <= awvalid && !i_awready;
       ar_fire_r <= ar_fire;
-      if (clear) begin
+      // An event in the clear between the two passes of an eight-path job
+      // arms the check too
+      if (event_now && !armed_r) begin
+        armed_r <= 1'b1;
+        since_r <= 3'd1;
+      end else if (clear) begin
         armed_r <= 1'b0;
         since_r <= '0;
         late_read_r <= 1'b0;
-      end else if (event_now && !armed_r) begin
-        armed_r <= 1'b1;
-        since_r <= 3'd1;
       end else if (armed_r) begin
         if (since_r != 3'd7) begin
           since_r <= since_r + 3'd1;
@@ -324,7 +326,7 @@ module cnk_stop_formal
                              + 32'(u_wdma.wvalid_r && u_wdma.wlast_r));
       h_write_limit : assert (32'(u_wdma.outstanding_r) <= OUTSTANDING);
       h_stop_draining : assert (!(u_safe.state_r == 3'd3) || (rd_idle && wr_idle));
-      h_state : assert (u_safe.state_r <= 3'd4);
+      h_state : assert (u_safe.state_r <= 3'd6);
       h_clear_idle : assert (!clear || (rd_idle && wr_idle));
       h_busy_armed : assert (!armed_r || busy || clear || halted);
       h_ar_order : assert (!u_rdma.u_ar.skid_valid_r || u_rdma.u_ar.out_valid_r);
