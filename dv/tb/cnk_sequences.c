@@ -1148,6 +1148,157 @@ int csr_seq_queue_jobs(const char *arg) {
   return errors;
 }
 
+/* Eight-path jobs: two passes, and every event in the reverse pass, at the
+ * switch or in the forward pass ends the job with one status */
+static void eight_job(cnk_job_t *job, uint8_t tag, unsigned run, unsigned mode, unsigned pass) {
+  bench_job(job, tag, run, mode);
+  job->eight_path = 1;
+  job->scratch_base = 0x20000000u;
+  job->scratch_stride = 16u * job->width;
+  job->p2[CSR_P2_EIGHT] = (uint8_t)(pass << CSR_EIGHT_PASS_SHIFT);
+}
+
+static uint32_t eight_word(uint32_t tag, uint32_t cause, uint32_t corrupt, uint32_t aborted,
+                           uint32_t mismatch) {
+  return word_of(tag, cause, corrupt, aborted) | CNK_S_WORD_EIGHT_PATH_MASK |
+         (mismatch << CNK_S_WORD_REC_MISMATCH_SHIFT);
+}
+
+static int expect_end(uint32_t phase) {
+  return cnk_check("pass in which the job ended", phase, cnk_tb_bench(CSR_CMD_END_PHASE, 0));
+}
+
+int csr_seq_two_pass(const char *arg) {
+  int errors = 0;
+  int jobs = 0;
+  unsigned offset;
+  cnk_job_t job;
+  cnk_status_t status;
+
+  (void)arg;
+  printf("two_pass: both passes, record mismatch\n");
+  eight_job(&job, 0x91, 100, CSR_MODE_NORMAL, CSR_PASS_FORWARD);
+  errors += submit(&job);
+  errors += expect_status(eight_word(0x91, CNK_CAUSE_OK, 0, 0, 0), &status);
+  errors += expect_end(CSR_END_FORWARD);
+  eight_job(&job, 0x92, 60, CSR_MODE_NORMAL, CSR_PASS_FORWARD);
+  job.p2[CSR_P2_EIGHT] |= CSR_EIGHT_REC_MISMATCH;
+  errors += submit(&job);
+  errors += expect_status(eight_word(0x92, CNK_CAUSE_OK, 1, 0, 1), &status);
+  bench_job(&job, 0x93, 60, CSR_MODE_NORMAL);
+  job.p2[CSR_P2_EIGHT] = CSR_EIGHT_REC_MISMATCH;
+  errors += submit(&job);
+  errors += expect_status(word_of(0x93, CNK_CAUSE_OK, 0, 0), &status);
+  jobs += 3;
+
+  printf("two_pass: error responses in the reverse pass, at the switch and forward\n");
+  eight_job(&job, 0xA0, 100, CSR_MODE_RD_SLVERR, CSR_PASS_REVERSE);
+  set_event(&job, 20, 0x20000100u);
+  job.p2[CSR_P2_EIGHT] |= CSR_EIGHT_REC_MISMATCH;
+  errors += submit(&job);
+  errors += expect_status(eight_word(0xA0, CNK_CAUSE_SLVERR, 0, 0, 0), &status);
+  errors += cnk_check("S_ERR_ADDR of a record beat", 0x20000100u, status.err_addr);
+  errors += expect_end(CSR_END_REVERSE);
+  jobs++;
+  /* Offsets up to the drain length land while the switch waits for the DMA
+   * units, the next one in the clear between the passes */
+  for (offset = 0; offset <= 6u; offset++) {
+    uint8_t tag = (uint8_t)(0xA1u + offset);
+    eight_job(&job, tag, 80, CSR_MODE_WR_DECERR, CSR_PASS_SWITCH);
+    set_event(&job, offset, 0x20000200u + 0x100u * offset);
+    errors += submit(&job);
+    errors += expect_status(eight_word(tag, CNK_CAUSE_DECERR, 0, 0, 0), &status);
+    errors += cnk_check("S_ERR_ADDR at the switch", 0x20000200u + 0x100u * offset,
+                        status.err_addr);
+    errors += expect_end(CSR_END_SWITCH);
+    jobs++;
+  }
+  eight_job(&job, 0xA8, 100, CSR_MODE_RD_DECERR, CSR_PASS_FORWARD);
+  set_event(&job, 30, 0x10000300u);
+  errors += submit(&job);
+  errors += expect_status(eight_word(0xA8, CNK_CAUSE_DECERR, 0, 0, 0), &status);
+  errors += expect_end(CSR_END_FORWARD);
+  jobs++;
+
+  printf("two_pass: watchdog over the whole job\n");
+  eight_job(&job, 0xB0, 100, CSR_MODE_HANG, CSR_PASS_REVERSE);
+  job.watchdog = 400;
+  errors += submit(&job);
+  errors += expect_status(eight_word(0xB0, CNK_CAUSE_WATCHDOG, 0, 0, 0), &status);
+  errors += expect_end(CSR_END_REVERSE);
+  eight_job(&job, 0xB1, 100, CSR_MODE_NORMAL, CSR_PASS_FORWARD);
+  job.p2[CSR_P2_EIGHT] |= CSR_EIGHT_LONG_SWITCH;
+  job.p2[CSR_P2_DRAIN] = 100;
+  job.watchdog = 600;
+  errors += submit(&job);
+  errors += expect_status(eight_word(0xB1, CNK_CAUSE_WATCHDOG, 0, 0, 0), &status);
+  errors += expect_end(CSR_END_SWITCH);
+  eight_job(&job, 0xB2, 100, CSR_MODE_HANG, CSR_PASS_FORWARD);
+  job.watchdog = 800;
+  errors += submit(&job);
+  errors += expect_status(eight_word(0xB2, CNK_CAUSE_WATCHDOG, 0, 0, 0), &status);
+  errors += expect_end(CSR_END_FORWARD);
+  errors += cnk_check("S_CYCLES covers both passes", 1u, (uint32_t)(status.cycles >= 800u));
+  jobs += 3;
+
+  printf("two_pass: abort in the reverse pass, at the switch and forward\n");
+  eight_job(&job, 0xC0, 100, CSR_MODE_HANG, CSR_PASS_REVERSE);
+  errors += submit(&job);
+  cnk_tb_wait(300);
+  cnk_abort(0xC0);
+  errors += expect_status(eight_word(0xC0, CNK_CAUSE_ABORT, 0, 1, 0), &status);
+  errors += expect_end(CSR_END_REVERSE);
+  eight_job(&job, 0xC1, 100, CSR_MODE_NORMAL, CSR_PASS_FORWARD);
+  job.p2[CSR_P2_EIGHT] |= CSR_EIGHT_LONG_SWITCH | CSR_EIGHT_REC_MISMATCH;
+  job.p2[CSR_P2_DRAIN] = 200;
+  errors += submit(&job);
+  cnk_tb_wait(600);
+  cnk_abort(0xC1);
+  errors += expect_status(eight_word(0xC1, CNK_CAUSE_ABORT, 0, 1, 0), &status);
+  errors += expect_end(CSR_END_SWITCH);
+  eight_job(&job, 0xC2, 100, CSR_MODE_HANG, CSR_PASS_FORWARD);
+  errors += submit(&job);
+  cnk_tb_wait(800);
+  cnk_abort(0xC2);
+  errors += expect_status(eight_word(0xC2, CNK_CAUSE_ABORT, 0, 1, 0), &status);
+  errors += expect_end(CSR_END_FORWARD);
+  jobs += 3;
+
+  printf("two_pass: record buffer ECC in the reverse pass counts for the job\n");
+  cnk_ecc_clear();
+  eight_job(&job, 0xD0, 100, CSR_MODE_ECC, CSR_PASS_REVERSE);
+  set_event(&job, 30, 0u);
+  job.p2[CSR_P2_ECC_SOURCE] = CNK_ECC_REV;
+  job.p2[CSR_P2_ECC_CORR] = 3;
+  job.p2[CSR_P2_ECC_UNCORR] = 1;
+  errors += submit(&job);
+  errors += expect_status(eight_word(0xD0, CNK_CAUSE_OK, 1, 0, 0), &status);
+  errors += cnk_check("ECC_CORR_9", 3u, cnk_ecc_corrected(CNK_ECC_REV));
+  errors += cnk_check("ECC_UNCORR_9", 1u, cnk_ecc_uncorrectable(CNK_ECC_REV));
+  errors += cnk_check_read(0x248u, "ECC_CORR_9", 3u);
+  errors += cnk_check_read(0x24Cu, "ECC_UNCORR_9", 1u);
+  errors += cnk_check("ECC_CORR_8", 0u, cnk_ecc_corrected(CNK_ECC_HIST));
+  cnk_ecc_clear();
+  errors += cnk_check("ECC_CORR_9 after clear", 0u, cnk_ecc_corrected(CNK_ECC_REV));
+  jobs++;
+
+  printf("two_pass: a refused eight-path job keeps its mode bit, then a four-path job\n");
+  eight_job(&job, 0xE0, 60, CSR_MODE_NORMAL, CSR_PASS_FORWARD);
+  job.scratch_base = job.map_base;
+  errors += submit(&job);
+  errors += expect_status(eight_word(0xE0, CNK_CAUSE_BAD_DESC, 0, 0, 0), &status);
+  bench_job(&job, 0xE1, 60, CSR_MODE_NORMAL);
+  errors += submit(&job);
+  errors += expect_status(word_of(0xE1, CNK_CAUSE_OK, 0, 0), &status);
+  errors += expect_end(CSR_END_FORWARD);
+  jobs += 2;
+
+  errors += cnk_check("one status per job", (uint32_t)jobs, cnk_tb_bench(CSR_CMD_PUSHES, 0));
+  cnk_irq_clear(CNK_IRQ_ALL_MASK);
+  cnk_error_log_clear();
+  return errors;
+}
+
 /* Registry */
 typedef struct {
   const char *name;
@@ -1167,8 +1318,9 @@ static sequence_entry_t sequences[MAX_SEQUENCES] = {
     {"drain_timeout", csr_seq_drain_timeout},
     {"reset", csr_seq_reset},
     {"queue_jobs", csr_seq_queue_jobs},
+    {"two_pass", csr_seq_two_pass},
 };
-static int sequence_count = 10;
+static int sequence_count = 11;
 
 int cnk_sequence_register(const char *name, cnk_sequence_fn fn) {
   if (sequence_count >= MAX_SEQUENCES) {

@@ -22,6 +22,23 @@ module tb_csr;
   localparam int MODE_MEET_ABORT = 7;
   localparam int MODE_ECC = 8;
 
+  // Eight-path options, P2 byte 7: record mismatch, the pass of the event or
+  // hang, and a long switch that an abort or a bench command ends early
+  localparam int P2_EIGHT = 7;
+  localparam int EIGHT_REC_MISMATCH = 0;
+  localparam int EIGHT_PASS_LSB = 1;
+  localparam int EIGHT_LONG_SWITCH = 3;
+  localparam int PASS_FORWARD = 0;
+  localparam int PASS_REVERSE = 1;
+  localparam int PASS_SWITCH = 2;
+  localparam int LONG_SWITCH_FACTOR = 16;
+
+  // Where a job ended, for the bench command
+  localparam int END_NONE = 0;
+  localparam int END_REVERSE = 1;
+  localparam int END_SWITCH = 2;
+  localparam int END_FORWARD = 3;
+
   // Bench commands from the C side
   localparam int CMD_RESET = 1;
   localparam int CMD_IRQ = 2;
@@ -31,6 +48,7 @@ module tb_csr;
   localparam int CMD_ABORT_AT_POP = 6;
   localparam int CMD_PUSHES = 7;
   localparam int CMD_RELEASE = 8;
+  localparam int CMD_END_PHASE = 9;
 
   localparam logic [11:0] ABORT_OFFSET = 12'h01C;
   localparam int MAX_TAP_BYTES = 64;
@@ -89,6 +107,7 @@ module tb_csr;
   logic start;
   logic clear;
   logic stop_issue;
+  logic rev;
 
   // Stand-in outputs
   logic rd_idle;
@@ -103,6 +122,7 @@ module tb_csr;
   cnk_rpix_t right_pix;
   logic opix_fire;
   cnk_opix_t opix;
+  logic rec_mismatch;
 
   cnk_apb_host u_host (
       .i_clk    (clk),
@@ -174,7 +194,7 @@ module tb_csr;
       .o_start           (start),
       .o_clear           (clear),
       .o_stop_issue      (stop_issue),
-      .o_rev             (),
+      .o_rev             (rev),
       .i_rd_idle         (rd_idle),
       .i_rd_err          (rd_err),
       .i_wr_idle         (wr_idle),
@@ -191,7 +211,7 @@ module tb_csr;
       .i_rect_right_pix  (right_pix),
       .i_opix_fire       (opix_fire),
       .i_opix            (opix),
-      .i_rec_mismatch    (1'b0)
+      .i_rec_mismatch    (rec_mismatch)
   );
 
   // Reference CRC, bit by bit
@@ -293,6 +313,19 @@ module tb_csr;
   int low_row;
   logic taps_done;
 
+  // Passes of an eight-path job
+  logic job_open;
+  logic pass_rev;
+  int job_starts;
+  int event_pass;
+  logic long_switch;
+  int switch_count;
+  logic rev_map_done;
+  logic rev_drained;
+  logic hang_now;
+  logic event_now;
+  int end_phase;
+
   // Expected values of the job that ends next
   logic [7:0] expect_tag;
   logic [31:0] expect_crc_left;
@@ -318,12 +351,49 @@ module tb_csr;
     rd_err <= '0;
     wr_err <= '0;
     ecc <= '0;
+    if (rst_n && stat_push && job_open) begin
+      job_open  <= 1'b0;
+      end_phase <= !pass_rev ? END_FORWARD : (rev_map_done ? END_SWITCH : END_REVERSE);
+    end
     if (!rst_n) begin
       active <= 1'b0;
       dma_busy <= 1'b0;
       map_done <= 1'b0;
       release_pending <= 1'b0;
+      job_open <= 1'b0;
+      pass_rev <= 1'b0;
+      rec_mismatch <= 1'b0;
+      end_phase <= END_NONE;
     end else if (start) begin
+      if (!job_open) begin
+        // Job start: the pass flag repeats the mode
+        if (rev !== desc.eight_path) begin
+          fail($sformatf(
+               "tag %0d: o_rev %0b at the job start, mode %0b", desc.tag, rev, desc.eight_path));
+        end
+        job_starts <= 1;
+        rev_map_done <= 1'b0;
+        rev_drained <= 1'b0;
+        expect_tag <= desc.tag;
+        expect_err_addr <= 0;
+        expect_corrupt <= 1'b0;
+        rec_mismatch <= desc.p2[P2_EIGHT][EIGHT_REC_MISMATCH];
+      end else begin
+        // Forward pass of an eight-path job
+        if (rev !== 1'b0 || !desc.eight_path) begin
+          fail($sformatf(
+               "tag %0d: second start with o_rev %0b, mode %0b", desc.tag, rev, desc.eight_path));
+        end
+        if (!rev_map_done || !rev_drained) begin
+          fail($sformatf("tag %0d: forward pass started before the reverse pass ended", desc.tag));
+        end
+        job_starts <= job_starts + 1;
+      end
+      job_open <= 1'b1;
+      pass_rev <= rev;
+      event_pass <= int'(desc.p2[P2_EIGHT][EIGHT_PASS_LSB+:2]);
+      long_switch <= desc.p2[P2_EIGHT][EIGHT_LONG_SWITCH];
+      switch_count <= 0;
       active <= 1'b1;
       dma_busy <= 1'b1;
       map_done <= 1'b0;
@@ -350,20 +420,38 @@ module tb_csr;
         row_next_col[r] <= 0;
         row_crc[r] <= '1;
       end
-      low_row <= 0;
+      low_row   <= 0;
       taps_done <= 1'b0;
-      expect_tag <= desc.tag;
-      expect_err_addr <= 0;
-      expect_corrupt <= 1'b0;
     end else if (clear) begin
       active   <= 1'b0;
       dma_busy <= 1'b0;
       map_done <= 1'b0;
     end else if (active) begin
       job_cycle <= job_cycle + 1;
+      if (pass_rev && stop_issue) begin
+        switch_count <= switch_count + 1;
+      end
+      if (!halted && rev !== pass_rev) begin
+        fail($sformatf("tag %0d: o_rev moved within a pass", desc.tag));
+      end
+
+      // The reverse pass fires every tap with data that no signature may take
+      if (pass_rev && !stop_issue && job_cycle < run_length) begin
+        left_fire <= $urandom_range(1) == 1;
+        left_pix <= cnk_rpix_t'($urandom);
+        right_fire <= $urandom_range(1) == 1;
+        right_pix <= cnk_rpix_t'($urandom);
+        opix_fire <= $urandom_range(1) == 1;
+        opix <= '{
+            row: ROW_W'($urandom_range(MAX_MAP_ROWS - 1)),
+            col: COL_W'($urandom_range(MAX_MAP_COLS - 1)),
+            last: $urandom_range(1) == 1,
+            data: 16'($urandom)
+        };
+      end
 
       // Signature taps while the job streams
-      if (!stop_issue && !taps_done) begin
+      if (!pass_rev && !stop_issue && !taps_done) begin
         if (left_left > 0 && $urandom_range(1) == 1) begin
           automatic logic two = (left_left > 1) && ($urandom_range(1) == 1);
           automatic logic [7:0] pix0 = 8'($urandom);
@@ -423,13 +511,16 @@ module tb_csr;
         end
       end
 
-      // Completion
-      if (taps_done && job_cycle >= run_length && mode != MODE_HANG) begin
+      // Completion, the reverse pass without signature taps
+      if ((taps_done || pass_rev) && job_cycle >= run_length && !hang_now) begin
         map_done <= 1'b1;
+      end
+      if (pass_rev && map_done) begin
+        rev_map_done <= 1'b1;
       end
 
       // Injected events
-      if (job_cycle == event_cycle) begin
+      if (event_now) begin
         case (mode)
           MODE_RD_SLVERR, MODE_RD_DECERR: begin
             rd_err <= '{
@@ -467,8 +558,15 @@ module tb_csr;
           end else if (meet_offset == 1 && abort_access) begin
             release_pending <= 1'b1;
           end
+        end else if (pass_rev && long_switch) begin
+          if (abort_access || release_command ||
+              drain_count >= LONG_SWITCH_FACTOR * drain_cycles) begin
+            dma_busy <= 1'b0;
+            rev_drained <= 1'b1;
+          end
         end else if (mode != MODE_STUCK && drain_count >= drain_cycles) begin
           dma_busy <= 1'b0;
+          rev_drained <= pass_rev;
         end
       end
     end
@@ -484,6 +582,14 @@ module tb_csr;
   assign rd_idle = !dma_busy || meet_release;
   assign wr_idle = rd_idle;
 
+  // A hang and an event each belong to one pass or to the switch
+  assign hang_now = (mode == MODE_HANG) &&
+      (pass_rev ? (event_pass == PASS_REVERSE) : (event_pass == PASS_FORWARD));
+  assign event_now = pass_rev ?
+      ((event_pass == PASS_REVERSE && job_cycle == event_cycle) ||
+       (event_pass == PASS_SWITCH && stop_issue && switch_count == event_cycle)) :
+      (event_pass == PASS_FORWARD && job_cycle == event_cycle);
+
   // Status checks against the bench's own record
   int pushes;
   int abort_at_push;
@@ -497,8 +603,18 @@ module tb_csr;
       end
       case (stat_entry.cause)
         CAUSE_BAD_DESC, CAUSE_NOT_STARTED: begin
+          if (stat_entry.eight_path != head_desc.eight_path) begin
+            fail($sformatf(
+                 "tag %0d cause %0d: mode bit %0b, descriptor %0b",
+                 stat_entry.tag,
+                 stat_entry.cause,
+                 stat_entry.eight_path,
+                 head_desc.eight_path
+                 ));
+          end
           if (stat_entry.crc_left != 0 || stat_entry.crc_right != 0 || stat_entry.crc_map != 0 ||
-              stat_entry.err_addr != 0 || stat_entry.corrupt || stat_entry.abort_applied) begin
+              stat_entry.err_addr != 0 || stat_entry.corrupt || stat_entry.abort_applied ||
+              stat_entry.rec_mismatch) begin
             fail($sformatf(
                  "tag %0d cause %0d: entry not zero (err_addr 0x%08h crc 0x%08h)",
                  stat_entry.tag,
@@ -509,16 +625,34 @@ module tb_csr;
           end
         end
         default: begin
+          automatic
+          logic
+          expect_rec = desc.eight_path && rec_mismatch && stat_entry.cause == CAUSE_OK;
           if (stat_entry.tag != expect_tag) begin
             fail($sformatf("status tag expected %0d got %0d", expect_tag, stat_entry.tag));
           end
-          if (stat_entry.corrupt != expect_corrupt) begin
+          if (stat_entry.corrupt != (expect_corrupt || expect_rec)) begin
             fail($sformatf(
                  "tag %0d corrupt expected %0d got %0d",
                  expect_tag,
-                 expect_corrupt,
+                 expect_corrupt || expect_rec,
                  stat_entry.corrupt
                  ));
+          end
+          if (stat_entry.rec_mismatch != expect_rec || stat_entry.eight_path != desc.eight_path)
+          begin
+            fail($sformatf(
+                 "tag %0d record mismatch %0b mode %0b, expected %0b and %0b",
+                 expect_tag,
+                 stat_entry.rec_mismatch,
+                 stat_entry.eight_path,
+                 expect_rec,
+                 desc.eight_path
+                 ));
+          end
+          if (stat_entry.cause == CAUSE_OK && desc.eight_path && (job_starts != 2 || pass_rev)) begin
+            fail($sformatf(
+                 "tag %0d: eight-path job ended OK after %0d starts", expect_tag, job_starts));
           end
           if (stat_entry.cause == CAUSE_OK) begin
             if (stat_entry.crc_left != expect_crc_left) begin
@@ -624,6 +758,7 @@ module tb_csr;
         CMD_ABORT_AT_PUSH: cnk_hal_bench_complete(abort_at_push);
         CMD_ABORT_AT_POP: cnk_hal_bench_complete(abort_at_pop);
         CMD_PUSHES: cnk_hal_bench_complete(pushes);
+        CMD_END_PHASE: cnk_hal_bench_complete(end_phase);
         CMD_RELEASE: begin
           release_command <= 1'b1;
           cnk_hal_bench_complete(0);

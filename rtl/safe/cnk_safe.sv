@@ -294,8 +294,9 @@ module cnk_safe
       o_stat_entry.crc_map = crc_map;
       o_stat_entry.cycles = cycles_r;
     end else begin
-      o_stat_entry.tag   = i_head_desc.tag;
+      o_stat_entry.tag = i_head_desc.tag;
       o_stat_entry.cause = (state_r == ST_HALT) ? CAUSE_NOT_STARTED : CAUSE_BAD_DESC;
+      o_stat_entry.eight_path = i_head_desc.eight_path;
     end
   end
 
