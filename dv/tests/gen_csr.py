@@ -2,8 +2,11 @@
 """Job files for the csr bench: descriptor check cases and random job mixes.
 
 The verdict of every descriptor comes from the reference model's check, with
-the feature bits of this build. The stand-in behaviour of each job sits in its
-P2 table, with the byte layout of dv/tb/cnk_csr_bench.h.
+the feature bits of this build. The eight-path rules (scratch region) come from
+this file's own check, written from the specification, and are compared with
+the model's verdict once the model takes the scratch fields. The stand-in
+behaviour of each job sits in its P2 table, with the byte layout of
+dv/tb/cnk_csr_bench.h.
 """
 
 import argparse
@@ -36,6 +39,21 @@ P2_ADDR = 8
 P2_ECC_SOURCE = 13
 P2_ECC_CORR = 14
 P2_ECC_UNCORR = 15
+P2_EIGHT = 7
+
+# Eight-path options of the stand-in, P2 byte 7
+EIGHT_REC_MISMATCH = 0x01
+EIGHT_PASS_SHIFT = 1
+EIGHT_LONG_SWITCH = 0x08
+PASS_FORWARD = 0
+PASS_REVERSE = 1
+PASS_SWITCH = 2
+
+# Eight-path mode
+FEAT_EIGHT_PATH = 1 << 5
+RECORD_BYTES = 16
+SCRATCH_ALIGN = 256
+ECC_SOURCES = 10
 
 
 def features_built():
@@ -49,8 +67,9 @@ def features_built():
     return int(match.group(1).replace("_", ""), 2)
 
 
-def stand_in(run=20, mode=MODE_NORMAL, event=0, drain=2, addr=0, ecc=(0, 0, 0)):
+def stand_in(run=20, mode=MODE_NORMAL, event=0, drain=2, addr=0, ecc=(0, 0, 0), eight=0):
     p2 = [0] * 16
+    p2[P2_EIGHT] = eight
     p2[P2_RUN], p2[P2_RUN + 1] = run & 0xFF, run >> 8
     p2[P2_MODE] = mode
     p2[P2_EVENT], p2[P2_EVENT + 1] = event & 0xFF, event >> 8
@@ -59,6 +78,83 @@ def stand_in(run=20, mode=MODE_NORMAL, event=0, drain=2, addr=0, ecc=(0, 0, 0)):
         p2[P2_ADDR + byte] = (addr >> (8 * byte)) & 0xFF
     p2[P2_ECC_SOURCE], p2[P2_ECC_CORR], p2[P2_ECC_UNCORR] = ecc
     return p2
+
+
+class Scratch:
+    """Mode bit and scratch fields, kept apart from the model's descriptor."""
+
+    def __init__(self, eight_path=0, base=0, stride=0):
+        self.eight_path = eight_path
+        self.base = base
+        self.stride = stride
+
+
+def spans(desc):
+    """Span of every region other than the scratch region: from its base up to
+    its wrap-check end, as the descriptor check defines it."""
+    node_rows, _ = model.mesh_dims(desc)
+    rows = max(desc.height - 1, 0)
+    mesh_rows = max(node_rows - 1, 0)
+    return {
+        "left": (desc.left_base, desc.left_base + desc.left_stride * rows + desc.width),
+        "right": (desc.right_base, desc.right_base + desc.right_stride * rows + desc.width),
+        "lmesh": (desc.lmesh_base,
+                  desc.lmesh_base + desc.lmesh_stride * mesh_rows + model.mesh_row_bytes(desc)),
+        "rmesh": (desc.rmesh_base,
+                  desc.rmesh_base + desc.rmesh_stride * mesh_rows + model.mesh_row_bytes(desc)),
+        "map": (desc.map_base, desc.map_base + desc.map_stride * rows + 2 * desc.width),
+        "hist": (desc.hist_base, desc.hist_base + model.HIST_BYTES),
+    }
+
+
+def scratch_end(desc, scratch):
+    return scratch.base + scratch.stride * max(desc.height - 1, 0) + RECORD_BYTES * desc.width
+
+
+def scratch_errors(desc, scratch, features):
+    """Rules of the descriptor check that only eight-path mode has."""
+    if not scratch.eight_path:
+        return []
+    errors = []
+    if not features & FEAT_EIGHT_PATH:
+        errors.append("eight_path feature")
+    if scratch.base % SCRATCH_ALIGN:
+        errors.append("scratch_base alignment")
+    if scratch.stride % SCRATCH_ALIGN:
+        errors.append("scratch_stride alignment")
+    if scratch.stride < RECORD_BYTES * desc.width:
+        errors.append("scratch stride")
+    end = scratch_end(desc, scratch)
+    if end > ADDR_SPACE:
+        errors.append("scratch wrap")
+    for name, (base, region_end_address) in spans(desc).items():
+        if scratch.base < region_end_address and base < end:
+            errors.append("scratch overlaps " + name)
+    return errors
+
+
+def model_takes_scratch():
+    return all(hasattr(model.Desc(), name)
+               for name in ("eight_path", "scratch_base", "scratch_stride"))
+
+
+def verdict(desc, scratch, features):
+    """Pass or fail of the whole check, with the model's verdict compared where
+    the model has the eight-path rules."""
+    passes = model.check_descriptor(desc, features) and not scratch_errors(desc, scratch, features)
+    if model_takes_scratch():
+        full = desc.copy(eight_path=scratch.eight_path, scratch_base=scratch.base,
+                         scratch_stride=scratch.stride)
+        if model.check_descriptor(full, features) != passes:
+            raise SystemExit(f"gen_csr: the model and this check disagree on tag {desc.tag}: "
+                             f"{scratch_errors(desc, scratch, features)}")
+    return passes
+
+
+def scratch_after(desc, stride=None):
+    """Eight-path fields with the scratch region right after the histogram."""
+    base = -(-(desc.hist_base + model.HIST_BYTES) // SCRATCH_ALIGN) * SCRATCH_ALIGN
+    return Scratch(1, base, RECORD_BYTES * desc.width if stride is None else stride)
 
 
 def base_desc(tag, width=64, height=32):
@@ -144,7 +240,7 @@ def apply(desc, changes):
     return desc
 
 
-def job_lines(desc, word, zero_signatures=False):
+def job_lines(desc, word, zero_signatures=False, scratch=None):
     lines = ["job"]
     for name in ("tag", "width", "height", "dmin", "groups", "subpix_en", "uniq_en", "lr_en",
                  "median_en", "conf_en", "uniq_ratio", "lr_thresh", "conf_shift",
@@ -153,6 +249,10 @@ def job_lines(desc, word, zero_signatures=False):
     lines.append("p2 " + " ".join(str(value) for value in desc.p2))
     for name in model.ADDRESS_FIELDS + ["watchdog"]:
         lines.append(f"{name} 0x{getattr(desc, name):08x}")
+    if scratch is not None:
+        lines.append(f"eight_path {scratch.eight_path}")
+        lines.append(f"scratch_base 0x{scratch.base:08x}")
+        lines.append(f"scratch_stride 0x{scratch.stride:08x}")
     lines.append(f"expect_word 0x{word:08x}")
     if zero_signatures:
         for name in ("err_addr", "crc_left", "crc_right", "crc_map"):
@@ -161,13 +261,113 @@ def job_lines(desc, word, zero_signatures=False):
     return lines
 
 
-def status_word(tag, cause, corrupt=0, aborted=0):
-    return VALID | tag | cause << 8 | corrupt << 12 | aborted << 13
+def status_word(tag, cause, corrupt=0, aborted=0, mismatch=0, eight_path=0):
+    return (VALID | tag | cause << 8 | corrupt << 12 | aborted << 13 | mismatch << 14 |
+            eight_path << 15)
+
+
+def eight_check_cases():
+    """Eight-path descriptors at and around every scratch rule, as
+    (label, width, height, change), where change(desc) returns the scratch fields."""
+    cases = []
+
+    def add(label, change, width=64, height=32):
+        cases.append((label, width, height, change))
+
+    def stride_case(delta):
+        return lambda desc: scratch_after(desc, RECORD_BYTES * desc.width + delta)
+
+    def base_case(delta):
+        def change(desc):
+            scratch = scratch_after(desc)
+            scratch.base += delta
+            return scratch
+        return change
+
+    add("eight-path valid", scratch_after)
+    for delta in (256, 4096, -256, -16, 16, 128, -RECORD_BYTES * 64):
+        add(f"eight-path stride 16W{delta:+d}", stride_case(delta))
+    for delta in (16, 128, 255, 256):
+        add(f"eight-path base{delta:+d}", base_case(delta))
+    add("eight-path width 16 stride 16W", scratch_after, width=16)
+    add("eight-path width 16 stride 16W-16", stride_case(-16), width=16)
+    add("eight-path width 1920 stride 16W", scratch_after, width=1920, height=8)
+    add("eight-path width 1920 stride 16W-256", stride_case(-256), width=1920, height=8)
+    add("eight-path height 1 stride 16W", scratch_after, height=1)
+    add("eight-path height 1 stride 16W-256", stride_case(-256), height=1)
+    add("eight-path height 1280", scratch_after, width=16, height=1280)
+
+    # Wrap at the top of the address space
+    def at_top(extra):
+        def change(desc):
+            stride = RECORD_BYTES * desc.width
+            return Scratch(1, ADDR_SPACE - stride * (desc.height - 1) - stride + extra, stride)
+        return change
+
+    add("eight-path scratch ends at the top", at_top(0))
+    add("eight-path scratch wraps by 256", at_top(256))
+    add("eight-path big stride ends at the top",
+        lambda desc: Scratch(1, 0x7FFF_FC00, 0x8000_0000), height=2)
+    add("eight-path big stride wraps", lambda desc: Scratch(1, 0x8000_0000, 0x8000_0000), height=2)
+    add("eight-path largest stride", lambda desc: Scratch(1, 0x8000_0000, 0xFFFF_FF00), height=1)
+    add("eight-path largest stride wraps",
+        lambda desc: Scratch(1, 0x8000_0000, 0xFFFF_FF00), height=2)
+
+    # Each other span against a scratch span at 0x4000_0000, moved by the
+    # region's base: touching on either side passes, 16 bytes into it fails
+    scratch_base = 0x4000_0000
+
+    def around(name, where):
+        def change(desc):
+            scratch = Scratch(1, scratch_base, RECORD_BYTES * desc.width)
+            start, end = spans(desc)[name]
+            length = end - start
+            top = scratch_end(desc, scratch)
+            setattr(desc, name + "_base", {
+                "just after": top, "16 bytes into the end of": top - 16,
+                "just before": scratch_base - length,
+                "16 bytes into the start of": scratch_base - length + 16,
+                "inside": scratch_base + 0x1000,
+            }[where])
+            return scratch
+        return change
+
+    for name in ("left", "right", "lmesh", "rmesh", "map", "hist"):
+        for where in ("just after", "16 bytes into the end of", "just before",
+                      "16 bytes into the start of", "inside"):
+            add(f"eight-path {name} {where} the scratch span", around(name, where))
+
+    # Spans, not bytes: a gap between rows still counts
+    def left_over_gap(desc):
+        desc.left_base = scratch_base - 64
+        desc.left_stride = 0x1_0000
+        return Scratch(1, scratch_base, RECORD_BYTES * desc.width)
+
+    def hist_in_gap(desc):
+        desc.hist_base = scratch_base + 0x8000
+        return Scratch(1, scratch_base, 0x1_0000)
+
+    add("eight-path scratch inside a gap of the left span", left_over_gap)
+    add("eight-path histogram inside a gap of the scratch span", hist_in_gap)
+
+    # Four-path mode ignores the scratch fields
+    add("four-path with misaligned scratch fields", lambda desc: Scratch(0, 0x10, 0x18))
+    add("four-path with scratch over the map", lambda desc: Scratch(0, desc.map_base, 16))
+    add("four-path with a wrapping scratch", lambda desc: Scratch(0, 0xFFFF_FF00, 0x1000))
+
+    # Another rule fails as well
+    def watchdog_zero(desc):
+        desc.watchdog = 0
+        return scratch_after(desc)
+
+    add("eight-path with watchdog 0", watchdog_zero)
+    return cases
 
 
 def write_check(out):
     features = features_built()
     lines = [f"# descriptor check cases, FEATURES_BUILT 0x{features:02x}"]
+    tag = 0
     for tag, (label, changes) in enumerate(check_cases(), start=1):
         desc = apply(base_desc(tag), changes)
         passes = model.check_descriptor(desc, features)
@@ -177,6 +377,15 @@ def write_check(out):
             cause = model.CAUSE_WATCHDOG
         lines.append(f"# tag {tag}: {label}, {'passes' if passes else 'fails'}")
         lines += job_lines(desc, status_word(tag, cause), zero_signatures=not passes)
+    for tag, (label, width, height, change) in enumerate(eight_check_cases(), start=tag + 1):
+        desc = model.layout(base_desc(tag, width, height), base=0x0010_0000)
+        desc.p2 = stand_in()
+        scratch = change(desc)
+        passes = verdict(desc, scratch, features)
+        cause = model.CAUSE_OK if passes else model.CAUSE_BAD_DESC
+        lines.append(f"# tag {tag}: {label}, {'passes' if passes else 'fails'}")
+        lines += job_lines(desc, status_word(tag, cause, eight_path=scratch.eight_path),
+                           zero_signatures=not passes, scratch=scratch)
     return lines
 
 
@@ -219,9 +428,80 @@ def write_random(out, seed, count):
     return lines
 
 
+def write_eight_random(out, seed, count):
+    """Four-path and eight-path jobs with events in either pass or at the switch."""
+    rng = random.Random(seed)
+    features = features_built()
+    lines = [f"# random eight-path job mix, seed {seed}"]
+    for index in range(count):
+        tag = index + 1
+        desc = base_desc(tag)
+        scratch = scratch_after(desc)
+        kind = rng.choice(["ok4", "ok8", "ok8", "error", "error", "hang", "ecc", "bad"])
+        run = rng.randrange(8, 300)
+        drain = rng.randrange(0, 40)
+        mismatch = rng.random() < 0.4
+        pass_of_event = rng.choice([PASS_REVERSE, PASS_SWITCH, PASS_FORWARD])
+        eight = (pass_of_event << EIGHT_PASS_SHIFT) | (EIGHT_REC_MISMATCH if mismatch else 0)
+        if pass_of_event == PASS_SWITCH:
+            event = rng.randrange(0, drain + 2)
+        else:
+            event = rng.randrange(1, run)
+        err_addr = 0
+        cause = model.CAUSE_OK
+        corrupt = 0
+        if kind == "ok4":
+            scratch = Scratch(0, rng.randrange(0, 1 << 28) * 16, rng.randrange(0, 1 << 12) * 16)
+            desc.p2 = stand_in(run=run, drain=drain, eight=eight)
+        elif kind == "ok8":
+            desc.p2 = stand_in(run=run, drain=drain, eight=eight)
+        elif kind == "error":
+            mode = rng.choice([MODE_RD_SLVERR, MODE_RD_DECERR, MODE_WR_SLVERR, MODE_WR_DECERR])
+            err_addr = rng.randrange(0, 1 << 28) * 16
+            desc.p2 = stand_in(run=run + 50, mode=mode, event=event, drain=drain, addr=err_addr,
+                               eight=eight)
+            slverr = mode in (MODE_RD_SLVERR, MODE_WR_SLVERR)
+            cause = model.CAUSE_SLVERR if slverr else model.CAUSE_DECERR
+        elif kind == "hang":
+            eight = (rng.choice([PASS_REVERSE, PASS_FORWARD]) << EIGHT_PASS_SHIFT) | (eight & 1)
+            desc.p2 = stand_in(run=run, mode=MODE_HANG, drain=drain, eight=eight)
+            desc.watchdog = rng.randrange(1, 900)
+            cause = model.CAUSE_WATCHDOG
+        elif kind == "ecc":
+            uncorr = rng.randrange(0, 3)
+            desc.p2 = stand_in(run=run + 20, mode=MODE_ECC, event=event, drain=drain,
+                               ecc=(rng.randrange(ECC_SOURCES), rng.randrange(8), uncorr),
+                               eight=eight)
+            corrupt = int(uncorr > 0)
+        else:
+            flaw = rng.choice(["left", "map", "hist", "misaligned", "stride"])
+            if flaw == "misaligned":
+                scratch.base += 16
+            elif flaw == "stride":
+                scratch.stride -= SCRATCH_ALIGN
+            else:
+                region_base = getattr(desc, flaw + "_base")
+                scratch.base = region_base - region_base % SCRATCH_ALIGN
+            desc.p2 = stand_in(run=run, drain=drain, eight=eight)
+        passes = verdict(desc, scratch, features)
+        if kind == "bad" and passes:
+            raise SystemExit(f"gen_csr: tag {tag} was meant to fail the check")
+        if not passes:
+            cause = model.CAUSE_BAD_DESC
+            corrupt = 0
+            err_addr = 0
+        rec = int(scratch.eight_path and mismatch and cause == model.CAUSE_OK)
+        word = status_word(tag, cause, corrupt=corrupt | rec, mismatch=rec,
+                           eight_path=scratch.eight_path)
+        lines += job_lines(desc, word, zero_signatures=not passes, scratch=scratch)
+        if cause in (model.CAUSE_SLVERR, model.CAUSE_DECERR):
+            lines.insert(len(lines) - 1, f"expect_err_addr 0x{err_addr:08x}")
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--case", choices=["check", "random"], required=True)
+    parser.add_argument("--case", choices=["check", "random", "eight"], required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=40)
     parser.add_argument("--out", required=True)
@@ -229,6 +509,8 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     if args.case == "check":
         lines = write_check(args.out)
+    elif args.case == "eight":
+        lines = write_eight_random(args.out, args.seed, args.count)
     else:
         lines = write_random(args.out, args.seed, args.count)
     with open(os.path.join(args.out, "jobs.txt"), "w", encoding="utf-8") as handle:

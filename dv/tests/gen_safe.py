@@ -104,6 +104,30 @@ def saturate_case():
     return steps
 
 
+def single_case():
+    """Each source alone in turn, the last one (the record buffers) included,
+    so an event never lands on a neighbour's counter."""
+    steps = []
+    quiet = [0] * SOURCES
+    for source in range(SOURCES):
+        for count in (1, 7, EVENT_MAX):
+            corr = list(quiet)
+            corr[source] = count
+            steps.append((False, corr, quiet))
+            uncorr = list(quiet)
+            uncorr[source] = count
+            steps.append((False, quiet, uncorr))
+        steps.append((False, quiet, quiet))
+    steps.append((True, quiet, quiet))
+    last = SOURCES - 1
+    for _ in range(COUNT_MAX // EVENT_MAX + 2):
+        corr = list(quiet)
+        corr[last] = EVENT_MAX
+        steps.append((False, corr, corr))
+    steps.append((False, quiet, quiet))
+    return steps
+
+
 def field(values, width):
     word = 0
     for index, value in enumerate(values):
@@ -113,14 +137,19 @@ def field(values, width):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--case", choices=["burst", "saturate"], required=True)
+    parser.add_argument("--case", choices=["burst", "saturate", "single"], required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--cycles", type=int, default=3000)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     random.seed(args.seed)
 
-    steps = burst_case(args.cycles) if args.case == "burst" else saturate_case()
+    if args.case == "burst":
+        steps = burst_case(args.cycles)
+    elif args.case == "single":
+        steps = single_case()
+    else:
+        steps = saturate_case()
     # Quiet cycles at the end so the last event flag is checked
     steps.append((False, [0] * SOURCES, [0] * SOURCES))
 
