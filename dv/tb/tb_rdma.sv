@@ -2,10 +2,12 @@
 module tb_rdma;
   import cnk_pkg::*;
 
-  localparam int unsigned READ_LIMIT = 16;
+  localparam int unsigned READ_LIMIT = RD_OUTSTANDING;
   localparam int unsigned MEM_BYTES = 2 ** 22;
   localparam longint unsigned MEM_SIZE = 64'(MEM_BYTES);
-  localparam int unsigned STREAMS = 4;
+  localparam int unsigned ROW_STREAMS = 4;
+  localparam int unsigned STREAMS = ROW_STREAMS + LANES;
+  localparam int unsigned REC_A = ROW_STREAMS;
   localparam longint unsigned WATCHDOG_CYCLES = 200_000;
 
   typedef struct {
@@ -22,7 +24,24 @@ module tb_rdma;
     int unsigned release_delay_max;
     int unsigned min_outstanding;
     real min_image_rate;
+    bit rev;
+    bit eight_path;
+    longint unsigned scratch_base;
+    longint unsigned scratch_stride;
+    int unsigned rec_window_min;
+    int unsigned rec_window_max;
+    int unsigned rec_grant_pct;
+    int unsigned rec_release_delay_max;
+    real min_rec_rate;
   } job_cfg_t;
+
+  // One expected burst of a stream: address, beats and its place in the
+  // credit count (row in fetch order, or burst number of a record stream)
+  typedef struct {
+    longint unsigned addr;
+    int unsigned beats;
+    int unsigned credit_index;
+  } burst_t;
 
   // Bench control
   logic clk;
@@ -53,8 +72,11 @@ module tb_rdma;
   logic [AXI_DATA_W-1:0] rdata;
   logic [1:0] rresp;
   logic rlast;
+  logic rev;
   cnk_beat_t beat[STREAMS];
-  cnk_rowcnt_t rows_allowed[STREAMS];
+  cnk_rowcnt_t rows_allowed[ROW_STREAMS];
+  logic [LANES-1:0][REC_BURST_CNT_W-1:0] rec_allowed;
+  cnk_beat_t [LANES-1:0] rec_beat;
   logic idle;
   cnk_axi_err_t err;
   logic unused_awready;
@@ -98,6 +120,7 @@ module tb_rdma;
   int unsigned rows_freed[STREAMS];
   int unsigned window[STREAMS];
   longint unsigned free_at[STREAMS][$];
+  burst_t expected_ar[STREAMS][$];
   int unsigned bursts_seen;
   int unsigned bursts_expected;
   bit stop_seen;
@@ -113,17 +136,21 @@ module tb_rdma;
   longint unsigned image_first_beat[2];
   longint unsigned image_last_beat[2];
   longint unsigned image_beats[2];
+  longint unsigned rec_first_beat;
+  longint unsigned rec_last_beat;
+  longint unsigned rec_beats;
 
-  cnk_rdma #(
-      .OUTSTANDING(READ_LIMIT)
-  ) u_dut (
+  assign beat[REC_A]   = rec_beat[0];
+  assign beat[REC_A+1] = rec_beat[1];
+
+  cnk_rdma u_dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
       .i_desc              (desc),
       .i_start             (start),
       .i_clear             (clear),
       .i_stop_issue        (stop_issue),
-      .i_rev               (1'b0),
+      .i_rev               (rev),
       .o_arvalid           (arvalid),
       .i_arready           (arready),
       .o_arid              (arid),
@@ -145,8 +172,8 @@ module tb_rdma;
       .i_lmesh_rows_allowed(rows_allowed[2]),
       .o_rmesh_beat        (beat[3]),
       .i_rmesh_rows_allowed(rows_allowed[3]),
-      .o_rec_beat          (),
-      .i_rec_allowed       ('0),
+      .o_rec_beat          (rec_beat),
+      .i_rec_allowed       (rec_allowed),
       .o_idle              (idle),
       .o_err               (err)
   );
@@ -213,9 +240,35 @@ module tb_rdma;
     failed = 1'b1;
   endfunction
 
-  function automatic longint unsigned beat_address(input logic [1:0] stream_index,
-                                                   input int unsigned row, input int unsigned word);
-    return cfg.base[stream_index] + longint'(row) * cfg.stride[stream_index] + longint'(word) * 16;
+  // Stream geometry as the bench reads the specification. A stream's rows
+  // are counted in fetch order: k = 0 is the first row it reads.
+  function automatic bit is_record(input int unsigned s);
+    return s >= REC_A;
+  endfunction
+
+  function automatic int unsigned real_row(input int unsigned s, input int unsigned k);
+    if (is_record(s)) begin
+      return (s - REC_A) + 2 * k;
+    end
+    if (!cfg.rev) begin
+      return k;
+    end
+    if (s >= 2) begin
+      return (cfg.height - 1) / 32 + 1 - k;
+    end
+    return cfg.height - 1 - k;
+  endfunction
+
+  function automatic int unsigned tag_word(input int unsigned s, input int unsigned word);
+    return is_record(s) ? word / 16 : word;
+  endfunction
+
+  function automatic longint unsigned beat_address(input int unsigned s, input int unsigned k,
+                                                   input int unsigned word);
+    if (is_record(s)) begin
+      return cfg.scratch_base + longint'(real_row(s, k)) * cfg.scratch_stride + longint'(word) * 16;
+    end
+    return cfg.base[s] + longint'(real_row(s, k)) * cfg.stride[s] + longint'(word) * 16;
   endfunction
 
   function automatic bit beat_in_error(input longint unsigned addr);
@@ -237,28 +290,38 @@ module tb_rdma;
     stream_beats[1] = cfg.width / 16;
     stream_beats[2] = (mesh_cols + 3) / 4;
     stream_beats[3] = stream_beats[2];
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      stream_rows[REC_A+lane]  = (cfg.eight_path && !cfg.rev) ? (cfg.height + 1 - lane) / 2 : 0;
+      stream_beats[REC_A+lane] = cfg.width;
+    end
     bursts_expected = 0;
     errors_expected = 0;
     for (int unsigned s = 0; s < STREAMS; s++) first_error_expected[s] = '1;
     for (int unsigned s = 0; s < STREAMS; s++) begin
-      for (int unsigned row = 0; row < stream_rows[s]; row++) begin
+      int unsigned burst_number;
+      expected_ar[s].delete();
+      burst_number = 0;
+      for (int unsigned k = 0; k < stream_rows[s]; k++) begin
         longint unsigned addr;
         int unsigned left;
-        addr = beat_address(2'(s), row, 0);
+        addr = beat_address(s, k, 0);
         left = stream_beats[s];
         while (left != 0) begin
           int unsigned len;
           len = 16 - int'((addr / 16) % 16);
           if (len > left) len = left;
+          expected_ar[s].push_back('{addr: addr, beats: len,
+                                   credit_index: is_record(s) ? burst_number : k});
           addr += longint'(len) * 16;
           left -= len;
+          burst_number++;
           bursts_expected++;
         end
         for (int unsigned word = 0; word < stream_beats[s]; word++) begin
-          if (beat_in_error(beat_address(2'(s), row, word))) begin
+          if (beat_in_error(beat_address(s, k, word))) begin
             errors_expected++;
-            if (beat_address(2'(s), row, word) < first_error_expected[s]) begin
-              first_error_expected[s] = beat_address(2'(s), row, word);
+            if (beat_address(s, k, word) < first_error_expected[s]) begin
+              first_error_expected[s] = beat_address(s, k, word);
             end
           end
         end
@@ -272,7 +335,8 @@ module tb_rdma;
       next_word[s]  = 0;
       rows_freed[s] = 0;
       free_at[s].delete();
-      window[s] = random_range(cfg.window_min, cfg.window_max);
+      window[s] = is_record(s) ? random_range(cfg.rec_window_min, cfg.rec_window_max) :
+          random_range(cfg.window_min, cfg.window_max);
     end
     bursts_seen = 0;
     errors_seen = 0;
@@ -281,6 +345,9 @@ module tb_rdma;
       image_last_beat[s] = 0;
       image_beats[s] = 0;
     end
+    rec_first_beat = 0;
+    rec_last_beat = 0;
+    rec_beats = 0;
     for (int unsigned s = 0; s < STREAMS; s++) first_error_addr[s] = '1;
     stop_seen = 1'b0;
   endfunction
@@ -304,6 +371,9 @@ module tb_rdma;
     desc.right_stride = 32'(cfg.stride[1]);
     desc.lmesh_stride = 32'(cfg.stride[2]);
     desc.rmesh_stride = 32'(cfg.stride[3]);
+    desc.eight_path = cfg.eight_path;
+    desc.scratch_base = 32'(cfg.scratch_base);
+    desc.scratch_stride = 32'(cfg.scratch_stride);
   endfunction
 
   // Test configurations
@@ -329,9 +399,27 @@ module tb_rdma;
     cfg.release_delay_max = 0;
     cfg.min_outstanding = 0;
     cfg.min_image_rate = 0.0;
+    cfg.rev = 1'b0;
+    cfg.eight_path = 1'b0;
+    cfg.scratch_base = 64'h0030_0000;
+    cfg.scratch_stride = 64'(16 * width);
+    cfg.rec_window_min = 16;
+    cfg.rec_window_max = 16;
+    cfg.rec_grant_pct = 100;
+    cfg.rec_release_delay_max = 0;
+    cfg.min_rec_rate = 0.0;
     error_base = 0;
     error_size = 0;
     error_resp = AXI_RESP_OKAY;
+  endfunction
+
+  // Record credits as the record buffer gives them: a few bursts ahead of
+  // the bursts consumed, granted late
+  function automatic void random_record_credits();
+    cfg.rec_window_min = 1;
+    cfg.rec_window_max = 6;
+    cfg.rec_grant_pct = 25;
+    cfg.rec_release_delay_max = 120;
   endfunction
 
   function automatic void choose_cfg();
@@ -435,12 +523,150 @@ module tb_rdma;
         cfg.release_delay_max = 300;
         cfg.min_outstanding = 8;
       end
+      "rev_basic": begin
+        default_cfg(64, 6);
+        cfg.rev = 1'b1;
+      end
+      "rev_unaligned": begin
+        default_cfg(336, 37);
+        cfg.rev = 1'b1;
+        cfg.base[0] = 64'h0001_0130;
+        cfg.base[1] = 64'h0010_0FD0;
+        cfg.base[2] = 64'h0020_00F0;
+        cfg.base[3] = 64'h0028_0010;
+        cfg.stride[0] = 368;
+        cfg.stride[1] = 400;
+        cfg.stride[2] = 48;
+        cfg.stride[3] = 1040;
+        cfg.rd_lat_max = 20;
+        cfg.ready_pct = 80;
+      end
+      "rev_backpressure": begin
+        default_cfg(640, 65);
+        cfg.rev = 1'b1;
+        cfg.base[0] = 64'h0001_0040;
+        cfg.rd_lat_max = 100;
+        cfg.ready_pct = 40;
+        cfg.window_min = 1;
+        cfg.window_max = 3;
+        cfg.grant_pct = 20;
+        cfg.release_delay_max = 50;
+      end
+      "rev_eight": begin
+        default_cfg(320, 11);
+        cfg.rev = 1'b1;
+        cfg.eight_path = 1'b1;
+        cfg.rd_lat_max = 60;
+        cfg.ready_pct = 70;
+        cfg.window_min = 2;
+        cfg.window_max = 5;
+        cfg.grant_pct = 40;
+        cfg.release_delay_max = 80;
+      end
+      "rev_outstanding": begin
+        default_cfg(1920, 24);
+        cfg.rev = 1'b1;
+        cfg.rd_lat_min = 850;
+        cfg.rd_lat_max = 850;
+        cfg.min_outstanding = READ_LIMIT;
+      end
+      "outstanding": begin
+        default_cfg(1920, 24);
+        cfg.rd_lat_min = 850;
+        cfg.rd_lat_max = 850;
+        cfg.min_outstanding = READ_LIMIT;
+      end
+      "rec_basic": begin
+        default_cfg(64, 6);
+        cfg.eight_path = 1'b1;
+      end
+      "rec_credit": begin
+        default_cfg(320, 9);
+        cfg.eight_path = 1'b1;
+        cfg.scratch_base = 64'h0030_0100;
+        cfg.scratch_stride = 64'h1600;
+        cfg.rd_lat_max = 300;
+        cfg.ready_pct = 70;
+        cfg.window_min = 2;
+        cfg.window_max = 8;
+        cfg.grant_pct = 30;
+        cfg.release_delay_max = 100;
+        random_record_credits();
+      end
+      "rec_outstanding": begin
+        default_cfg(1920, 16);
+        cfg.eight_path = 1'b1;
+        cfg.rd_lat_min = 850;
+        cfg.rd_lat_max = 850;
+        cfg.window_min = 4;
+        cfg.window_max = 4;
+        cfg.release_delay_max = 2000;
+        cfg.min_outstanding = READ_LIMIT;
+        cfg.min_rec_rate = 5.3;
+      end
+      "rec_slverr": begin
+        default_cfg(320, 8);
+        cfg.eight_path = 1'b1;
+        cfg.rd_lat_max = 50;
+        cfg.ready_pct  = 70;
+        random_record_credits();
+        error_base = cfg.scratch_base + 5 * cfg.scratch_stride + 2 * 256 + 48;
+        error_size = 40;
+        error_resp = AXI_RESP_SLVERR;
+      end
+      "rec_decerr": begin
+        default_cfg(256, 7);
+        cfg.eight_path   = 1'b1;
+        cfg.scratch_base = 64'(MEM_BYTES) - 5 * 16 * 256;
+        cfg.rd_lat_max   = 30;
+        random_record_credits();
+        error_base = cfg.scratch_base + 2 * cfg.scratch_stride + 256 + 240;
+        error_size = 16;
+        error_resp = AXI_RESP_DECERR;
+      end
+      "rec_stop", "rec_reset": begin
+        default_cfg(1920, 16);
+        cfg.eight_path = 1'b1;
+        cfg.rd_lat_min = 100;
+        cfg.rd_lat_max = 850;
+        cfg.ready_pct = 70;
+        cfg.window_min = 4;
+        cfg.window_max = 16;
+        cfg.grant_pct = 50;
+        cfg.release_delay_max = 100;
+        random_record_credits();
+      end
+      "rev_stop": begin
+        default_cfg(1920, 32);
+        cfg.rev = 1'b1;
+        cfg.eight_path = 1'b1;
+        cfg.rd_lat_min = 100;
+        cfg.rd_lat_max = 850;
+        cfg.ready_pct = 70;
+        cfg.window_min = 4;
+        cfg.window_max = 16;
+        cfg.grant_pct = 50;
+        cfg.release_delay_max = 100;
+      end
+      "passes": begin
+        default_cfg(512, 13);
+        cfg.rev = 1'b1;
+        cfg.eight_path = 1'b1;
+        cfg.rd_lat_max = 200;
+        cfg.ready_pct = 80;
+        cfg.window_min = 2;
+        cfg.window_max = 8;
+        cfg.grant_pct = 50;
+        cfg.release_delay_max = 60;
+        random_record_credits();
+      end
       default: begin
         fail($sformatf("unknown test '%s'", test_name));
         default_cfg(64, 1);
       end
     endcase
   endfunction
+
 
   // Consumers and checks, one pass per clock edge
   // Bench state is updated with blocking assignments inside this one process,
@@ -453,27 +679,44 @@ module tb_rdma;
         if (arvalid || rready) begin
           fail($sformatf("arvalid=%0d rready=%0d during reset", arvalid, rready));
         end
-        for (int unsigned s = 0; s < STREAMS; s++) begin
+        for (int unsigned s = 0; s < ROW_STREAMS; s++) begin
           rows_allowed[s] <= '0;
         end
+        rec_allowed <= '0;
         prev_arvalid = 1'b0;
         prev_arready = 1'b0;
       end else begin
-        // AR monitor: credit at issue, stop, burst count
+        // AR monitor: each stream's bursts in the bench's order, within credit
         if (arvalid && (!prev_arvalid || prev_arready)) begin
           int unsigned s;
-          int unsigned row;
           s = int'(arid);
           if (s >= STREAMS) begin
             fail($sformatf("arid %0d", arid));
+          end else if (expected_ar[s].size() == 0) begin
+            fail($sformatf("stream %0d burst 0x%08x past its last burst", s, araddr));
           end else begin
-            row = int'((longint'(araddr) - cfg.base[s]) / cfg.stride[s]);
-            if (row >= int'(rows_allowed[s])) begin
+            burst_t head;
+            int unsigned credit;
+            head   = expected_ar[s].pop_front();
+            credit = is_record(s) ? int'(rec_allowed[s-REC_A]) : int'(rows_allowed[s]);
+            if (longint'(araddr) != head.addr || int'(arlen) + 1 != head.beats) begin
               fail($sformatf(
-                   "stream %0d burst for row %0d with rows_allowed %0d", s, row, rows_allowed[s]));
+                   "stream %0d burst expected 0x%08x len %0d got 0x%08x len %0d",
+                   s,
+                   head.addr,
+                   head.beats - 1,
+                   araddr,
+                   arlen
+                   ));
             end
-            if (row >= stream_rows[s]) begin
-              fail($sformatf("stream %0d burst for row %0d past the last row", s, row));
+            if (head.credit_index >= credit) begin
+              fail($sformatf(
+                   "stream %0d burst 0x%08x needs credit %0d, granted %0d",
+                   s,
+                   araddr,
+                   head.credit_index + 1,
+                   credit
+                   ));
             end
           end
           if (stop_seen) begin
@@ -492,25 +735,39 @@ module tb_rdma;
           if (beat[s].valid) begin
             longint unsigned addr;
             logic [127:0] expected;
-            addr = beat_address(2'(s), next_row[s], next_word[s]);
+            int unsigned credit_index;
+            int unsigned credit;
+            addr = beat_address(s, next_row[s], next_word[s]);
+            credit_index = is_record(s) ? next_row[s] * (cfg.width / 16) + next_word[s] / 16 :
+                next_row[s];
+            credit = is_record(s) ? int'(rec_allowed[s-REC_A]) : int'(rows_allowed[s]);
             if (next_row[s] >= stream_rows[s]) begin
               fail($sformatf("stream %0d extra beat row %0d word %0d", s, beat[s].row, beat[s].word
                    ));
-            end else if (int'(beat[s].row) != next_row[s] || int'(beat[s].word) != next_word[s]) begin
+            end else if (int'(beat[s].row) != real_row(
+                    s, next_row[s]
+                ) || int'(beat[s].word) != tag_word(
+                    s, next_word[s]
+                )) begin
               fail($sformatf(
                    "stream %0d beat tag expected row %0d word %0d got row %0d word %0d",
                    s,
-                   next_row[s],
-                   next_word[s],
+                   real_row(
+                       s, next_row[s]
+                   ),
+                   tag_word(
+                       s, next_word[s]
+                   ),
                    beat[s].row,
                    beat[s].word
                    ));
-            end else if (int'(beat[s].row) >= int'(rows_allowed[s])) begin
+            end else if (credit_index >= credit) begin
               fail($sformatf(
-                   "stream %0d beat for row %0d beyond rows_allowed %0d",
+                   "stream %0d beat row %0d word %0d beyond its credit %0d",
                    s,
                    beat[s].row,
-                   rows_allowed[s]
+                   beat[s].word,
+                   credit
                    ));
             end
             if (addr + 16 <= MEM_SIZE) begin
@@ -521,7 +778,9 @@ module tb_rdma;
                 fail($sformatf(
                      "stream %0d row %0d word %0d data expected %032x got %032x",
                      s,
-                     next_row[s],
+                     real_row(
+                         s, next_row[s]
+                     ),
                      next_word[s],
                      expected,
                      beat[s].data
@@ -553,33 +812,58 @@ module tb_rdma;
               image_last_beat[s] = cycle;
               image_beats[s]++;
             end
+            if (is_record(s)) begin
+              if (rec_beats == 0) rec_first_beat = cycle;
+              rec_last_beat = cycle;
+              rec_beats++;
+              if (next_word[s] % 16 == 15) begin
+                free_at[s].push_back(cycle + 64'(random_range(0, cfg.rec_release_delay_max)));
+              end
+            end
             next_word[s]++;
             if (next_word[s] == stream_beats[s]) begin
               next_word[s] = 0;
               next_row[s]++;
-              free_at[s].push_back(cycle + 64'(random_range(0, cfg.release_delay_max)));
+              if (!is_record(s)) begin
+                free_at[s].push_back(cycle + 64'(random_range(0, cfg.release_delay_max)));
+              end
             end
           end
         end
-        if (err.valid && !(beat[0].valid || beat[1].valid || beat[2].valid || beat[3].valid)) begin
+        if (err.valid && !(beat[0].valid || beat[1].valid || beat[2].valid || beat[3].valid ||
+                           beat[4].valid || beat[5].valid)) begin
           fail($sformatf("error pulse addr 0x%08x without a beat", err.addr));
         end
 
-        // Consumers free rows and grant credit at random times
+        // Consumers free rows or bursts and grant credit at random times
         for (int unsigned s = 0; s < STREAMS; s++) begin
           int unsigned target;
+          int unsigned total;
+          int unsigned current;
           while (free_at[s].size() != 0 && free_at[s][0] <= cycle) begin
             void'(free_at[s].pop_front());
             rows_freed[s]++;
           end
-          target = rows_freed[s] + window[s];
-          if (target > stream_rows[s]) target = stream_rows[s];
+          target  = rows_freed[s] + window[s];
+          total   = is_record(s) ? stream_rows[s] * (cfg.width / 16) : stream_rows[s];
+          current = is_record(s) ? int'(rec_allowed[s-REC_A]) : int'(rows_allowed[s]);
+          if (target > total) target = total;
           if (clear) begin
-            rows_allowed[s] <= '0;
-          end else if (job_running && target > int'(rows_allowed[s]) && random_range(
+            if (is_record(s)) begin
+              rec_allowed[s-REC_A] <= '0;
+            end else begin
+              rows_allowed[s] <= '0;
+            end
+          end else if (job_running && target > current && random_range(
                   1, 100
-              ) <= cfg.grant_pct) begin
-            rows_allowed[s] <= cnk_rowcnt_t'(target);
+              ) <= (is_record(
+                  s
+              ) ? cfg.rec_grant_pct : cfg.grant_pct)) begin
+            if (is_record(s)) begin
+              rec_allowed[s-REC_A] <= REC_BURST_CNT_W'(target);
+            end else begin
+              rows_allowed[s] <= cnk_rowcnt_t'(target);
+            end
           end
         end
       end
@@ -620,6 +904,7 @@ module tb_rdma;
     u_mem.clear_statistics();
     set_descriptor();
     job_running = 1'b1;
+    rev <= cfg.rev;
     pulse_start();
   endtask
 
@@ -678,6 +963,20 @@ module tb_rdma;
              cfg.min_image_rate
              ));
       end
+    end
+    if (rec_beats != 0) begin
+      real rate;
+      rate = 16.0 * rec_beats / (rec_last_beat - rec_first_beat + 1);
+      $display("rdma test=%s: record streams read %0.2f bytes per cycle", test_name, rate);
+      if (rate < cfg.min_rec_rate) begin
+        fail($sformatf(
+             "record streams read %0.2f bytes per cycle, expected at least %0.2f",
+             rate,
+             cfg.min_rec_rate
+             ));
+      end
+    end else if (stream_rows[REC_A] != 0) begin
+      fail("no record beat in an eight-path forward pass");
     end
     $display("rdma test=%s: %0d bursts, %0d error beats, max reads outstanding %0d", test_name,
              bursts_seen, errors_seen, u_mem.max_reads_outstanding);
@@ -827,7 +1126,9 @@ module tb_rdma;
     bench_drive = 1'b0;
     bench_arvalid = 1'b0;
     desc = '0;
-    for (int unsigned s = 0; s < STREAMS; s++) rows_allowed[s] = '0;
+    rev = 1'b0;
+    for (int unsigned s = 0; s < ROW_STREAMS; s++) rows_allowed[s] = '0;
+    rec_allowed = '0;
     for (int unsigned addr = 0; addr < MEM_BYTES; addr++) begin
       u_mem.mem[addr] = pattern(64'(addr));
     end
@@ -838,13 +1139,25 @@ module tb_rdma;
 
     if (test_name == "mem_checks") begin
       run_mem_checks();
-    end else if (test_name == "stop" || test_name == "reset") begin
+    end else if (test_name == "stop" || test_name == "reset" || test_name == "rec_stop" ||
+                 test_name == "rec_reset" || test_name == "rev_stop") begin
       start_job();
-      interrupt_job(test_name == "reset");
+      interrupt_job(test_name == "reset" || test_name == "rec_reset");
       // Second job starts in the first cycle after reset or clear
       default_cfg(192, 9);
       cfg.rd_lat_max = 40;
       cfg.ready_pct  = 80;
+      if (test_name != "stop" && test_name != "reset") begin
+        cfg.eight_path = 1'b1;
+        random_record_credits();
+      end
+      start_job();
+      finish_job();
+    end else if (test_name == "passes") begin
+      // Reverse pass, then the forward pass with its record streams
+      start_job();
+      finish_job();
+      cfg.rev = 1'b0;
       start_job();
       finish_job();
     end else begin

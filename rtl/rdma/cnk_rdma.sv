@@ -1,28 +1,28 @@
-// Read DMA for the two images and the two warp meshes. Each stream offers its
-// next burst once its consumer has granted the row, and a round-robin arbiter
-// passes one burst per cycle into a two-entry AR queue. Every issued burst is
-// kept in its stream's tracker until its last beat, which gives each returning
-// beat its row, word and address two cycles after it arrives, so RREADY never
-// has to wait for anyone.
+// Read DMA for the two images, the two warp meshes and, in the forward pass of
+// an eight-path job, the two record streams. Each stream offers its next burst
+// once its consumer has granted it, and a round-robin arbiter passes one burst
+// per cycle into a two-entry AR queue. Every issued burst is kept in its
+// stream's tracker until its last beat, which gives each returning beat its
+// row, word and address two cycles after it arrives, so RREADY never has to
+// wait for anyone.
 module cnk_rdma
   import cnk_pkg::*;
   import cnk_rdma_pkg::*;
 #(
-    parameter int unsigned OUTSTANDING  = 16,
-    parameter int unsigned STREAM_DEPTH = 8
+    parameter int unsigned OUTSTANDING  = RD_OUTSTANDING,
+    parameter int unsigned STREAM_DEPTH = 16,
+    parameter int unsigned MESH_DEPTH   = 8
 ) (
     input logic      i_clk,
     input logic      i_rst_n,
-    // The unit reads only the geometry and the four read regions.
+    // The unit reads only the geometry, the mode and the read regions.
     /* verilator lint_off UNUSEDSIGNAL */
     input cnk_desc_t i_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      i_start,
     input logic      i_clear,
     input logic      i_stop_issue,
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic      i_rev,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // AXI4 read address
     output logic                  o_arvalid,
@@ -42,18 +42,16 @@ module cnk_rdma
     input  logic                  i_rlast,
 
     // Streams to their consumers
-    output cnk_beat_t   o_left_beat,
-    input  cnk_rowcnt_t i_left_rows_allowed,
-    output cnk_beat_t   o_right_beat,
-    input  cnk_rowcnt_t i_right_rows_allowed,
-    output cnk_beat_t   o_lmesh_beat,
-    input  cnk_rowcnt_t i_lmesh_rows_allowed,
-    output cnk_beat_t   o_rmesh_beat,
-    input  cnk_rowcnt_t i_rmesh_rows_allowed,
-    output cnk_beat_t   [LANES-1:0] o_rec_beat,
-    /* verilator lint_off UNUSEDSIGNAL */
+    output cnk_beat_t                                    o_left_beat,
+    input  cnk_rowcnt_t                                  i_left_rows_allowed,
+    output cnk_beat_t                                    o_right_beat,
+    input  cnk_rowcnt_t                                  i_right_rows_allowed,
+    output cnk_beat_t                                    o_lmesh_beat,
+    input  cnk_rowcnt_t                                  i_lmesh_rows_allowed,
+    output cnk_beat_t                                    o_rmesh_beat,
+    input  cnk_rowcnt_t                                  i_rmesh_rows_allowed,
+    output cnk_beat_t   [LANES-1:0]                      o_rec_beat,
     input  logic        [LANES-1:0][REC_BURST_CNT_W-1:0] i_rec_allowed,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic         o_idle,
     output cnk_axi_err_t o_err
@@ -61,13 +59,18 @@ module cnk_rdma
 
   localparam int unsigned OUTSTANDING_W = $clog2(OUTSTANDING + 1);
   localparam int unsigned TRACKER_W = $bits(cnk_rdma_burst_t);
-  localparam int unsigned TRACKER_COUNT_W = $clog2(STREAM_DEPTH + 1);
+  localparam int unsigned MAX_DEPTH = (STREAM_DEPTH > MESH_DEPTH) ? STREAM_DEPTH : MESH_DEPTH;
+  localparam int unsigned TRACKER_COUNT_W = $clog2(MAX_DEPTH + 1);
   localparam int unsigned AR_W = STREAM_W + BEAT_ADDR_W + BURST_LEN_W;
   localparam logic [2:0] AXI_SIZE_16B = 3'd4;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
 
-  if (OUTSTANDING < 8) begin : g_outstanding_check
-    $error("cnk_rdma needs OUTSTANDING >= 8");
+  if (OUTSTANDING < RD_OUTSTANDING) begin : g_outstanding_check
+    $error("cnk_rdma needs OUTSTANDING >= RD_OUTSTANDING");
+  end
+
+  if (STREAM_REC_A != 32'(RID_REC_A) || STREAM_REC_B != 32'(RID_REC_B)) begin : g_id_check
+    $error("cnk_rdma record streams must sit at their read IDs");
   end
 
   // Stream geometry
@@ -75,21 +78,23 @@ module cnk_rdma
   cnk_rowcnt_t                                              mesh_rows;
   logic            [       WORD_W-1:0]                      image_beats;
   logic            [       WORD_W-1:0]                      mesh_beats;
-  cnk_addr_t       [      STREAMS-1:0]                      stream_base;
-  cnk_addr_t       [      STREAMS-1:0]                      stream_stride;
-  cnk_rowcnt_t     [      STREAMS-1:0]                      stream_rows;
-  logic            [      STREAMS-1:0][         WORD_W-1:0] stream_row_beats;
-  cnk_rowcnt_t     [      STREAMS-1:0]                      stream_allowed;
+  cnk_addr_t       [  ROW_STREAMS-1:0]                      stream_base;
+  cnk_addr_t       [  ROW_STREAMS-1:0]                      stream_stride;
+  cnk_rowcnt_t     [  ROW_STREAMS-1:0]                      stream_rows;
+  logic            [  ROW_STREAMS-1:0][         WORD_W-1:0] stream_row_beats;
+  cnk_rowcnt_t     [  ROW_STREAMS-1:0]                      stream_allowed;
+  logic                                                     rec_enable;
 
   // Issue
   logic            [      STREAMS-1:0]                      stream_valid;
   cnk_rdma_burst_t [      STREAMS-1:0]                      stream_burst;
   logic            [      STREAMS-1:0]                      stream_grant;
   logic            [      STREAMS-1:0]                      eligible;
+  logic            [      STREAMS-1:0]                      eligible_after;
   logic                                                     can_issue;
   logic                                                     grant_any;
   logic            [     STREAM_W-1:0]                      grant_stream;
-  logic            [     STREAM_W-1:0]                      rr_next_r;
+  logic            [      STREAMS-1:0]                      rr_after_r;
   logic            [OUTSTANDING_W-1:0]                      outstanding_r;
   logic            [OUTSTANDING_W-1:0]                      outstanding_nxt;
 
@@ -123,6 +128,7 @@ module cnk_rdma
   logic                                                     in_last_r;
   logic                                                     r_fire;
   logic                                                     r_known;
+  logic                                                     r_record;
   logic            [     STREAM_W-1:0]                      r_stream;
   cnk_rdma_burst_t                                          r_head;
   logic            [      STREAMS-1:0][    BURST_LEN_W-1:0] beat_count_r;
@@ -142,6 +148,7 @@ module cnk_rdma
   assign mesh_beats = WORD_W'((mesh_cols + cnk_col_t'(NODES_PER_BEAT - 1)) >> NODES_PER_BEAT_SHIFT);
   assign mesh_rows = ROWCNT_W'((i_desc.height + cnk_row_t'(MESH_SPACING - 1)) >> MESH_SHIFT) +
       ROWCNT_W'(1'b1);
+  assign rec_enable = i_desc.eight_path && !i_rev;
 
   assign stream_base[STREAM_LEFT] = i_desc.left_base;
   assign stream_base[STREAM_RIGHT] = i_desc.right_base;
@@ -164,13 +171,18 @@ module cnk_rdma
   assign stream_allowed[STREAM_LMESH] = i_lmesh_rows_allowed;
   assign stream_allowed[STREAM_RMESH] = i_rmesh_rows_allowed;
 
-  // Streams and trackers
-  for (genvar s = 0; s < STREAMS; s++) begin : g_stream
+  // Image and mesh streams
+  for (genvar s = 0; s < ROW_STREAMS; s++) begin : g_stream
+    localparam int unsigned DEPTH = (s == STREAM_LMESH || s == STREAM_RMESH) ?
+        MESH_DEPTH : STREAM_DEPTH;
+    logic [$clog2(DEPTH+1)-1:0] count;
+
     cnk_rdma_stream u_stream (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
         .i_start       (i_start),
         .i_clear       (i_clear),
+        .i_rev         (i_rev),
         .i_base        (stream_base[s][AXI_ADDR_W-1:BEAT_SHIFT]),
         .i_stride      (stream_stride[s][AXI_ADDR_W-1:BEAT_SHIFT]),
         .i_rows        (stream_rows[s]),
@@ -183,7 +195,7 @@ module cnk_rdma
 
     cnk_fifo #(
         .WIDTH(TRACKER_W),
-        .DEPTH(STREAM_DEPTH)
+        .DEPTH(DEPTH)
     ) u_tracker (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -194,39 +206,91 @@ module cnk_rdma
         .i_pop  (tracker_pop[s]),
         .o_rdata(tracker_head_bits[s]),
         .o_empty(tracker_empty[s]),
-        .o_count(tracker_count[s])
+        .o_count(count)
     );
 
+    assign tracker_count[s] = TRACKER_COUNT_W'(32'(count));
+    assign eligible[s] = stream_valid[s] && (32'(count) + 32'(push_r[s]) < DEPTH);
+  end
+
+  // Record streams, one per lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_rec
+    localparam int unsigned S = STREAM_REC_A + lane;
+    logic [$clog2(STREAM_DEPTH+1)-1:0] count;
+
+    cnk_rdma_rec_stream #(
+        .LANE(lane)
+    ) u_stream (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_start     (i_start),
+        .i_clear     (i_clear),
+        .i_enable    (rec_enable),
+        .i_base      (i_desc.scratch_base[AXI_ADDR_W-1:BEAT_SHIFT]),
+        .i_stride    (i_desc.scratch_stride[AXI_ADDR_W-1:BEAT_SHIFT]),
+        .i_height    (i_desc.height),
+        .i_row_bursts(image_beats),
+        .i_allowed   (i_rec_allowed[lane]),
+        .o_valid     (stream_valid[S]),
+        .o_burst     (stream_burst[S]),
+        .i_grant     (stream_grant[S])
+    );
+
+    cnk_fifo #(
+        .WIDTH(TRACKER_W),
+        .DEPTH(STREAM_DEPTH)
+    ) u_tracker (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(i_clear),
+        .i_push (push_r[S]),
+        .i_wdata(push_burst_r),
+        .o_full (tracker_full[S]),
+        .i_pop  (tracker_pop[S]),
+        .o_rdata(tracker_head_bits[S]),
+        .o_empty(tracker_empty[S]),
+        .o_count(count)
+    );
+
+    assign tracker_count[S] = TRACKER_COUNT_W'(32'(count));
+    assign eligible[S] = stream_valid[S] && (32'(count) + 32'(push_r[S]) < STREAM_DEPTH);
+  end
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_port
     assign tracker_head[s] = cnk_rdma_burst_t'(tracker_head_bits[s]);
-    assign eligible[s] = stream_valid[s] && (32'(tracker_count[s]) + 32'(push_r[s]) < STREAM_DEPTH);
     assign stream_grant[s] = grant_any && (grant_stream == STREAM_W'(unsigned'(s)));
     assign tracker_pop[s] = r_fire && r_known && in_last_r && (r_stream == STREAM_W'(unsigned'(s)));
   end
 
-  // Round-robin arbitration
+  // Round-robin arbitration. The mask holds the streams after the last grant,
+  // which are searched before the wrap to the lowest eligible stream.
   assign can_issue = !i_stop_issue && !i_clear && ar_room &&
       (outstanding_r < OUTSTANDING_W'(OUTSTANDING));
+  assign eligible_after = eligible & rr_after_r;
 
   always_comb begin
-    logic [STREAM_W-1:0] candidate;
-    logic found;
-    found = 1'b0;
     grant_stream = '0;
-    for (int unsigned offset = 0; offset < STREAMS; offset++) begin
-      candidate = rr_next_r + STREAM_W'(offset);
-      if (!found && eligible[candidate]) begin
-        found = 1'b1;
-        grant_stream = candidate;
+    for (int s = STREAMS - 1; s >= 0; s--) begin
+      if (eligible[s]) begin
+        grant_stream = STREAM_W'(s);
       end
     end
-    grant_any = found && can_issue;
+    for (int s = STREAMS - 1; s >= 0; s--) begin
+      if (eligible_after[s]) begin
+        grant_stream = STREAM_W'(s);
+      end
+    end
   end
+
+  assign grant_any = (|eligible) && can_issue;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      rr_next_r <= '0;
+      rr_after_r <= '1;
     end else if (grant_any) begin
-      rr_next_r <= grant_stream + STREAM_W'(1'b1);
+      for (int unsigned s = 0; s < STREAMS; s++) begin
+        rr_after_r[s] <= STREAM_W'(s) > grant_stream;
+      end
     end
   end
 
@@ -321,6 +385,7 @@ module cnk_rdma
   assign r_fire   = in_valid_r;
   assign r_known  = in_id_r < AXI_ID_W'(STREAMS);
   assign r_stream = in_id_r[STREAM_W-1:0];
+  assign r_record = r_stream >= STREAM_W'(STREAM_REC_A);
   assign r_head   = tracker_head[r_stream];
   assign r_index  = beat_count_r[r_stream];
 
@@ -355,9 +420,10 @@ module cnk_rdma
     end
   end
 
+  // A record beat keeps the burst index of its tracker entry as its word
   always_ff @(posedge i_clk) begin
     beat_row_r  <= r_head.row;
-    beat_word_r <= r_head.word + WORD_W'(r_index);
+    beat_word_r <= r_record ? r_head.word : r_head.word + WORD_W'(r_index);
     beat_data_r <= in_data_r;
   end
 
@@ -386,11 +452,17 @@ module cnk_rdma
           data: beat_data_r
       };
 
-  assign o_err = '{valid: err_valid_r, resp: err_resp_r, addr: err_addr_r};
-  assign o_idle = !ar_valid && (outstanding_r == '0);
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_rec_beat
+    assign o_rec_beat[lane] = '{
+            valid: beat_valid_r[STREAM_REC_A+lane],
+            row: beat_row_r,
+            word: beat_word_r,
+            data: beat_data_r
+        };
+  end
 
-  // Record streams, not yet built
-  assign o_rec_beat = '0;
+  assign o_err  = '{valid: err_valid_r, resp: err_resp_r, addr: err_addr_r};
+  assign o_idle = !ar_valid && (outstanding_r == '0);
 
   // Assertions
 `ifndef SYNTHESIS
@@ -416,10 +488,16 @@ module cnk_rdma
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    outstanding_r <= OUTSTANDING_W'(OUTSTANDING));
 
+  logic [31:0] sva_tracked;
+  always_comb begin
+    sva_tracked = 32'(|push_r);
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      sva_tracked = sva_tracked + 32'(tracker_count[s]);
+    end
+  end
+
   a_outstanding_matches_trackers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   32'(outstanding_r) == 32'(tracker_count[0]) + 32'(tracker_count[1]) +
-                   32'(tracker_count[2]) + 32'(tracker_count[3]) + 32'(|push_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(outstanding_r) == sva_tracked);
 
   a_tracker_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (push_r & tracker_full) == '0);
@@ -432,7 +510,13 @@ module cnk_rdma
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    r_fire && r_known |-> in_last_r == (r_index == r_head.len));
 
-  // Round robin: a waiting stream sees at most three other grants before its own
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(stream_grant));
+
+  a_grant_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_any |-> eligible[grant_stream]);
+
+  // Round robin: a waiting stream sees at most STREAMS - 1 other grants before its own
   logic [STREAMS-1:0][STREAM_W:0] sva_passed_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin

@@ -2,8 +2,9 @@
 package cnk_rdma_pkg;
   import cnk_pkg::*;
 
-  localparam int unsigned STREAMS = 4;
-  localparam int unsigned STREAM_W = 2;
+  localparam int unsigned ROW_STREAMS = 4;
+  localparam int unsigned STREAMS = ROW_STREAMS + LANES;
+  localparam int unsigned STREAM_W = 3;
   localparam int unsigned BEAT_SHIFT = 4;
   localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - BEAT_SHIFT;
   localparam int unsigned BURST_LEN_W = 4;
@@ -20,6 +21,8 @@ package cnk_rdma_pkg;
   localparam int unsigned STREAM_RIGHT = 1;
   localparam int unsigned STREAM_LMESH = 2;
   localparam int unsigned STREAM_RMESH = 3;
+  localparam int unsigned STREAM_REC_A = 4;
+  localparam int unsigned STREAM_REC_B = 5;
 
   // One burst as issued and then tracked until its last beat
   typedef struct packed {

@@ -1,7 +1,8 @@
 // One 2D strided read stream. It walks the rows of its region and offers the
 // next burst of the current row, cut at 256-byte boundaries, whenever the
 // consumer has granted that row. A grant advances the walk in the same cycle,
-// so a stream can be granted a burst every cycle.
+// so a stream can be granted a burst every cycle. In the reverse pass the rows
+// are walked from the last one down, each still in increasing address order.
 module cnk_rdma_stream
   import cnk_pkg::*;
   import cnk_rdma_pkg::*;
@@ -10,6 +11,7 @@ module cnk_rdma_stream
     input  logic                              i_rst_n,
     input  logic                              i_start,
     input  logic                              i_clear,
+    input  logic                              i_rev,
     input  logic            [BEAT_ADDR_W-1:0] i_base,
     input  logic            [BEAT_ADDR_W-1:0] i_stride,
     input  cnk_rowcnt_t                       i_rows,
@@ -22,13 +24,21 @@ module cnk_rdma_stream
 
   logic                            active_r;
   cnk_rowcnt_t                     allowed_r;
-  logic        [  BEAT_ADDR_W-1:0] stride_r;
+  logic        [  BEAT_ADDR_W-1:0] step_r;
   cnk_rowcnt_t                     rows_r;
   logic        [       WORD_W-1:0] row_beats_r;
   cnk_rowcnt_t                     row_r;
+  cnk_row_t                        real_row_r;
+  cnk_row_t                        real_step_r;
   logic        [       WORD_W-1:0] word_r;
   logic        [  BEAT_ADDR_W-1:0] row_addr_r;
   logic        [  BEAT_ADDR_W-1:0] beat_addr_r;
+
+  // Start address of the last row, one multiplier bit per cycle
+  cnk_rowcnt_t                     times_r;
+  logic        [  BEAT_ADDR_W-1:0] addend_r;
+  logic        [  BEAT_ADDR_W-1:0] product_step;
+  logic                            placed;
 
   logic        [  BEAT_ADDR_W-1:0] next_row_addr;
   logic        [  BEAT_ADDR_W-1:0] next_block_addr;
@@ -38,7 +48,7 @@ module cnk_rdma_stream
   logic        [BURST_BEATS_W-1:0] beats;
 
   // Next burst of the current row
-  assign next_row_addr = row_addr_r + stride_r;
+  assign next_row_addr = row_addr_r + step_r;
   assign next_block_addr = {
     beat_addr_r[BEAT_ADDR_W-1:BLOCK_SLOT_W] + (BEAT_ADDR_W - BLOCK_SLOT_W)'(1'b1),
     BLOCK_SLOT_W'(1'b0)
@@ -48,10 +58,13 @@ module cnk_rdma_stream
   assign row_end = remaining <= WORD_W'(to_boundary);
   assign beats = row_end ? BURST_BEATS_W'(remaining) : to_boundary;
 
-  assign o_valid = active_r && (row_r < rows_r) && (row_r < allowed_r);
+  assign placed = times_r == '0;
+  assign product_step = times_r[0] ? addend_r : '0;
+
+  assign o_valid = active_r && placed && (row_r < rows_r) && (row_r < allowed_r);
   assign o_burst.beat_addr = beat_addr_r;
   assign o_burst.len = BURST_LEN_W'(beats - BURST_BEATS_W'(1'b1));
-  assign o_burst.row = cnk_row_t'(row_r);
+  assign o_burst.row = real_row_r;
   assign o_burst.word = word_r;
 
   // The credit is taken a cycle late to keep the consumer's compare off the
@@ -70,27 +83,49 @@ module cnk_rdma_stream
       active_r    <= 1'b0;
       rows_r      <= '0;
       row_beats_r <= '0;
-      stride_r    <= '0;
+      step_r      <= '0;
       row_r       <= '0;
+      real_row_r  <= '0;
+      real_step_r <= '0;
       word_r      <= '0;
       row_addr_r  <= '0;
       beat_addr_r <= '0;
+      times_r     <= '0;
+      addend_r    <= '0;
     end else if (i_clear) begin
       active_r <= 1'b0;
       row_r    <= '0;
       word_r   <= '0;
+      times_r  <= '0;
     end else if (i_start) begin
       active_r    <= 1'b1;
       rows_r      <= i_rows;
       row_beats_r <= i_row_beats;
-      stride_r    <= i_stride;
       row_r       <= '0;
       word_r      <= '0;
       row_addr_r  <= i_base;
       beat_addr_r <= i_base;
+      addend_r    <= i_stride;
+      if (i_rev) begin
+        step_r      <= -i_stride;
+        real_row_r  <= cnk_row_t'(i_rows - ROWCNT_W'(1'b1));
+        real_step_r <= '1;
+        times_r     <= i_rows - ROWCNT_W'(1'b1);
+      end else begin
+        step_r      <= i_stride;
+        real_row_r  <= '0;
+        real_step_r <= cnk_row_t'(1'b1);
+        times_r     <= '0;
+      end
+    end else if (!placed) begin
+      row_addr_r  <= row_addr_r + product_step;
+      beat_addr_r <= row_addr_r + product_step;
+      addend_r    <= addend_r << 1;
+      times_r     <= times_r >> 1;
     end else if (i_grant) begin
       if (row_end) begin
         row_r       <= row_r + ROWCNT_W'(1'b1);
+        real_row_r  <= real_row_r + real_step_r;
         word_r      <= '0;
         row_addr_r  <= next_row_addr;
         beat_addr_r <= next_row_addr;
@@ -119,6 +154,11 @@ module cnk_rdma_stream
   a_burst_in_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_valid |-> beats != '0 && beats <= to_boundary && remaining != '0);
+
+  a_row_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_valid |-> ROWCNT_W'(real_row_r) == ((real_step_r == cnk_row_t'(1'b1)) ?
+                   row_r : rows_r - ROWCNT_W'(1'b1) - row_r));
 `endif
 
 endmodule
