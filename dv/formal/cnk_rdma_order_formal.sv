@@ -1,5 +1,7 @@
-// Proof harness of cnk_rdma: each stream's beats come back in the order of its
-// walk, each with the data of its own R beat, and only for granted rows
+// Proof harness of cnk_rdma: each image and mesh stream's beats come back in
+// the order of its walk, forward or reverse, each with the data of its own R
+// beat and the real row, and only for granted rows. The record streams are
+// held without credit here.
 module cnk_rdma_order_formal
   import cnk_pkg::*;
   import cnk_rdma_pkg::*;
@@ -22,7 +24,8 @@ module cnk_rdma_order_formal
     input cnk_rowcnt_t                  i_left_rows_allowed,
     input cnk_rowcnt_t                  i_right_rows_allowed,
     input cnk_rowcnt_t                  i_lmesh_rows_allowed,
-    input cnk_rowcnt_t                  i_rmesh_rows_allowed
+    input cnk_rowcnt_t                  i_rmesh_rows_allowed,
+    input logic                         i_rev
 );
 
   localparam int unsigned COUNT_W = $clog2(OUTSTANDING + 1);
@@ -38,12 +41,14 @@ module cnk_rdma_order_formal
   cnk_beat_t                     right_beat;
   cnk_beat_t                     lmesh_beat;
   cnk_beat_t                     rmesh_beat;
+  cnk_beat_t    [     LANES-1:0] rec_beat;
   logic                          idle;
   cnk_axi_err_t                  err;
 
   cnk_rdma #(
       .OUTSTANDING (OUTSTANDING),
-      .STREAM_DEPTH(STREAM_DEPTH)
+      .STREAM_DEPTH(STREAM_DEPTH),
+      .MESH_DEPTH  (STREAM_DEPTH)
   ) u_dut (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -51,7 +56,7 @@ module cnk_rdma_order_formal
       .i_start             (i_start),
       .i_clear             (i_clear),
       .i_stop_issue        (i_stop_issue),
-      .i_rev               (1'b0),
+      .i_rev               (i_rev),
       .o_arvalid           (arvalid),
       .i_arready           (i_arready),
       .o_arid              (arid),
@@ -73,7 +78,7 @@ module cnk_rdma_order_formal
       .i_lmesh_rows_allowed(i_lmesh_rows_allowed),
       .o_rmesh_beat        (rmesh_beat),
       .i_rmesh_rows_allowed(i_rmesh_rows_allowed),
-      .o_rec_beat          (),
+      .o_rec_beat          (rec_beat),
       .i_rec_allowed       ('0),
       .o_idle              (idle),
       .o_err               (err)
@@ -132,8 +137,8 @@ module cnk_rdma_order_formal
 
   // Contract of cnk_safe, of the consumers and of the memory
   logic cleared_r;
-  cnk_rowcnt_t [STREAMS-1:0] allowed;
-  cnk_rowcnt_t [STREAMS-1:0] allowed_r;
+  cnk_rowcnt_t [ROW_STREAMS-1:0] allowed;
+  cnk_rowcnt_t [ROW_STREAMS-1:0] allowed_r;
 
   assign allowed[STREAM_LEFT]  = i_left_rows_allowed;
   assign allowed[STREAM_RIGHT] = i_right_rows_allowed;
@@ -163,7 +168,7 @@ module cnk_rdma_order_formal
     assume (i_desc.width[3:0] == '0 && i_desc.width >= cnk_col_t'(MIN_WIDTH));
     assume (i_desc.width <= cnk_col_t'(MAX_WIDTH) && i_desc.height <= cnk_row_t'(MAX_HEIGHT));
     assume (i_desc.height != '0);
-    for (int unsigned s = 0; s < STREAMS; s++) begin
+    for (int unsigned s = 0; s < ROW_STREAMS; s++) begin
       assume (i_start || allowed[s] >= allowed_r[s]);
     end
     assume (!i_rvalid || (i_rid < AXI_ID_W'(STREAMS) && open_count_r[r_stream] != '0));
@@ -171,14 +176,32 @@ module cnk_rdma_order_formal
   end
 
   // Expected position of each stream's next beat, and the R beats two cycles back
-  cnk_beat_t [STREAMS-1:0] beat;
-  cnk_row_t [STREAMS-1:0] expect_row_r;
-  logic [STREAMS-1:0][WORD_W-1:0] expect_word_r;
+  // Rows are counted in fetch order. The real row of fetch row k is k in the
+  // forward pass and the stream's last row less k in the reverse pass.
+  cnk_beat_t [ROW_STREAMS-1:0] beat;
+  cnk_row_t [ROW_STREAMS-1:0] expect_row_r;
+  logic [ROW_STREAMS-1:0][WORD_W-1:0] expect_word_r;
   logic [1:0][STREAMS-1:0] r_seen_r;
   logic [1:0][AXI_DATA_W-1:0] r_data_r;
+  logic rev_r;
+  cnk_row_t [ROW_STREAMS-1:0] last_row_r;
 
-  logic [STREAMS-1:0][WORD_W-1:0] row_beats;
-  for (genvar s = 0; s < STREAMS; s++) begin : g_row_beats
+  function automatic cnk_row_t real_row(int unsigned s, cnk_row_t fetch_row);
+    return rev_r ? last_row_r[s] - fetch_row : fetch_row;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      rev_r <= i_rev;
+      last_row_r[STREAM_LEFT] <= i_desc.height - cnk_row_t'(1);
+      last_row_r[STREAM_RIGHT] <= i_desc.height - cnk_row_t'(1);
+      last_row_r[STREAM_LMESH] <= ((i_desc.height - cnk_row_t'(1)) >> 5) + cnk_row_t'(1);
+      last_row_r[STREAM_RMESH] <= ((i_desc.height - cnk_row_t'(1)) >> 5) + cnk_row_t'(1);
+    end
+  end
+
+  logic [ROW_STREAMS-1:0][WORD_W-1:0] row_beats;
+  for (genvar s = 0; s < ROW_STREAMS; s++) begin : g_row_beats
     assign row_beats[s] = u_dut.g_stream[s].u_stream.row_beats_r;
   end
 
@@ -206,7 +229,7 @@ module cnk_rdma_order_formal
       expect_row_r  <= '0;
       expect_word_r <= '0;
     end else begin
-      for (int unsigned s = 0; s < STREAMS; s++) begin
+      for (int unsigned s = 0; s < ROW_STREAMS; s++) begin
         if (beat[s].valid) begin
           if (expect_word_r[s] + WORD_W'(1'b1) == row_beats[s]) begin
             expect_row_r[s]  <= expect_row_r[s] + cnk_row_t'(1'b1);
@@ -221,13 +244,16 @@ module cnk_rdma_order_formal
 
   always_comb begin
     if (i_rst_n && !first_cycle) begin
-      for (int unsigned s = 0; s < STREAMS; s++) begin
+      for (int unsigned s = 0; s < ROW_STREAMS; s++) begin
         assert (beat[s].valid == r_seen_r[1][s]);
         if (beat[s].valid) begin
-          assert (beat[s].row == expect_row_r[s] && beat[s].word == expect_word_r[s]);
+          assert (beat[s].row == real_row(s, expect_row_r[s]) && beat[s].word == expect_word_r[s]);
           assert (beat[s].data == r_data_r[1]);
-          assert (cnk_rowcnt_t'(beat[s].row) < allowed[s]);
+          assert (cnk_rowcnt_t'(expect_row_r[s]) < allowed[s]);
         end
+      end
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        assert (!rec_beat[lane].valid && !r_seen_r[1][ROW_STREAMS+lane]);
       end
     end
   end
@@ -271,10 +297,13 @@ module cnk_rdma_order_formal
                               && 32'(u_dut.outstanding_r) == 32'(g_helper[0].issued_count)
                               + 32'(g_helper[1].issued_count) + 32'(g_helper[2].issued_count)
                               + 32'(g_helper[3].issued_count));
-      h_stage_known : assert (!u_dut.in_valid_r || u_dut.in_id_r < AXI_ID_W'(STREAMS));
+      h_stage_known : assert (!u_dut.in_valid_r || u_dut.in_id_r < AXI_ID_W'(ROW_STREAMS));
+      h_queue_ids :
+      assert ((!u_dut.u_ar.out_valid_r || out_id < AXI_ID_W'(ROW_STREAMS))
+              && (!u_dut.u_ar.skid_valid_r || skid_id < AXI_ID_W'(ROW_STREAMS)));
       h_queue_order : assert (!u_dut.u_ar.skid_valid_r || u_dut.u_ar.out_valid_r);
       h_queue_ready : assert (!u_dut.u_ar.ready_r || !u_dut.u_ar.skid_valid_r);
-      h_push_one : assert ((u_dut.push_r & (u_dut.push_r - 4'(1'b1))) == '0);
+      h_push_one : assert ((u_dut.push_r & (u_dut.push_r - STREAMS'(1'b1))) == '0);
       h_push_queued : assert (!(|u_dut.push_r) || u_dut.u_ar.out_valid_r);
       h_seen :
       assert (r_seen_r[1] == u_dut.beat_valid_r && r_seen_r[0] == (u_dut.in_valid_r
@@ -282,11 +311,23 @@ module cnk_rdma_order_formal
       h_data :
       assert ((!u_dut.in_valid_r || r_data_r[0] == u_dut.in_data_r)
                        && (u_dut.beat_valid_r == '0 || r_data_r[1] == u_dut.beat_data_r));
-      h_beat_one : assert ((u_dut.beat_valid_r & (u_dut.beat_valid_r - 4'(1'b1))) == '0);
+      h_beat_one : assert ((u_dut.beat_valid_r & (u_dut.beat_valid_r - STREAMS'(1'b1))) == '0);
     end
   end
 
-  for (genvar s = 0; s < STREAMS; s++) begin : g_helper
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_record
+    always_comb begin
+      if (i_rst_n && !first_cycle) begin
+        h_record_idle :
+        assert (u_dut.g_rec[lane].u_stream.allowed_r == '0
+                && u_dut.g_rec[lane].u_tracker.count_r == '0
+                && !u_dut.push_r[ROW_STREAMS+lane] && open_count_r[ROW_STREAMS+lane] == '0
+                && u_dut.beat_count_r[ROW_STREAMS+lane] == '0);
+      end
+    end
+  end
+
+  for (genvar s = 0; s < ROW_STREAMS; s++) begin : g_helper
     logic [1:0] count;
     logic rd;
     cnk_rdma_burst_t first;
@@ -307,6 +348,8 @@ module cnk_rdma_order_formal
     logic [BURST_LEN_W-1:0] beat_index;
     cnk_rdma_burst_t issued[3];
     logic [1:0] issued_count;
+    logic placed;
+    cnk_row_t [2:0] issued_fetch;
 
     assign count = 2'(u_dut.g_stream[s].u_tracker.count_r);
     assign rd = u_dut.g_stream[s].u_tracker.rd_ptr_r;
@@ -328,7 +371,11 @@ module cnk_rdma_order_formal
     assign beat_index = u_dut.beat_count_r[s];
     assign expect_at = '{row: expect_row_r[s], word: expect_word_r[s]};
     assign output_next = beat[s].valid ? after(expect_at, WORD_W'(1), row_words) : expect_at;
-    assign first_next = '{row: issued[0].row, word: issued[0].word + WORD_W'(beat_index)};
+    assign first_next = '{row: issued_fetch[0], word: issued[0].word + WORD_W'(beat_index)};
+    assign placed = u_dut.g_stream[s].u_stream.times_r == '0;
+    for (genvar k = 0; k < 3; k++) begin : g_fetch
+      assign issued_fetch[k] = real_row(s, issued[k].row);
+    end
 
     // Issued bursts, oldest first
     always_comb begin
@@ -358,6 +405,15 @@ module cnk_rdma_order_formal
                            && walk.word < row_words));
         h_cleared : assert (!cleared_r || !active);
         h_inactive : assert (active || (issued_count == '0 && !stage && !beat[s].valid));
+        h_direction :
+        assert (!active || (u_dut.g_stream[s].u_stream.real_step_r == (rev_r ? '1 : cnk_row_t'(1))
+                && u_dut.g_stream[s].u_stream.real_row_r == real_row(
+            s, walk.row
+        )));
+        h_setup :
+        assert (!active || placed || (rev_r && walk.row == '0 && walk.word == '0
+                && issued_count == '0 && !stage && !beat[s].valid
+                && expect_row_r[s] == '0 && expect_word_r[s] == '0));
 
         // Lengths at the memory and in the AR queue
         for (int unsigned k = 0; k < 2; k++) begin
@@ -385,7 +441,8 @@ module cnk_rdma_order_formal
 
         // Walk order from the output register back to the stream
         if (issued_count != '0) begin
-          h_first : assert (first_next == output_next && issued[0].row < allowed_r[s]);
+          h_first :
+          assert (first_next == output_next && cnk_rowcnt_t'(issued_fetch[0]) < allowed_r[s]);
           h_first_row : assert (32'(issued[0].word) + 32'(issued[0].len) + 1 <= 32'(row_words));
         end else if (active) begin
           h_walk : assert (walk == output_next);
@@ -394,27 +451,27 @@ module cnk_rdma_order_formal
           h_second :
           assert (after(
               position_t
-'{row: issued[0].row, word: issued[0].word},
+'{row: issued_fetch[0], word: issued[0].word},
               WORD_W'(issued[0].len) + WORD_W'(1),
               row_words
           ) == position_t
-'{row: issued[1].row, word: issued[1].word}
-          && issued[1].row < allowed_r[s] &&
+'{row: issued_fetch[1], word: issued[1].word}
+          && cnk_rowcnt_t'(issued_fetch[1]) < allowed_r[s] &&
               32'(issued[1].word) + 32'(issued[1].len) + 1 <= 32'(row_words));
         end
         if (issued_count != '0 && active) begin
           h_last :
           assert (after(
               position_t
-'{row: issued[issued_count-1].row, word: issued[issued_count-1].word},
+'{row: issued_fetch[issued_count-1], word: issued[issued_count-1].word},
               WORD_W'(issued[issued_count-1].len) + WORD_W'(1),
               row_words
           ) == walk);
         end
         if (beat[s].valid) begin
           h_beat_allowed :
-          assert (cnk_rowcnt_t'(beat[s].row) < allowed_r[s]
-                                   || cnk_rowcnt_t'(beat[s].row) < allowed[s]);
+          assert (cnk_rowcnt_t'(expect_row_r[s]) < allowed_r[s]
+                                   || cnk_rowcnt_t'(expect_row_r[s]) < allowed[s]);
         end
       end
     end
