@@ -1,4 +1,5 @@
-// Bench of cnk_mesh and cnk_rect, both cameras, against the reference model
+// Bench of cnk_mesh and cnk_rect, both cameras, against the reference model, in
+// the forward pass, the reverse pass or both in the order of an eight-path job
 module tb_rect;
   import cnk_pkg::*;
 
@@ -21,6 +22,7 @@ module tb_rect;
 
   logic             clk;
   logic             rst_n;
+  logic             rev_pass;
   logic             selected;
   logic             running;
   logic             bench_clear;
@@ -48,6 +50,8 @@ module tb_rect;
   longint           max_cycles;
   longint           watchdog_base;
   real              min_rate;
+  int               rev;
+  int               eight;
   int               width;
   int               height;
   int               node_rows;
@@ -79,6 +83,15 @@ module tb_rect;
       $display("mismatch: %s", message);
     end
     error_count++;
+  endfunction
+
+  // Image coordinates of a scan column and scan row
+  function automatic int image_x(int scan_x);
+    return rev_pass ? width - 1 - scan_x : scan_x;
+  endfunction
+
+  function automatic int image_y(int scan_y);
+    return rev_pass ? height - 1 - scan_y : scan_y;
   endfunction
 
   // Small reproducible random source per stream
@@ -141,7 +154,7 @@ module tb_rect;
         .i_desc        (desc),
         .i_start       (start),
         .i_clear       (clear),
-        .i_rev         (1'b0),
+        .i_rev         (rev_pass),
         .i_beat        (beat[MESH_STREAM]),
         .o_rows_allowed(allowed[MESH_STREAM]),
         .o_bounds_valid(bounds_valid),
@@ -159,7 +172,7 @@ module tb_rect;
         .i_desc        (desc),
         .i_start       (start),
         .i_clear       (clear),
-        .i_rev         (1'b0),
+        .i_rev         (rev_pass),
         .i_beat        (beat[IMAGE_STREAM]),
         .o_rows_allowed(allowed[IMAGE_STREAM]),
         .i_bounds_valid(bounds_valid),
@@ -205,19 +218,22 @@ module tb_rect;
       end
     end
 
-    // Beat sources standing in for cnk_rdma: rows in order, each only once the
-    // credit for it has been visible for the read latency
+    // Beat sources standing in for cnk_rdma: rows in order, from the last row
+    // in the reverse pass, each only once the credit for it has been visible
+    // for the read latency. row counts rows in fetch order.
     for (genvar stream = 0; stream < STREAMS; stream++) begin : g_source
       cnk_rowcnt_t        history      [HISTORY];
       cnk_rowcnt_t        seen_allowed;
       cnk_rowcnt_t        last_allowed;
       int                 row;
+      int                 source_row;
       int                 word;
       int                 gap;
       logic        [31:0] random_state;
 
       assign seen_allowed = (cycle - longint'(latency) <= start_cycle) ? '0 :
           history[HISTORY_W'(cycle)-HISTORY_W'(latency)];
+      assign source_row = rev_pass ? rows_total[stream] - 1 - row : row;
 
       always @(posedge clk) begin
         history[HISTORY_W'(cycle)] <= running ? allowed[stream] : '0;
@@ -245,12 +261,12 @@ module tb_rect;
           end else if (row < rows_total[stream] && row < int'(seen_allowed)
                        && random_state % PERCENT < 32'(fill_pct)) begin
             beat[stream].valid <= 1'b1;
-            beat[stream].row   <= ROW_W'(row);
+            beat[stream].row   <= ROW_W'(source_row);
             beat[stream].word  <= WORD_W'(word);
             if (stream == MESH_STREAM) begin
-              beat[stream].data <= mesh_mem[row*beats_per_row[stream]+word];
+              beat[stream].data <= mesh_mem[source_row*beats_per_row[stream]+word];
             end else begin
-              beat[stream].data <= image_mem[row*beats_per_row[stream]+word];
+              beat[stream].data <= image_mem[source_row*beats_per_row[stream]+word];
             end
             if (word == beats_per_row[stream] - 1) begin
               row  <= row + 1;
@@ -305,7 +321,9 @@ module tb_rect;
                  "camera %0d seed %0d signal bounds row %0d: expected %07h, got %07h",
                  cam,
                  seed,
-                 bounds_seen,
+                 image_y(
+                     bounds_seen
+                 ),
                  expected,
                  got
                  ));
@@ -327,7 +345,9 @@ module tb_rect;
                  cam,
                  seed,
                  pairs_seen,
-                 pairs_seen / (width / 2),
+                 image_y(
+                     pairs_seen / (width / 2)
+                 ),
                  expected,
                  last_expected,
                  {
@@ -376,8 +396,12 @@ module tb_rect;
                    "camera %0d seed %0d signal pix0 x %0d y %0d: expected flag %0d pix %0d, got flag %0d pix %0d",
                    cam,
                    seed,
-                   index % width,
-                   index / width,
+                   image_x(
+                       index % width
+                   ),
+                   image_y(
+                       index / width
+                   ),
                    expected0[8],
                    expected0[7:0],
                    got0[8],
@@ -389,8 +413,12 @@ module tb_rect;
                    "camera %0d seed %0d signal pix1 x %0d y %0d: expected flag %0d pix %0d, got flag %0d pix %0d",
                    cam,
                    seed,
-                   (index + 1) % width,
-                   (index + 1) / width,
+                   image_x(
+                       (index + 1) % width
+                   ),
+                   image_y(
+                       (index + 1) / width
+                   ),
                    expected1[8],
                    expected1[7:0],
                    got1[8],
@@ -513,125 +541,76 @@ module tb_rect;
     start = 1'b0;
   endtask
 
-  task automatic run_test();
-    string path;
-    real   rate;
-    real   rate_from_start;
-
-    if (!$value$plusargs("vectors=%s", vectors)) begin
-      $display("TEST FAILED no +vectors=<folder> given");
+  // Expected values of one pass, in the order the units emit them. The first
+  // and last entries are set unknown first, so that a short or missing file
+  // cannot leave the other pass's values in place.
+  task automatic load_expected();
+    string suffix;
+    int    last_pair;
+    suffix = rev_pass ? "_rev" : "";
+    last_pair = width / 2 * height - 1;
+    g_cam[0].exp_pix[0] = 'x;
+    g_cam[0].exp_pix[last_pair] = 'x;
+    g_cam[0].exp_pos[0] = 'x;
+    g_cam[0].exp_pos[last_pair] = 'x;
+    g_cam[0].exp_bounds[0] = 'x;
+    g_cam[0].exp_bounds[height-1] = 'x;
+    g_cam[1].exp_pix[0] = 'x;
+    g_cam[1].exp_pix[last_pair] = 'x;
+    g_cam[1].exp_pos[0] = 'x;
+    g_cam[1].exp_pos[last_pair] = 'x;
+    g_cam[1].exp_bounds[0] = 'x;
+    g_cam[1].exp_bounds[height-1] = 'x;
+    $readmemh({vectors, "/pix", suffix, "0.hex"}, g_cam[0].exp_pix);
+    $readmemh({vectors, "/pos", suffix, "0.hex"}, g_cam[0].exp_pos);
+    $readmemh({vectors, "/bounds", suffix, "0.hex"}, g_cam[0].exp_bounds);
+    $readmemh({vectors, "/pix", suffix, "1.hex"}, g_cam[1].exp_pix);
+    $readmemh({vectors, "/pos", suffix, "1.hex"}, g_cam[1].exp_pos);
+    $readmemh({vectors, "/bounds", suffix, "1.hex"}, g_cam[1].exp_bounds);
+    if ($isunknown(
+            g_cam[0].exp_pix[0]
+        ) || $isunknown(
+            g_cam[0].exp_pix[last_pair]
+        ) || $isunknown(
+            g_cam[0].exp_pos[0]
+        ) || $isunknown(
+            g_cam[0].exp_pos[last_pair]
+        ) || $isunknown(
+            g_cam[0].exp_bounds[0]
+        ) || $isunknown(
+            g_cam[0].exp_bounds[height-1]
+        ) || $isunknown(
+            g_cam[1].exp_pix[0]
+        ) || $isunknown(
+            g_cam[1].exp_pix[last_pair]
+        ) || $isunknown(
+            g_cam[1].exp_pos[0]
+        ) || $isunknown(
+            g_cam[1].exp_pos[last_pair]
+        ) || $isunknown(
+            g_cam[1].exp_bounds[0]
+        ) || $isunknown(
+            g_cam[1].exp_bounds[height-1]
+        )) begin
+      $display("TEST FAILED cannot read the expected %s pass values in %s",
+               rev_pass ? "reverse" : "forward", vectors);
       $finish;
     end
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("fill_pct=%d", fill_pct)) fill_pct = 100;
-    if (!$value$plusargs("gap_max=%d", gap_max)) gap_max = 0;
-    if (!$value$plusargs("latency=%d", latency)) latency = 20;
-    if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 100;
-    if (!$value$plusargs("inject=%d", inject)) inject = 0;
-    if (!$value$plusargs("inject_at=%d", inject_at)) inject_at = 40;
-    if (!$value$plusargs("clear_at=%d", clear_at)) clear_at = 0;
-    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
-    if (!$value$plusargs("clears=%d", clears)) clears = 0;
-    if (!$value$plusargs("clear_min=%d", clear_min)) clear_min = 1;
-    if (!$value$plusargs("clear_max=%d", clear_max)) clear_max = 4000;
-    if (!$value$plusargs("min_clear_hits=%d", min_clear_hits)) min_clear_hits = 0;
-    if (clears > 0 && (clear_min < 1 || clear_max < clear_min)) begin
-      $display("TEST FAILED +clear_min=%0d and +clear_max=%0d do not make a range from 1",
-               clear_min, clear_max);
-      $finish;
-    end
-    if (!$value$plusargs("min_rate=%f", min_rate)) min_rate = 0.0;
-    if (latency < 1 || latency >= int'(HISTORY)) begin
-      $display("TEST FAILED +latency=%0d outside 1 to %0d", latency, HISTORY - 1);
-      $finish;
-    end
+  endtask
 
-    // Vectors
-    config_words[0] = 'x;
-    config_words[1] = 'x;
-    path = {vectors, "/config.hex"};
-    $readmemh(path, config_words);
-    if ($isunknown(config_words[0]) || $isunknown(config_words[1])) begin
-      $display("TEST FAILED cannot read %s", path);
-      $finish;
-    end
-    width = int'(config_words[0]);
-    height = int'(config_words[1]);
-    node_rows = (height + 31) / 32 + 1;
-    beats_per_row[MESH_STREAM] = ((width + 31) / 32 + 1 + NODES_PER_BEAT - 1) / NODES_PER_BEAT;
-    beats_per_row[IMAGE_STREAM] = width / BEAT_BYTES;
-    rows_total[MESH_STREAM] = node_rows;
-    rows_total[IMAGE_STREAM] = height;
-    $readmemh({vectors, "/mesh0.hex"}, g_cam[0].mesh_mem);
-    $readmemh({vectors, "/image0.hex"}, g_cam[0].image_mem);
-    $readmemh({vectors, "/pix0.hex"}, g_cam[0].exp_pix);
-    $readmemh({vectors, "/pos0.hex"}, g_cam[0].exp_pos);
-    $readmemh({vectors, "/bounds0.hex"}, g_cam[0].exp_bounds);
-    $readmemh({vectors, "/mesh1.hex"}, g_cam[1].mesh_mem);
-    $readmemh({vectors, "/image1.hex"}, g_cam[1].image_mem);
-    $readmemh({vectors, "/pix1.hex"}, g_cam[1].exp_pix);
-    $readmemh({vectors, "/pos1.hex"}, g_cam[1].exp_pos);
-    $readmemh({vectors, "/bounds1.hex"}, g_cam[1].exp_bounds);
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
-      max_cycles = 64'(40 * width * height + 200000);
-    end
+  function automatic string pass_name();
+    return rev_pass ? "reverse" : "forward";
+  endfunction
 
-    desc = '0;
-    desc.width = COL_W'(width);
-    desc.height = ROW_W'(height);
-
-    // Reset
-    rst_n = 1'b0;
-    repeat (RESET_CYCLES) @(negedge clk);
-    rst_n = 1'b1;
-
-    // A clear or a reset part-way through, then the whole job again
-    start_job();
-    if (clear_at > 0 || reset_at > 0) begin
-      while (cycle < start_cycle + ((clear_at > 0) ? clear_at : reset_at)) @(negedge clk);
-      bench_clear = 1'b1;
-      if (clear_at > 0) begin
-        clear = 1'b1;
-        @(negedge clk);
-        clear = 1'b0;
-      end else begin
-        rst_n = 1'b0;
-        repeat (RESET_CYCLES) begin
-          @(negedge clk);
-          check_quiet("during reset");
-        end
-        rst_n = 1'b1;
-      end
-      bench_clear = 1'b0;
-      running = 1'b0;
-      check_quiet((clear_at > 0) ? "in the cycle after clear" : "in the cycle after reset");
-      start_job();
-    end
-
-    // Repeated clears at offsets drawn from the seed, each followed by a new
-    // start. The watchdog counts from the latest start.
-    if (clears > 0) begin
-      logic [31:0] offset_random;
-      int          offset;
-      offset_random = 32'(seed) * 32'd2891336453 + 32'd12345;
-      for (int round = 0; round < clears; round++) begin
-        offset_random = xorshift(offset_random);
-        offset = clear_min + int'(offset_random % 32'(clear_max - clear_min + 1));
-        while (cycle < start_cycle + longint'(offset)) @(negedge clk);
-        bench_clear = 1'b1;
-        clear = 1'b1;
-        @(negedge clk);
-        clear = 1'b0;
-        bench_clear = 1'b0;
-        running = 1'b0;
-        check_quiet("in the cycle after clear");
-        start_job();
-        watchdog_base = start_cycle;
-      end
-    end
+  // End of one pass: every bounds, position and pixel seen, ECC events as
+  // injected, the rate, and the clears that met node pairs in flight
+  task automatic finish_pass();
+    real rate;
+    real rate_from_start;
 
     while (!all_done()) @(negedge clk);
     repeat (DRAIN_CYCLES) @(negedge clk);
+
 
     // Completeness and ECC events
     for (int cam = 0; cam < CAMERAS; cam++) begin
@@ -703,11 +682,17 @@ module tb_rect;
       rate = real'(width * height) / real'(last_cycle[cam] - first_cycle[cam] + 1);
       rate_from_start = real'(width * height) / real'(last_cycle[cam] - start_cycle + 1);
       $display(
-          "rect samples per cycle: camera %0d %0.3f from first to last pixel, %0.3f from start (%0dx%0d, ready %0d%%, %0d split pairs, %0d yield cycles)",
-          cam, rate, rate_from_start, width, height, ready_pct, split_total[cam], yield_total[cam]);
+          "rect samples per cycle, %s pass: camera %0d %0.3f from first to last pixel, %0.3f from start (%0dx%0d, ready %0d%%, %0d split pairs, %0d yield cycles)",
+          pass_name(), cam, rate, rate_from_start, width, height, ready_pct, split_total[cam],
+          yield_total[cam]);
       if (min_rate > 0.0 && rate < min_rate) begin
         fail($sformatf(
-             "camera %0d: %0.3f samples per cycle, target above %0.2f", cam, rate, min_rate));
+             "camera %0d, %s pass: %0.3f samples per cycle, target above %0.2f",
+             cam,
+             pass_name(),
+             rate,
+             min_rate
+             ));
       end
     end
 
@@ -733,8 +718,147 @@ module tb_rect;
       end
     end
 
+  endtask
+
+
+  task automatic run_test();
+    string path;
+
+    if (!$value$plusargs("vectors=%s", vectors)) begin
+      $display("TEST FAILED no +vectors=<folder> given");
+      $finish;
+    end
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("fill_pct=%d", fill_pct)) fill_pct = 100;
+    if (!$value$plusargs("gap_max=%d", gap_max)) gap_max = 0;
+    if (!$value$plusargs("latency=%d", latency)) latency = 20;
+    if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 100;
+    if (!$value$plusargs("inject=%d", inject)) inject = 0;
+    if (!$value$plusargs("inject_at=%d", inject_at)) inject_at = 40;
+    if (!$value$plusargs("clear_at=%d", clear_at)) clear_at = 0;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("clears=%d", clears)) clears = 0;
+    if (!$value$plusargs("clear_min=%d", clear_min)) clear_min = 1;
+    if (!$value$plusargs("clear_max=%d", clear_max)) clear_max = 4000;
+    if (!$value$plusargs("min_clear_hits=%d", min_clear_hits)) min_clear_hits = 0;
+    if (clears > 0 && (clear_min < 1 || clear_max < clear_min)) begin
+      $display("TEST FAILED +clear_min=%0d and +clear_max=%0d do not make a range from 1",
+               clear_min, clear_max);
+      $finish;
+    end
+    if (!$value$plusargs("min_rate=%f", min_rate)) min_rate = 0.0;
+    if (!$value$plusargs("rev=%d", rev)) rev = 0;
+    if (!$value$plusargs("eight=%d", eight)) eight = 0;
+    if (latency < 1 || latency >= int'(HISTORY)) begin
+      $display("TEST FAILED +latency=%0d outside 1 to %0d", latency, HISTORY - 1);
+      $finish;
+    end
+
+    // Vectors
+    config_words[0] = 'x;
+    config_words[1] = 'x;
+    path = {vectors, "/config.hex"};
+    $readmemh(path, config_words);
+    if ($isunknown(config_words[0]) || $isunknown(config_words[1])) begin
+      $display("TEST FAILED cannot read %s", path);
+      $finish;
+    end
+    width = int'(config_words[0]);
+    height = int'(config_words[1]);
+    node_rows = (height + 31) / 32 + 1;
+    beats_per_row[MESH_STREAM] = ((width + 31) / 32 + 1 + NODES_PER_BEAT - 1) / NODES_PER_BEAT;
+    beats_per_row[IMAGE_STREAM] = width / BEAT_BYTES;
+    rows_total[MESH_STREAM] = node_rows;
+    rows_total[IMAGE_STREAM] = height;
+    $readmemh({vectors, "/mesh0.hex"}, g_cam[0].mesh_mem);
+    $readmemh({vectors, "/image0.hex"}, g_cam[0].image_mem);
+    $readmemh({vectors, "/mesh1.hex"}, g_cam[1].mesh_mem);
+    $readmemh({vectors, "/image1.hex"}, g_cam[1].image_mem);
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
+      max_cycles = 64'(40 * width * height + 200000);
+    end
+
+    desc = '0;
+    desc.width = COL_W'(width);
+    desc.height = ROW_W'(height);
+
+    // The reverse pass comes first in an eight-path job
+    rev_pass = (rev != 0) || (eight != 0);
+    load_expected();
+
+    // Reset
+    rst_n = 1'b0;
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+
+    // A clear or a reset part-way through, then the whole job again
+    start_job();
+    if (clear_at > 0 || reset_at > 0) begin
+      while (cycle < start_cycle + ((clear_at > 0) ? clear_at : reset_at)) @(negedge clk);
+      bench_clear = 1'b1;
+      if (clear_at > 0) begin
+        clear = 1'b1;
+        @(negedge clk);
+        clear = 1'b0;
+      end else begin
+        rst_n = 1'b0;
+        repeat (RESET_CYCLES) begin
+          @(negedge clk);
+          check_quiet("during reset");
+        end
+        rst_n = 1'b1;
+      end
+      bench_clear = 1'b0;
+      running = 1'b0;
+      check_quiet((clear_at > 0) ? "in the cycle after clear" : "in the cycle after reset");
+      start_job();
+    end
+
+    // Repeated clears at offsets drawn from the seed, each followed by a new
+    // start. The watchdog counts from the latest start.
+    if (clears > 0) begin
+      logic [31:0] offset_random;
+      int          offset;
+      offset_random = 32'(seed) * 32'd2891336453 + 32'd12345;
+      for (int round = 0; round < clears; round++) begin
+        offset_random = xorshift(offset_random);
+        offset = clear_min + int'(offset_random % 32'(clear_max - clear_min + 1));
+        while (cycle < start_cycle + longint'(offset)) @(negedge clk);
+        bench_clear = 1'b1;
+        clear = 1'b1;
+        @(negedge clk);
+        clear = 1'b0;
+        bench_clear = 1'b0;
+        running = 1'b0;
+        check_quiet("in the cycle after clear");
+        start_job();
+        watchdog_base = start_cycle;
+      end
+    end
+
+    finish_pass();
+
+    // The forward pass of an eight-path job follows a clear, with the pass
+    // signal falling in the clear cycle
+    if (eight != 0) begin
+      @(negedge clk);
+      bench_clear = 1'b1;
+      clear = 1'b1;
+      rev_pass = 1'b0;
+      @(negedge clk);
+      clear = 1'b0;
+      bench_clear = 1'b0;
+      running = 1'b0;
+      check_quiet("in the cycle after the clear between the passes");
+      load_expected();
+      start_job();
+      watchdog_base = start_cycle;
+      finish_pass();
+    end
+
     if (error_count == 0) begin
-      $display("TEST PASSED rect %s (%0dx%0d, seed %0d)", vectors, width, height, seed);
+      $display("TEST PASSED rect %s (%0dx%0d, seed %0d, %s)", vectors, width, height, seed,
+               (eight != 0) ? "reverse and forward pass" : {pass_name(), " pass"});
     end else begin
       $display("TEST FAILED rect %s: %s (%0d errors)", vectors, first_error, error_count);
     end
@@ -751,6 +875,7 @@ module tb_rect;
       error_count = 0;
       running = 1'b0;
       bench_clear = 1'b0;
+      rev_pass = 1'b0;
       watchdog_base = 0;
       start = 1'b0;
       clear = 1'b0;

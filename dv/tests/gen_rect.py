@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Write the vectors of one cnk_mesh and cnk_rect test from the reference model."""
+"""Write the vectors of one cnk_mesh and cnk_rect test from the reference model,
+for the forward pass and, in scan order, for the reverse pass."""
 
 import argparse
 import os
@@ -41,6 +42,16 @@ def make_mesh(kind, width, height, camera, rng):
         return inputs.rotated_mesh(width, height, 0.05 * sign) + np.array([5 * sign, 3])
     if kind == "random":
         return inputs.random_mesh(width, height, rng)
+    if kind == "step_back":
+        # Identity with one node pulled up by many rows, so that the lowest
+        # source row falls by several rows from one output row to the next
+        # above it and rises as fast below it
+        mesh = np.asarray(inputs.identity_mesh(width, height), np.int64).copy()
+        rows, cols = mesh.shape[:2]
+        row = min(4, rows - 2)
+        col = cols // 3 if camera == 0 else (2 * cols) // 3
+        mesh[row, col, 1] -= 16 * (150 if camera == 0 else 100)
+        return mesh
     if kind == "edge":
         # Camera 0 lands column 0 half a pixel inside the right edge and
         # camera 1 lands row 0 half a pixel inside the bottom edge, so the far
@@ -65,6 +76,26 @@ def write_lines(path, lines):
     with open(path, "w", encoding="ascii") as handle:
         handle.write("\n".join(lines))
         handle.write("\n")
+
+
+def write_expected(out, suffix, width, height, qu, qv, result):
+    """Pixel pairs, position pairs and row bounds in the order the units emit
+    them. The arrays are already in scan order for the reverse pass."""
+    flag = np.asarray(result.flag, np.int64)
+    pix = np.asarray(result.pix, np.int64)
+    pair_words = ((flag[:, 0::2] << 20) | (pix[:, 0::2] << 12) | (flag[:, 1::2] << 8)
+                  | pix[:, 1::2])
+    pairs = [f"{value:06x}" for value in pair_words.ravel().tolist()]
+    fields = [(np.asarray(value, np.int64) & 0xFFFF).astype(np.uint64)
+              for value in (qu[:, 0::2], qv[:, 0::2], qu[:, 1::2], qv[:, 1::2])]
+    position_words = ((fields[0] << np.uint64(48)) | (fields[1] << np.uint64(32))
+                      | (fields[2] << np.uint64(16)) | fields[3])
+    positions = [f"{value:016x}" for value in position_words.ravel().tolist()]
+    bounds = [f"{int(result.any[y]):x}{int(result.lo[y]):03x}{int(result.hi[y]):03x}"
+              for y in range(height)]
+    write_lines(os.path.join(out, f"pix{suffix}.hex"), pairs)
+    write_lines(os.path.join(out, f"pos{suffix}.hex"), positions)
+    write_lines(os.path.join(out, f"bounds{suffix}.hex"), bounds)
 
 
 def main():
@@ -95,24 +126,23 @@ def main():
         write_lines(os.path.join(args.out, f"mesh{camera}.hex"), beats(mesh_bytes))
         write_lines(os.path.join(args.out, f"image{camera}.hex"), beats(source))
 
-        # Expected positions, bounds and pixels
+        # Expected positions, bounds and pixels of the forward pass
         qu, qv = model.mesh_positions(desc, mesh)
         result = model.rectify(desc, source, mesh)
-        pairs = []
-        positions = []
-        for y in range(args.height):
-            for x in range(0, args.width, 2):
-                pairs.append(f"{int(result.flag[y, x]):x}{int(result.pix[y, x]):02x}"
-                             f"{int(result.flag[y, x + 1]):x}{int(result.pix[y, x + 1]):02x}")
-                fields = [qu[y, x], qv[y, x], qu[y, x + 1], qv[y, x + 1]]
-                positions.append("".join(f"{int(value) & 0xFFFF:04x}" for value in fields))
-        bounds = [f"{int(result.any[y]):x}{int(result.lo[y]):03x}{int(result.hi[y]):03x}"
-                  for y in range(args.height)]
-        write_lines(os.path.join(args.out, f"pix{camera}.hex"), pairs)
-        write_lines(os.path.join(args.out, f"pos{camera}.hex"), positions)
-        write_lines(os.path.join(args.out, f"bounds{camera}.hex"), bounds)
-        summary.append(f"camera {camera}: {int(result.flag.sum())} flagged pixels, "
-                       f"base {int(result.base[0])} to {int(result.base[-1])}, "
+        write_expected(args.out, str(camera), args.width, args.height, qu, qv, result)
+
+        # The reverse pass in scan order: rows from the bottom, each right to
+        # left, with real positions and real row bounds
+        back = model.rectify(desc, source, mesh, reverse=True)
+        scan = model.Rectified(back.pix[::-1, ::-1], back.flag[::-1, ::-1], back.base[::-1],
+                               back.lo[::-1], back.hi[::-1], back.any[::-1])
+        write_expected(args.out, f"_rev{camera}", args.width, args.height, qu[::-1, ::-1],
+                       qv[::-1, ::-1], scan)
+        differ = int((result.flag != back.flag).sum())
+        summary.append(f"camera {camera}: {int(result.flag.sum())} flagged pixels forward, "
+                       f"{int(back.flag.sum())} reverse, {differ} flags differ, "
+                       f"base {int(result.base[0])} to {int(result.base[-1])}, mirrored base "
+                       f"{int(back.base[-1])} to {int(back.base[0])}, "
                        f"{int((~result.any).sum())} rows without an inside position")
 
     write_lines(os.path.join(args.out, "config.hex"), [f"{args.width:x}", f"{args.height:x}"])

@@ -3,7 +3,8 @@
 // once per 32-pixel span for a top and bottom node pair. A scan walker runs
 // ahead of the send walker and reports each row's source-row bounds, so
 // cnk_rect gets bounds(y) before the positions of row y, which the send walker
-// produces at two per cycle.
+// produces at two per cycle. The reverse pass takes the output rows from the
+// bottom and the node rows as cnk_rdma delivers them, last node row first.
 module cnk_mesh
   import cnk_pkg::*;
   import cnk_mesh_pkg::*;
@@ -17,9 +18,7 @@ module cnk_mesh
     input logic      i_start,
     input logic      i_clear,
     // Pass of an eight-path job, set in the reverse pass
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic      i_rev,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Mesh nodes from cnk_rdma
     input  cnk_beat_t   i_beat,
@@ -45,6 +44,7 @@ module cnk_mesh
 
   // Job set-up
   logic                                           running_r;
+  logic                                           rev_r;
   cnk_col_t                                       width_r;
   cnk_row_t                                       height_r;
   logic          [        NODE_W-1:0]             node_cols_r;
@@ -62,6 +62,12 @@ module cnk_mesh
   cnk_rowcnt_t                                    bounds_sent_r;
   cnk_rowcnt_t                                    rows_allowed_r;
   cnk_rowcnt_t                                    rows_allowed_nxt;
+  cnk_row_t                                       scan_y_r;
+  cnk_row_t                                       send_y_r;
+  cnk_row_t                                       fetch_y_r;
+  cnk_row_t                                       first_y;
+  logic          [NODE_ROW_CNT_W-1:0]             scan_node;
+  logic          [NODE_ROW_CNT_W-1:0]             fetch_node;
   logic          [NODE_ROW_CNT_W-1:0]             scan_need;
   cnk_rowcnt_t                                    scan_pending;
   logic                                           scan_go;
@@ -101,8 +107,10 @@ module cnk_mesh
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       running_r <= 1'b0;
+      rev_r     <= 1'b0;
     end else if (i_start) begin
       running_r <= 1'b1;
+      rev_r     <= i_rev;
     end
   end
 
@@ -134,9 +142,15 @@ module cnk_mesh
   end
 
   // Row sequencing
+  // The counters count rows in walk order, and the y registers hold the image
+  // row each walker takes next. Node rows are counted in arrival order, so in
+  // the reverse pass row y needs node rows NR - 1 down to y / 32.
   // The scan walker stays within SCAN_AHEAD rows of the send walker's fetch, so
   // it never reads past the node row after next and the four slots suffice.
-  assign scan_need = NODE_ROW_CNT_W'(scan_row_r >> ROW_SHIFT) + NODE_ROW_CNT_W'(2'd2);
+  assign first_y = i_rev ? i_desc.height - ROW_W'(1'b1) : '0;
+  assign scan_node = NODE_ROW_CNT_W'(scan_y_r >> ROW_SHIFT);
+  assign fetch_node = NODE_ROW_CNT_W'(fetch_y_r >> ROW_SHIFT);
+  assign scan_need = rev_r ? node_rows_r - scan_node : scan_node + NODE_ROW_CNT_W'(2'd2);
   assign scan_pending = scan_row_r - bounds_sent_r;
   assign scan_go = running_r && cmd_ready[SCAN] && (scan_row_r < ROWCNT_W'(height_r))
       && (node_rows_in_r >= scan_need) && (scan_pending < ROWCNT_W'(BOUNDS_DEPTH))
@@ -167,9 +181,38 @@ module cnk_mesh
     end
   end
 
-  // Node row credits
+  // Image rows of the walkers. The reverse fetch row stops at 0, which leaves
+  // every node row allowed after the last fetch.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      scan_y_r  <= '0;
+      send_y_r  <= '0;
+      fetch_y_r <= '0;
+    end else if (i_start) begin
+      scan_y_r  <= first_y;
+      send_y_r  <= first_y;
+      fetch_y_r <= first_y;
+    end else begin
+      if (scan_go) begin
+        scan_y_r <= rev_r ? scan_y_r - ROW_W'(1'b1) : scan_y_r + ROW_W'(1'b1);
+      end
+      if (send_go) begin
+        send_y_r <= rev_r ? send_y_r - ROW_W'(1'b1) : send_y_r + ROW_W'(1'b1);
+      end
+      if (fetch_done[SEND] && !(rev_r && fetch_y_r == '0)) begin
+        fetch_y_r <= rev_r ? fetch_y_r - ROW_W'(1'b1) : fetch_y_r + ROW_W'(1'b1);
+      end
+    end
+  end
+
+  // Node row credits, in arrival order. The oldest node row still needed is
+  // the upper one of the send walker's next fetch.
   always_comb begin
-    rows_allowed_nxt = ROWCNT_W'(send_fetched_r >> ROW_SHIFT) + ROWCNT_W'(NODE_SLOTS);
+    if (rev_r) begin
+      rows_allowed_nxt = ROWCNT_W'(node_rows_r) - ROWCNT_W'(fetch_node) + ROWCNT_W'(NODE_SLOTS - 2);
+    end else begin
+      rows_allowed_nxt = ROWCNT_W'(fetch_node) + ROWCNT_W'(NODE_SLOTS);
+    end
     if (rows_allowed_nxt > ROWCNT_W'(node_rows_r)) begin
       rows_allowed_nxt = ROWCNT_W'(node_rows_r);
     end
@@ -213,12 +256,13 @@ module cnk_mesh
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_clear            (i_clear),
+      .i_rev              (rev_r),
       .i_node_cols        (node_cols_r),
       .i_tail_pairs_minus1(tail_pairs_minus1_r),
       .i_cmd_valid        (scan_go),
       .o_cmd_ready        (cmd_ready[SCAN]),
-      .i_cmd_slot         (scan_row_r[FRAC_W+:SLOT_W]),
-      .i_cmd_frac         (scan_row_r[FRAC_W-1:0]),
+      .i_cmd_slot         (scan_y_r[FRAC_W+:SLOT_W]),
+      .i_cmd_frac         (scan_y_r[FRAC_W-1:0]),
       .o_fetch_done       (fetch_done[SCAN]),
       .o_req_valid        (req_valid[SCAN]),
       .i_req_ready        (req_ready[SCAN]),
@@ -269,12 +313,13 @@ module cnk_mesh
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_clear            (i_clear),
+      .i_rev              (rev_r),
       .i_node_cols        (node_cols_r),
       .i_tail_pairs_minus1(tail_pairs_minus1_r),
       .i_cmd_valid        (send_go),
       .o_cmd_ready        (cmd_ready[SEND]),
-      .i_cmd_slot         (send_row_r[FRAC_W+:SLOT_W]),
-      .i_cmd_frac         (send_row_r[FRAC_W-1:0]),
+      .i_cmd_slot         (send_y_r[FRAC_W+:SLOT_W]),
+      .i_cmd_frac         (send_y_r[FRAC_W-1:0]),
       .o_fetch_done       (fetch_done[SEND]),
       .o_req_valid        (req_valid[SEND]),
       .i_req_ready        (req_ready[SEND]),
@@ -306,6 +351,11 @@ module cnk_mesh
 
   // Assertions
 `ifndef SYNTHESIS
+  // Arrival index of a beat's node row
+  logic [NODE_ROW_CNT_W-1:0] beat_order;
+  assign beat_order = rev_r ? node_rows_r - NODE_ROW_CNT_W'(1'b1) - NODE_ROW_CNT_W'(i_beat.row)
+      : NODE_ROW_CNT_W'(i_beat.row);
+
   a_credit_never_falls :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    running_r && !i_clear |=> o_rows_allowed >= $past(
@@ -317,11 +367,14 @@ module cnk_mesh
 
   a_beat_within_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_beat.valid |-> running_r && ROWCNT_W'(i_beat.row) < o_rows_allowed);
+                   i_beat.valid |-> running_r && ROWCNT_W'(beat_order) < o_rows_allowed);
 
   a_beat_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_beat.valid |-> NODE_ROW_CNT_W'(i_beat.row) == node_rows_in_r);
+                   i_beat.valid |-> beat_order == node_rows_in_r);
+
+  a_rev_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) running_r && !i_clear |-> i_rev == rev_r);
 
   a_bounds_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bounds_push |-> !bounds_full);

@@ -40,6 +40,7 @@ package cnk_mesh_pkg;
     logic [FRAC_W-1:0] frac;
     logic              first;
     logic              last;
+    logic              tail;
   } cnk_node_tag_t;
 
   typedef struct packed {

@@ -2,7 +2,9 @@
 // output row from the node store, interpolates them vertically, turns each pair of neighbouring
 // interpolated nodes into a span of 32 pixels, and walks each span with an
 // accumulator at two positions per cycle. The next row's fetch overlaps the
-// current row's walk, so rows follow each other without a gap.
+// current row's walk, so rows follow each other without a gap. In the reverse
+// pass the node columns are fetched from the right and every span is walked
+// from its right end, so positions come out right to left.
 module cnk_mesh_walk
   import cnk_pkg::*;
   import cnk_mesh_pkg::*;
@@ -11,6 +13,7 @@ module cnk_mesh_walk
     input logic i_rst_n,
     input logic i_clear,
 
+    input logic              i_rev,
     input logic [NODE_W-1:0] i_node_cols,
     input logic [PAIR_W-1:0] i_tail_pairs_minus1,
 
@@ -54,6 +57,9 @@ module cnk_mesh_walk
   logic      [      SLOT_W-1:0] fetch_slot_r;
   logic                         fetch_go;
   logic                         fetch_last;
+  logic      [      NODE_W-1:0] last_index;
+  logic      [      NODE_W-1:0] tail_index;
+  logic                         half_tail;
   logic      [SPAN_COUNT_W-1:0] inflight_r;
 
   // Node and vertical stages
@@ -63,13 +69,26 @@ module cnk_mesh_walk
   logic      [      FRAC_W-1:0] node_frac_r;
   logic                         node_first_r;
   logic                         node_last_r;
+  logic                         node_tail_r;
   logic                         vert_valid_r;
   vert_t                        vert_u_r;
   vert_t                        vert_v_r;
   logic                         vert_first_r;
   logic                         vert_last_r;
+  logic                         vert_tail_r;
   vert_t                        prev_u_r;
   vert_t                        prev_v_r;
+
+  // Span set-up stage
+  logic                         setup_valid_r;
+  acc_t                         setup_base_u_r;
+  acc_t                         setup_base_v_r;
+  diff_t                        setup_step_u_r;
+  diff_t                        setup_step_v_r;
+  logic                         setup_last_r;
+  logic      [      PAIR_W-1:0] setup_pairs_minus1_r;
+  logic                         setup_lead_one_r;
+  logic                         setup_lead_sixteen_r;
 
   // Span queue
   cnk_span_t                    span_in;
@@ -103,17 +122,24 @@ module cnk_mesh_walk
   // Every pair in flight holds a place in the span queue, so the store never
   // has to wait for the walker.
   assign span_claimed = span_count + inflight_r + SPAN_COUNT_W'(node_valid_r)
-      + SPAN_COUNT_W'(vert_valid_r);
+      + SPAN_COUNT_W'(vert_valid_r) + SPAN_COUNT_W'(setup_valid_r);
   assign o_req_valid = fetch_active_r && (span_claimed < SPAN_COUNT_W'(SPAN_DEPTH));
   assign fetch_go = o_req_valid && i_req_ready;
-  assign fetch_last = fetch_index_r == i_node_cols - NODE_W'(1'b1);
+  assign last_index = i_node_cols - NODE_W'(1'b1);
+
+  // The tail span is the narrow one at the right edge, last in a forward row
+  // and first in a reverse row
+  assign tail_index = i_rev ? last_index - NODE_W'(1'b1) : last_index;
+  assign half_tail = i_tail_pairs_minus1 != PAIR_W'(SPAN_PAIRS - 1);
+  assign fetch_last = fetch_index_r == (i_rev ? '0 : last_index);
   assign o_cmd_ready = !fetch_active_r;
   assign o_fetch_done = fetch_go && fetch_last;
   assign o_req_slot = fetch_slot_r;
   assign o_req_index = fetch_index_r;
   assign o_req_tag.frac = fetch_frac_r;
-  assign o_req_tag.first = fetch_index_r == '0;
+  assign o_req_tag.first = fetch_index_r == (i_rev ? last_index : '0);
   assign o_req_tag.last = fetch_last;
+  assign o_req_tag.tail = fetch_index_r == tail_index;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -134,7 +160,7 @@ module cnk_mesh_walk
     end else if (!fetch_active_r) begin
       if (i_cmd_valid) begin
         fetch_active_r <= 1'b1;
-        fetch_index_r  <= '0;
+        fetch_index_r  <= i_rev ? last_index : '0;
         fetch_frac_r   <= i_cmd_frac;
         fetch_slot_r   <= i_cmd_slot;
       end
@@ -142,6 +168,8 @@ module cnk_mesh_walk
       if (fetch_last) begin
         fetch_active_r <= 1'b0;
         fetch_index_r  <= '0;
+      end else if (i_rev) begin
+        fetch_index_r <= fetch_index_r - NODE_W'(1'b1);
       end else begin
         fetch_index_r <= fetch_index_r + NODE_W'(1'b1);
       end
@@ -164,6 +192,7 @@ module cnk_mesh_walk
       node_frac_r   <= i_rsp_tag.frac;
       node_first_r  <= i_rsp_tag.first;
       node_last_r   <= i_rsp_tag.last;
+      node_tail_r   <= i_rsp_tag.tail;
     end
   end
 
@@ -190,6 +219,7 @@ module cnk_mesh_walk
       vert_v_r     <= vertical(node_top_r.v, node_bottom_r.v, node_frac_r);
       vert_first_r <= node_first_r;
       vert_last_r  <= node_last_r;
+      vert_tail_r  <= node_tail_r;
     end
     if (vert_valid_r) begin
       prev_u_r <= vert_u_r;
@@ -198,14 +228,47 @@ module cnk_mesh_walk
   end
 
   // Span set-up from two neighbouring interpolated nodes
-  assign span_push = vert_valid_r && !vert_first_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      setup_valid_r <= 1'b0;
+    end else begin
+      setup_valid_r <= vert_valid_r && !vert_first_r;
+    end
+  end
+
+  // Pixel g of a span lies g steps from its left node and 32 - g steps from
+  // its right node. A reverse span starts at the right node and walks towards
+  // the left one, so its first pixel is one step in, or 17 steps in for a
+  // 16-pixel tail span.
+  always_ff @(posedge i_clk) begin
+    if (vert_valid_r) begin
+      setup_base_u_r       <= (ACC_W'(prev_u_r) <<< FRAC_W) + $signed(ACC_W'(ROUND_BIAS));
+      setup_base_v_r       <= (ACC_W'(prev_v_r) <<< FRAC_W) + $signed(ACC_W'(ROUND_BIAS));
+      setup_step_u_r       <= DIFF_W'(vert_u_r) - DIFF_W'(prev_u_r);
+      setup_step_v_r       <= DIFF_W'(vert_v_r) - DIFF_W'(prev_v_r);
+      setup_last_r         <= vert_last_r;
+      setup_pairs_minus1_r <= vert_tail_r ? i_tail_pairs_minus1 : PAIR_W'(SPAN_PAIRS - 1);
+      setup_lead_one_r     <= i_rev;
+      setup_lead_sixteen_r <= i_rev && vert_tail_r && half_tail;
+    end
+  end
+
+  function automatic acc_t lead(acc_t base, diff_t step, logic one, logic sixteen);
+    acc_t one_step;
+    acc_t sixteen_steps;
+    one_step = one ? ACC_W'(step) : '0;
+    sixteen_steps = sixteen ? (ACC_W'(step) <<< 4) : '0;
+    return base + one_step + sixteen_steps;
+  endfunction
+
+  assign span_push = setup_valid_r;
   always_comb begin
-    span_in.start_u = (ACC_W'(prev_u_r) <<< FRAC_W) + $signed(ACC_W'(ROUND_BIAS));
-    span_in.start_v = (ACC_W'(prev_v_r) <<< FRAC_W) + $signed(ACC_W'(ROUND_BIAS));
-    span_in.step_u = DIFF_W'(vert_u_r) - DIFF_W'(prev_u_r);
-    span_in.step_v = DIFF_W'(vert_v_r) - DIFF_W'(prev_v_r);
-    span_in.last = vert_last_r;
-    span_in.pairs_minus1 = vert_last_r ? i_tail_pairs_minus1 : PAIR_W'(SPAN_PAIRS - 1);
+    span_in.start_u = lead(setup_base_u_r, setup_step_u_r, setup_lead_one_r, setup_lead_sixteen_r);
+    span_in.start_v = lead(setup_base_v_r, setup_step_v_r, setup_lead_one_r, setup_lead_sixteen_r);
+    span_in.step_u = setup_step_u_r;
+    span_in.step_v = setup_step_v_r;
+    span_in.last = setup_last_r;
+    span_in.pairs_minus1 = setup_pairs_minus1_r;
   end
 
   cnk_fifo #(

@@ -3,6 +3,8 @@
 // banks. Row bounds from cnk_mesh move the window base forward, and the freed
 // rows go back to cnk_rdma as credits. Pairs are issued only against a free
 // place in the output queue, so nothing behind the issue stage ever stalls.
+// The reverse pass keeps the window on mirrored rows and samples exactly as
+// the forward pass, in the order the positions come.
 module cnk_rect
   import cnk_pkg::*;
   import cnk_rect_pkg::*;
@@ -16,9 +18,7 @@ module cnk_rect
     input logic      i_start,
     input logic      i_clear,
     // Pass of an eight-path job, set in the reverse pass
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic      i_rev,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Source rows from cnk_rdma
     input  cnk_beat_t   i_beat,
@@ -42,6 +42,7 @@ module cnk_rect
 
   // Job set-up
   logic                                              running_r;
+  logic                                              rev_r;
   cnk_col_t                                          width_r;
   cnk_row_t                                          height_r;
   logic            [     WORD_W-1:0]                 last_word_r;
@@ -49,7 +50,8 @@ module cnk_rect
   // Window
   logic                                              row_ready;
   logic                                              row_tag;
-  cnk_row_t                                          base;
+  cnk_edge_t                                         window_low;
+  cnk_edge_t                                         window_high;
   logic                                              row_end;
   logic                                              old_pending;
 
@@ -77,8 +79,10 @@ module cnk_rect
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       running_r <= 1'b0;
+      rev_r     <= 1'b0;
     end else if (i_start) begin
       running_r <= 1'b1;
+      rev_r     <= i_rev;
     end
   end
 
@@ -99,6 +103,7 @@ module cnk_rect
       .i_rst_n       (i_rst_n),
       .i_clear       (i_clear),
       .i_running     (running_r),
+      .i_rev         (rev_r),
       .i_height      (height_r),
       .i_bounds_valid(i_bounds_valid),
       .o_bounds_ready(o_bounds_ready),
@@ -108,7 +113,8 @@ module cnk_rect
       .i_rows_written(rows_written),
       .o_row_ready   (row_ready),
       .o_row_tag     (row_tag),
-      .o_base        (base),
+      .o_window_low  (window_low),
+      .o_window_high (window_high),
       .o_rows_allowed(o_rows_allowed)
   );
 
@@ -118,12 +124,14 @@ module cnk_rect
       .i_clear       (i_clear),
       .i_width       (width_r),
       .i_height      (height_r),
+      .i_rev         (rev_r),
       .i_pos_valid   (i_pos_valid),
       .o_pos_ready   (o_pos_ready),
       .i_pos         (i_pos),
       .i_row_ready   (row_ready),
       .i_row_tag     (row_tag),
-      .i_base        (base),
+      .i_window_low  (window_low),
+      .i_window_high (window_high),
       .o_row_end     (row_end),
       .o_old_pending (old_pending),
       .i_hold        (hold),
@@ -193,9 +201,17 @@ module cnk_rect
 
   // Assertions
 `ifndef SYNTHESIS
+  // Arrival index of a beat's row
+  cnk_rowcnt_t beat_order;
+  assign beat_order = rev_r ? ROWCNT_W'(height_r) - ROWCNT_W'(1'b1) - ROWCNT_W'(i_beat.row)
+      : ROWCNT_W'(i_beat.row);
+
   a_beat_within_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_beat.valid |-> running_r && ROWCNT_W'(i_beat.row) < o_rows_allowed);
+                   i_beat.valid |-> running_r && beat_order < o_rows_allowed);
+
+  a_rev_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) running_r && !i_clear |-> i_rev == rev_r);
 
   a_beat_row_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,6 +2,8 @@
 // and the window, turned into one read per line-cache bank, and issued in one
 // cycle when the two positions agree on every bank they share, or over two
 // cycles otherwise. Issue also gives way to the beat buffer when it nears full.
+// The window arrives as a range of image rows, so the check is the same in
+// both passes.
 module cnk_rect_issue
   import cnk_pkg::*;
   import cnk_rect_pkg::*;
@@ -12,6 +14,10 @@ module cnk_rect_issue
 
     input cnk_col_t i_width,
     input cnk_row_t i_height,
+    // Only the assertions read the pass
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic     i_rev,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Positions from cnk_mesh
     input  logic     i_pos_valid,
@@ -19,11 +25,12 @@ module cnk_rect_issue
     input  cnk_pos_t i_pos,
 
     // Row window
-    input  logic     i_row_ready,
-    input  logic     i_row_tag,
-    input  cnk_row_t i_base,
-    output logic     o_row_end,
-    output logic     o_old_pending,
+    input  logic      i_row_ready,
+    input  logic      i_row_tag,
+    input  cnk_edge_t i_window_low,
+    input  cnk_edge_t i_window_high,
+    output logic      o_row_end,
+    output logic      o_old_pending,
 
     // Issue control
     input  logic           i_hold,
@@ -37,9 +44,6 @@ module cnk_rect_issue
     output cnk_bank_addr_t  o_addr,
     output cnk_rect_issue_t o_issue
 );
-
-  localparam int unsigned INT_W = COORD_W - COORD_FRAC;
-  localparam int unsigned EDGE_W = INT_W + 1;
 
   typedef struct packed {
     cnk_bank_mask_t need;
@@ -100,7 +104,8 @@ module cnk_rect_issue
 
   // Image and window check of one position
   function automatic cnk_rect_dec_t decode(cnk_coord_t qu, cnk_coord_t qv, cnk_col_t width,
-                                           cnk_row_t height, cnk_row_t base);
+                                           cnk_row_t height, cnk_edge_t window_low,
+                                           cnk_edge_t window_high);
     logic signed   [EDGE_W-1:0] u_int;
     logic signed   [EDGE_W-1:0] v_int;
     logic signed   [EDGE_W-1:0] u_far;
@@ -114,8 +119,7 @@ module cnk_rect_issue
     v_far = v_int + $signed(EDGE_W'(qv[COORD_FRAC-1:0] != '0));
     in_image = (u_int >= 0) && (v_int >= 0) && (u_far < $signed({2'b00, width})) &&
         (v_far < $signed({2'b00, height}));
-    in_window = (v_int >= $signed({2'b00, base})) &&
-        (v_far <= $signed({2'b00, base}) + $signed(EDGE_W'(CACHE_ROWS - 1)));
+    in_window = (v_int >= window_low) && (v_far <= window_high);
     result.flag = !(in_image && in_window);
     result.au = $unsigned(qu[COORD_FRAC-1:0]);
     result.av = $unsigned(qv[COORD_FRAC-1:0]);
@@ -187,8 +191,8 @@ module cnk_rect_issue
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      dec_r[0] <= decode(skid_pos.u0, skid_pos.v0, i_width, i_height, i_base);
-      dec_r[1] <= decode(skid_pos.u1, skid_pos.v1, i_width, i_height, i_base);
+      dec_r[0] <= decode(skid_pos.u0, skid_pos.v0, i_width, i_height, i_window_low, i_window_high);
+      dec_r[1] <= decode(skid_pos.u1, skid_pos.v1, i_width, i_height, i_window_low, i_window_high);
     end
   end
 
@@ -291,12 +295,20 @@ module cnk_rect_issue
   // Assertions
 `ifndef SYNTHESIS
   for (genvar k = 0; k < 2; k++) begin : g_check
-    // Every row read is written in this job and not yet reused for a later row
+    // Every row read is written in this job and not yet reused for a later
+    // row, counted in arrival order
+    cnk_rowcnt_t first_order;
+    cnk_rowcnt_t last_order;
+    assign first_order = i_rev ? ROWCNT_W'(i_height) - ROWCNT_W'(1'b1)
+        - ROWCNT_W'(issue_r[k].high_row) : ROWCNT_W'(issue_r[k].low_row);
+    assign last_order = i_rev ? ROWCNT_W'(i_height) - ROWCNT_W'(1'b1)
+        - ROWCNT_W'(issue_r[k].low_row) : ROWCNT_W'(issue_r[k].high_row);
+
     a_rows_present :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      fire && o_issue.serves[k] && issue_r[k].need != '0 |->
-                     ROWCNT_W'(issue_r[k].high_row) < i_rows_written
-                     && ROWCNT_W'(issue_r[k].low_row) + ROWCNT_W'(CACHE_ROWS) >= i_rows_written);
+                     last_order < i_rows_written
+                     && first_order + ROWCNT_W'(CACHE_ROWS) >= i_rows_written);
   end
 
   a_second_half_follows :

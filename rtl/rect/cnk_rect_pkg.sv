@@ -37,6 +37,10 @@ package cnk_rect_pkg;
   localparam int unsigned FRAC_W = COORD_FRAC;
   localparam int unsigned WEIGHT_ONE = 16;
 
+  // Signed whole-pixel row or column of a position, one bit wider for the far neighbour
+  localparam int unsigned EDGE_W = COORD_W - COORD_FRAC + 1;
+  typedef logic signed [EDGE_W-1:0] cnk_edge_t;
+
   typedef logic [BANKS-1:0] cnk_bank_mask_t;
   typedef logic [BANKS-1:0][BANK_ADDR_W-1:0] cnk_bank_addr_t;
   typedef logic [BANKS-1:0][GRANULES-1:0] cnk_bank_flags_t;

@@ -2,14 +2,18 @@
 // admitted when its bounds arrive and the previous row has been taken in full.
 // The credit base follows the admitted row's base only once no read of an older
 // row is still waiting to issue, so a refill can never land on a row in use.
+// In the reverse pass source rows arrive from the bottom, and the window runs
+// on mirrored rows H - 1 - r, with the row bounds mirrored as they come in.
 module cnk_rect_window
   import cnk_pkg::*;
+  import cnk_rect_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_clear,
 
     input logic     i_running,
+    input logic     i_rev,
     input cnk_row_t i_height,
 
     // Bounds from cnk_mesh
@@ -23,7 +27,8 @@ module cnk_rect_window
     input  cnk_rowcnt_t i_rows_written,
     output logic        o_row_ready,
     output logic        o_row_tag,
-    output cnk_row_t    o_base,
+    output cnk_edge_t   o_window_low,
+    output cnk_edge_t   o_window_high,
 
     output cnk_rowcnt_t o_rows_allowed
 );
@@ -35,6 +40,7 @@ module cnk_rect_window
   logic                             queue_empty;
   logic        [BOUNDS_COUNT_W-1:0] queue_count;
   cnk_bounds_t                      head;
+  cnk_bounds_t                      mirrored;
   logic                             admit;
 
   logic                             row_active_r;
@@ -49,8 +55,21 @@ module cnk_rect_window
   cnk_rowcnt_t                      rows_allowed_r;
   cnk_rowcnt_t                      rows_allowed_nxt;
   cnk_rowcnt_t                      window_top;
+  cnk_edge_t                        window_low_r;
+  cnk_edge_t                        window_high_r;
+  cnk_edge_t                        last_row;
 
-  // Bounds queue
+  // Bounds queue, in mirrored rows in the reverse pass
+  assign last_row = cnk_edge_t'(i_height) - cnk_edge_t'(1);
+
+  always_comb begin
+    mirrored = i_bounds;
+    if (i_rev) begin
+      mirrored.lo = ROW_W'(last_row - cnk_edge_t'(i_bounds.hi));
+      mirrored.hi = ROW_W'(last_row - cnk_edge_t'(i_bounds.lo));
+    end
+  end
+
   cnk_fifo #(
       .WIDTH($bits(cnk_bounds_t)),
       .DEPTH(BOUNDS_DEPTH)
@@ -59,7 +78,7 @@ module cnk_rect_window
       .i_rst_n(i_rst_n),
       .i_clear(i_clear),
       .i_push (i_bounds_valid && o_bounds_ready),
-      .i_wdata(i_bounds),
+      .i_wdata(mirrored),
       .o_full (queue_full),
       .i_pop  (admit),
       .o_rdata(head),
@@ -109,8 +128,26 @@ module cnk_rect_window
   end
 
   assign o_row_ready = row_active_r && (!row_wait_r || i_rows_written > need_r);
-  assign o_row_tag = row_tag_r;
-  assign o_base = base_r;
+  assign o_row_tag   = row_tag_r;
+
+  // Window in image rows for the sampler
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      window_low_r  <= '0;
+      window_high_r <= '0;
+    end else if (admit) begin
+      if (i_rev) begin
+        window_low_r  <= last_row - cnk_edge_t'(base_nxt) - cnk_edge_t'(CACHE_ROWS - 1);
+        window_high_r <= last_row - cnk_edge_t'(base_nxt);
+      end else begin
+        window_low_r  <= cnk_edge_t'(base_nxt);
+        window_high_r <= cnk_edge_t'(base_nxt) + cnk_edge_t'(CACHE_ROWS - 1);
+      end
+    end
+  end
+
+  assign o_window_low  = window_low_r;
+  assign o_window_high = window_high_r;
 
   // Credits
   always_comb begin
