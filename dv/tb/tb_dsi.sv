@@ -32,11 +32,20 @@ module tb_dsi;
   bit flip_enabled;
   int unsigned abort_at;
   int unsigned reset_at;
+  int unsigned rec_delay_min;
+  int unsigned rec_delay_max;
+  int unsigned rec_queue;
+  int unsigned rec_pct;
+  int unsigned noise_pct;
+  string second;
 
   // Job
   cnk_desc_t desc;
   logic start;
   logic clear;
+  logic rev;
+  bit rev_pass;
+  bit eight;
   int unsigned width;
   int unsigned height;
   int unsigned groups;
@@ -62,6 +71,7 @@ module tb_dsi;
   cnk_feat_t [LANES-1:0] feat;
   cnk_wb_t [LANES-1:0] wb;
   logic [LANES-1:0] post_credit;
+  logic [LANES-1:0] rev_credit;
   cnk_dsi_out_t dsi;
   cnk_ecc_evt_t ecc;
 
@@ -90,6 +100,14 @@ module tb_dsi;
   longint wb_due[LANES][$];
   cnk_wb_t wb_next[LANES][$];
   longint credit_due[LANES][$];
+  int unsigned rec_outstanding[LANES];
+  int unsigned max_rec_outstanding[LANES];
+  longint rec_due[LANES][$];
+  int unsigned rec_held[LANES];
+  int unsigned rec_supplied[LANES];
+  int unsigned lane_pixels[LANES];
+  int unsigned priming_seen[LANES];
+  int unsigned priming_total;
   bit flipped;
   bit flip_overwritten;
   int unsigned flip_reads;
@@ -102,7 +120,7 @@ module tb_dsi;
       .i_desc       (desc),
       .i_start      (start),
       .i_clear      (clear),
-      .i_rev        (1'b0),
+      .i_rev        (rev),
       .i_left_valid (left_valid),
       .o_left_ready (left_ready),
       .i_left_pix   (left_pix),
@@ -121,13 +139,13 @@ module tb_dsi;
       .i_desc       (desc),
       .i_start      (start),
       .i_clear      (clear),
-      .i_rev        (1'b0),
+      .i_rev        (rev),
       .i_feat_valid (feat_valid),
       .o_feat_ready (feat_ready),
       .i_feat       (feat),
       .i_wb         (wb),
       .i_post_credit(post_credit),
-      .i_rev_credit ('0),
+      .i_rev_credit (rev_credit),
       .o_dsi        (dsi)
   );
 
@@ -204,15 +222,27 @@ module tb_dsi;
   end
 
   // Issue monitor: order, slot rule, row-above rule and credits. A credit
-  // pulse counts for issues from the cycle after the pulse on.
+  // pulse counts for issues from the cycle after the pulse on. Post credits
+  // count in four-path jobs and in the forward pass of an eight-path job.
+  // Record credits are slots of the record queue, returned after the issue, in
+  // the reverse pass, and records moved into the queue, supplied ahead of the
+  // issue, in the forward pass of an eight-path job. The input that a pass
+  // ignores gets random pulses.
   always @(posedge clk) begin
     if (!feeding) begin
       post_credit <= '0;
+      rev_credit  <= '0;
     end else begin
       cycle <= cycle + 1;
       for (int lane = 0; lane < LANES; lane++) begin
         int unsigned pick;
-        if (feat_valid[lane] && feat_ready[lane]) begin
+        if (feat_valid[lane] && feat_ready[lane] && feat[lane].priming) begin
+          if (!rev_pass) begin
+            fail($sformatf("priming entry of lane %0d in a forward pass", lane), 0, 1);
+          end
+          priming_seen[lane]++;
+          priming_total++;
+        end else if (feat_valid[lane] && feat_ready[lane]) begin
           int unsigned row;
           int unsigned col;
           longint slot_cycle;
@@ -238,15 +268,39 @@ module tb_dsi;
                    needed, other.valid ? other.cols : -1);
             end
           end
-          if (outstanding[lane] >= POST_CREDITS) begin
-            fail($sformatf("issue lane %0d without a credit", lane), POST_CREDITS - 1,
-                 outstanding[lane]);
+          if (rev_pass && col == 0 && priming_seen[lane] != levels + SAD_SIZE - 2) begin
+            fail($sformatf("priming entries before row %0d", row), levels + SAD_SIZE - 2,
+                 priming_seen[lane]);
           end
-          outstanding[lane]++;
-          if (outstanding[lane] > max_outstanding[lane]) begin
-            max_outstanding[lane] = outstanding[lane];
+          priming_seen[lane] = 0;
+          if (!rev_pass) begin
+            if (outstanding[lane] >= POST_CREDITS) begin
+              fail($sformatf("issue lane %0d without a credit", lane), POST_CREDITS - 1,
+                   outstanding[lane]);
+            end
+            outstanding[lane]++;
+            if (outstanding[lane] > max_outstanding[lane]) begin
+              max_outstanding[lane] = outstanding[lane];
+            end
+            credit_due[lane].push_back(cycle + random_range(credit_delay_min, credit_delay_max));
           end
-          credit_due[lane].push_back(cycle + random_range(credit_delay_min, credit_delay_max));
+          if (rev_pass) begin
+            if (rec_outstanding[lane] >= REV_CREDITS) begin
+              fail($sformatf("issue lane %0d without a record slot", lane), REV_CREDITS - 1,
+                   rec_outstanding[lane]);
+            end
+            rec_outstanding[lane]++;
+            if (rec_outstanding[lane] > max_rec_outstanding[lane]) begin
+              max_rec_outstanding[lane] = rec_outstanding[lane];
+            end
+            rec_due[lane].push_back(cycle + random_range(rec_delay_min, rec_delay_max));
+          end else if (eight) begin
+            if (rec_held[lane] == 0) begin
+              fail($sformatf("issue lane %0d without its record", lane), 1, 0);
+            end else begin
+              rec_held[lane]--;
+            end
+          end
           issue_cycle[row*width+col] = cycle;
           issued++;
           last_issue = cycle;
@@ -262,24 +316,63 @@ module tb_dsi;
             next_issue_col[lane] = 0;
             next_issue_row[lane] = row + LANES;
           end
-        end else if (feat_valid[lane] && outstanding[lane] >= POST_CREDITS) begin
+        end else if (feat_valid[lane] && (rev_pass ? rec_outstanding[lane] >= REV_CREDITS
+                                          : outstanding[lane] >= POST_CREDITS)) begin
           credit_stalls++;
         end
 
-        // Credit returns, one pulse per lane and cycle at most
-        if (post_credit[lane]) begin
-          outstanding[lane]--;
-        end
-        pick = 0;
-        for (int index = 0; index < credit_due[lane].size(); index++) begin
-          if (credit_due[lane][index] <= cycle) begin
-            pick = index + 1;
-            break;
+        // Post credit returns, one pulse per lane and cycle at most
+        if (rev_pass) begin
+          post_credit[lane] <= random_range(0, 99) < noise_pct;
+        end else begin
+          if (post_credit[lane]) begin
+            outstanding[lane]--;
+          end
+          pick = 0;
+          for (int index = 0; index < credit_due[lane].size(); index++) begin
+            if (credit_due[lane][index] <= cycle) begin
+              pick = index + 1;
+              break;
+            end
+          end
+          post_credit[lane] <= pick != 0;
+          if (pick != 0) begin
+            credit_due[lane].delete(pick - 1);
           end
         end
-        post_credit[lane] <= pick != 0;
-        if (pick != 0) begin
-          credit_due[lane].delete(pick - 1);
+
+        // Record credits
+        if (rev_pass) begin
+          if (rev_credit[lane]) begin
+            rec_outstanding[lane]--;
+          end
+          pick = 0;
+          for (int index = 0; index < rec_due[lane].size(); index++) begin
+            if (rec_due[lane][index] <= cycle) begin
+              pick = index + 1;
+              break;
+            end
+          end
+          rev_credit[lane] <= pick != 0;
+          if (pick != 0) begin
+            rec_due[lane].delete(pick - 1);
+          end
+        end else if (eight) begin
+          if (rev_credit[lane]) begin
+            rec_held[lane]++;
+          end
+          if (rec_supplied[lane] < lane_pixels[lane]
+              && rec_held[lane] + 32'(rev_credit[lane]) < rec_queue
+              && random_range(
+                  0, 99
+              ) < rec_pct) begin
+            rev_credit[lane] <= 1'b1;
+            rec_supplied[lane]++;
+          end else begin
+            rev_credit[lane] <= 1'b0;
+          end
+        end else begin
+          rev_credit[lane] <= random_range(0, 99) < noise_pct;
         end
       end
     end
@@ -411,16 +504,18 @@ module tb_dsi;
     end
   end
 
-  task automatic read_config();
+  task automatic read_config(input string folder);
     int file;
     string name;
     int value;
-    file = $fopen({vectors, "/config.txt"}, "r");
+    file = $fopen({folder, "/config.txt"}, "r");
     if (file == 0) begin
-      $display("TEST FAILED config=%s cannot open %s/config.txt", test_name, vectors);
+      $display("TEST FAILED config=%s cannot open %s/config.txt", test_name, folder);
       $finish;
     end
     desc = '0;
+    rev_pass = 1'b0;
+    eight = 1'b0;
     while ($fscanf(
         file, "%s %d\n", name, value
     ) == 2) begin
@@ -432,6 +527,8 @@ module tb_dsi;
         "weight_census": desc.weight_census = WEIGHT_W'(value);
         "weight_sad": desc.weight_sad = WEIGHT_W'(value);
         "cost_shift": desc.cost_shift = SHIFT_W'(value);
+        "rev": rev_pass = value != 0;
+        "eight": eight = value != 0;
         default: begin
           $display("TEST FAILED config=%s unknown config line '%s'", test_name, name);
           $finish;
@@ -439,7 +536,8 @@ module tb_dsi;
       endcase
     end
     $fclose(file);
-    width  = desc.width;
+    desc.eight_path = eight;
+    width = desc.width;
     height = desc.height;
     groups = desc.groups;
     levels = groups * GROUP_DISP;
@@ -449,6 +547,10 @@ module tb_dsi;
                width, height, levels);
       $finish;
     end
+    $readmemh({folder, "/left.hex"}, left_mem, 0, pixels - 1);
+    $readmemh({folder, "/right.hex"}, right_mem, 0, pixels - 1);
+    $readmemh({folder, "/p2.hex"}, p2_mem, 0, pixels - 1);
+    $readmemh({folder, "/expect.hex"}, expect_mem, 0, pixels * levels - 1);
   endtask
 
   task automatic reset_scoreboard();
@@ -463,6 +565,7 @@ module tb_dsi;
     lane_last_issue = '{default: -1};
     issued_after_fill = 0;
     credit_stalls = 0;
+    priming_total = 0;
     flipped = 1'b0;
     flip_overwritten = 1'b0;
     flip_reads = 0;
@@ -479,6 +582,13 @@ module tb_dsi;
       wb_due[lane].delete();
       wb_next[lane].delete();
       credit_due[lane].delete();
+      rec_outstanding[lane] = 0;
+      max_rec_outstanding[lane] = 0;
+      rec_due[lane].delete();
+      rec_held[lane] = 0;
+      rec_supplied[lane] = 0;
+      lane_pixels[lane] = (height + 1 - lane) / LANES * width;
+      priming_seen[lane] = 0;
     end
   endtask
 
@@ -495,6 +605,8 @@ module tb_dsi;
     left_pix = '0;
     right_pix = '0;
     post_credit = '0;
+    rev_credit = '0;
+    rev = 1'b0;
     wb = '0;
     selected = $value$plusargs("bench=%s", bench_name) && bench_name == "dsi";
     if (selected) begin
@@ -517,13 +629,20 @@ module tb_dsi;
       flip_enabled = $test$plusargs("flip");
       if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = 0;
       if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
-      if ((abort_at != 0 || reset_at != 0) && jobs < 2) jobs = 2;
+      if (!$value$plusargs("rec_min=%d", rec_delay_min)) rec_delay_min = 1;
+      if (!$value$plusargs("rec_max=%d", rec_delay_max)) rec_delay_max = 160;
+      if (!$value$plusargs("rec_queue=%d", rec_queue)) rec_queue = 4;
+      if (!$value$plusargs("rec_pct=%d", rec_pct)) rec_pct = 30;
+      if (!$value$plusargs("noise=%d", noise_pct)) noise_pct = 20;
+      if (!$value$plusargs("second=%s", second)) second = "";
+      if ((abort_at != 0 || reset_at != 0 || second != "") && jobs < 2) jobs = 2;
+      if (rec_queue == 0 || rec_queue > REV_CREDITS) begin
+        $display("TEST FAILED config=%s +rec_queue=%0d outside 1 to %0d", test_name, rec_queue,
+                 REV_CREDITS);
+        $finish;
+      end
       void'($urandom(seed));
-      read_config();
-      $readmemh({vectors, "/left.hex"}, left_mem, 0, pixels - 1);
-      $readmemh({vectors, "/right.hex"}, right_mem, 0, pixels - 1);
-      $readmemh({vectors, "/p2.hex"}, p2_mem, 0, pixels - 1);
-      $readmemh({vectors, "/expect.hex"}, expect_mem, 0, pixels * levels - 1);
+      read_config(vectors);
       run_jobs();
     end
   end
@@ -533,9 +652,14 @@ module tb_dsi;
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
     for (int unsigned job = 0; job < jobs; job++) begin
+      // A second folder holds the next pass of the same job
+      if (job != 0 && second != "") begin
+        read_config(second);
+      end
       reset_scoreboard();
       repeat (2) @(posedge clk);
       start <= 1'b1;
+      rev   <= rev_pass;
       @(posedge clk);
       start   <= 1'b0;
       feeding <= 1'b1;
@@ -559,10 +683,12 @@ module tb_dsi;
         feeding <= 1'b0;
         if (abort_at != 0) begin
           clear <= 1'b1;
+          rev   <= 1'b0;
           @(posedge clk);
           clear <= 1'b0;
         end else begin
           rst_n <= 1'b0;
+          rev   <= 1'b0;
           repeat (RESET_CYCLES) @(posedge clk);
           rst_n <= 1'b1;
         end
@@ -578,6 +704,9 @@ module tb_dsi;
       repeat (DRAIN_CYCLES) @(posedge clk);
       if (!failed && (issued != pixels || feat_valid != '0)) begin
         fail("issued pixels after the frame", pixels, issued);
+      end
+      if (!failed && rev_pass && priming_total != height * (levels + SAD_SIZE - 2)) begin
+        fail("priming entries in the pass", height * (levels + SAD_SIZE - 2), priming_total);
       end
       if (!failed && uncorr_events != 0) begin
         fail("o_ecc.uncorr events", 0, uncorr_events);
@@ -621,9 +750,14 @@ module tb_dsi;
         end
         $display("tb_dsi job %0d: credit stalls %0d, most credits held %0d/%0d", job,
                  credit_stalls, max_outstanding[LANE_A], max_outstanding[LANE_B]);
+        if (rev_pass) begin
+          $display("tb_dsi job %0d: reverse pass, %0d priming entries, most record slots %0d/%0d",
+                   job, priming_total, max_rec_outstanding[LANE_A], max_rec_outstanding[LANE_B]);
+        end
       end
       feeding <= 1'b0;
       clear   <= 1'b1;
+      rev     <= 1'b0;
       @(posedge clk);
       clear <= 1'b0;
       if (failed) begin

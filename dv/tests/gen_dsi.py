@@ -1,5 +1,10 @@
 #!/usr/bin/env python3
-"""Vectors for the cnk_cost + cnk_dsi bench, with expected values from the reference model."""
+"""Vectors for the cnk_cost + cnk_dsi bench, with expected values from the reference model.
+
+With --rev the images are those of a reverse pass. The model computes the
+costs in image coordinates, and the images, flags, costs and P2 indices are
+then turned by 180 degrees into the scan order in which the pass sees them.
+"""
 
 import argparse
 import os
@@ -13,6 +18,7 @@ import cnk_model  # noqa: E402
 
 MAX_BENCH_PIXELS = 1920 * 64
 MAX_BENCH_ELEMENTS = 1_600_000
+EDGE_BAND = 8
 
 
 def hex_lines(values, digits):
@@ -20,9 +26,23 @@ def hex_lines(values, digits):
     return "".join(table[np.asarray(values, np.int64).ravel()])
 
 
+def strong_band(rng, height, columns):
+    return rng.choice(np.array([10, 245], np.uint8), size=(height, columns))
+
+
 def scene(args, rng):
     levels = 64 * args.groups
-    if args.case == "edge":
+    if args.case == "edges":
+        # The left-edge scene with a strong pattern across its right edge too,
+        # in both views where they see the same world columns
+        disparity = int(rng.integers(args.dmin, args.dmin + min(levels, 24)))
+        pair = cnk_inputs.left_edge_scene(args.width, args.height, disparity, args.seed)
+        band = min(EDGE_BAND, args.width)
+        world = strong_band(rng, args.height, band + disparity)
+        pair.left[:, args.width - band:] = world[:, :band]
+        first = args.width - band - disparity
+        pair.right[:, max(first, 0):] = world[:, max(-first, 0):]
+    elif args.case == "edge":
         disparity = int(rng.integers(args.dmin, args.dmin + min(levels, 24)))
         pair = cnk_inputs.left_edge_scene(args.width, args.height, disparity, args.seed)
     elif args.case == "flat":
@@ -43,6 +63,9 @@ def scene(args, rng):
             flags[y0:y0 + 3, x0:x0 + 9] = True
         right_flag[:, :2] |= rng.random((args.height, 2)) < 0.5
         left_flag[:, -2:] |= rng.random((args.height, 2)) < 0.5
+        if args.rev:
+            right_flag[:, -2:] |= rng.random((args.height, 2)) < 0.5
+            left_flag[:, :2] |= rng.random((args.height, 2)) < 0.5
     # A flagged pixel reaches cost with value 0
     left[left_flag] = 0
     right[right_flag] = 0
@@ -51,7 +74,8 @@ def scene(args, rng):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--case", choices=["edge", "flags", "planes", "flat"], default="planes")
+    parser.add_argument("--case", choices=["edge", "edges", "flags", "planes", "flat"],
+                        default="planes")
     parser.add_argument("--width", type=int, required=True)
     parser.add_argument("--height", type=int, required=True)
     parser.add_argument("--dmin", type=int, default=0)
@@ -61,6 +85,11 @@ def main():
     parser.add_argument("--shift", type=int)
     parser.add_argument("--flag-rate", type=float, default=0.03)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--rev", action="store_true", help="reverse pass of an eight-path job")
+    parser.add_argument("--eight", action="store_true",
+                        help="forward pass of an eight-path job")
+    parser.add_argument("--both", action="store_true",
+                        help="reverse pass in {out}/rev and forward pass in {out}/fwd")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -78,26 +107,47 @@ def main():
     if args.dmin + levels > cnk_model.DISP_LIMIT or args.width % 16 or args.width < 16:
         raise SystemExit("descriptor outside the specification's limits")
 
+    args.rev = args.rev or args.both
     left, left_flag, right, right_flag = scene(args, rng)
     cost, invalid = cnk_model.cost_volume(desc, left, left_flag, right, right_flag)
+    if args.both:
+        write_pass(os.path.join(args.out, "rev"), desc, True, True, left, left_flag, right,
+                   right_flag, cost, invalid)
+        write_pass(os.path.join(args.out, "fwd"), desc, False, True, left, left_flag, right,
+                   right_flag, cost, invalid)
+    else:
+        write_pass(args.out, desc, args.rev, args.rev or args.eight, left, left_flag, right,
+                   right_flag, cost, invalid)
+    passes = "both passes" if args.both else "reverse pass" if args.rev else \
+        "eight-path forward pass" if args.eight else "four-path"
+    print(f"gen_dsi: {args.case} {args.width}x{args.height} dmin {args.dmin} levels {levels} "
+          f"weights {desc.weight_census}/{desc.weight_sad} shift {desc.cost_shift}, {passes}, "
+          f"{int(invalid.sum())} of {invalid.size} elements invalid")
+
+
+def write_pass(out, desc, rev, eight, left, left_flag, right, right_flag, cost, invalid):
+    """Bench files of one pass. A reverse pass sees every array turned by 180 degrees."""
+    if rev:
+        left, left_flag, right, right_flag = (
+            image[::-1, ::-1] for image in (left, left_flag, right, right_flag))
+        cost = cost[::-1, ::-1, :]
+        invalid = invalid[::-1, ::-1, :]
     p2 = cnk_model.p2_indices(desc, left)
 
-    os.makedirs(args.out, exist_ok=True)
-    with open(os.path.join(args.out, "config.txt"), "w", encoding="utf-8") as handle:
+    os.makedirs(out, exist_ok=True)
+    with open(os.path.join(out, "config.txt"), "w", encoding="utf-8") as handle:
         for name in ("width", "height", "dmin", "groups", "weight_census", "weight_sad",
                      "cost_shift"):
             handle.write(f"{name} {getattr(desc, name)}\n")
+        handle.write(f"rev {int(rev)}\neight {int(eight)}\n")
     for name, pix, flag in (("left", left, left_flag), ("right", right, right_flag)):
-        with open(os.path.join(args.out, f"{name}.hex"), "w", encoding="utf-8") as handle:
+        with open(os.path.join(out, f"{name}.hex"), "w", encoding="utf-8") as handle:
             handle.write(hex_lines(pix.astype(np.int64) | (flag.astype(np.int64) << 8), 3))
-    with open(os.path.join(args.out, "expect.hex"), "w", encoding="utf-8") as handle:
+    with open(os.path.join(out, "expect.hex"), "w", encoding="utf-8") as handle:
         handle.write(hex_lines(cost.astype(np.int64) | (invalid.astype(np.int64) << 8), 3))
     packed = sum(p2[path].astype(np.int64) << (4 * path) for path in range(cnk_model.PATHS))
-    with open(os.path.join(args.out, "p2.hex"), "w", encoding="utf-8") as handle:
+    with open(os.path.join(out, "p2.hex"), "w", encoding="utf-8") as handle:
         handle.write(hex_lines(packed, 4))
-    print(f"gen_dsi: {args.case} {args.width}x{args.height} dmin {args.dmin} levels {levels} "
-          f"weights {desc.weight_census}/{desc.weight_sad} shift {desc.cost_shift}, "
-          f"{int(invalid.sum())} of {invalid.size} elements invalid")
 
 
 if __name__ == "__main__":

@@ -283,6 +283,7 @@ package cnk_pkg;
     cnk_col_t col;
     logic first;
     logic last;
+    logic priming;
     logic [CENSUS_W-1:0] left_census;
     logic left_flag;
     cnk_sad_col_t left_column;

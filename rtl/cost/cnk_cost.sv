@@ -8,16 +8,14 @@ module cnk_cost
 (
     input logic      i_clk,
     input logic      i_rst_n,
-    // Only the image size and the minimum disparity are used here
+    // Only the image size, the minimum disparity and the range are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input cnk_desc_t i_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      i_start,
     input logic      i_clear,
     // Pass of an eight-path job, set in the reverse pass
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic      i_rev,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Rectified pixels
     input  logic      i_left_valid,
@@ -157,6 +155,8 @@ module cnk_cost
         .i_width              (i_desc.width),
         .i_height             (i_desc.height),
         .i_dmin               (i_desc.dmin),
+        .i_groups             (i_desc.groups),
+        .i_rev                (i_rev),
         .i_start              (i_start),
         .i_clear              (i_clear),
         .i_left_grant         (left_grant[lane]),

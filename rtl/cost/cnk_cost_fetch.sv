@@ -1,7 +1,8 @@
 // Word fetcher of one lane for one image. It walks the lane's rows (every
-// second row) word by word, reads the seven clamped census rows of a word in
-// one line-buffer access once the lowest of them is written, and queues the
-// returned stacks for the column emitter.
+// second row) word by word from the first word the emitter needs, reads the
+// seven clamped census rows of a word in one line-buffer access once the
+// lowest of them is written, and queues the returned stacks for the column
+// emitter.
 module cnk_cost_fetch
   import cnk_pkg::*;
   import cnk_cost_pkg::*;
@@ -14,6 +15,7 @@ module cnk_cost_fetch
     input logic i_clear,
 
     input cnk_row_t     i_height,
+    input cnk_lb_addr_t i_first_word,
     input cnk_lb_addr_t i_last_word,
 
     // Line buffer
@@ -113,12 +115,12 @@ module cnk_cost_fetch
       active_r   <= FIRST_ROW < 32'(i_height);
       row_r      <= ROWCNT_W'(FIRST_ROW);
       slot_r     <= LB_SLOT_W'(FIRST_ROW);
-      word_r     <= '0;
+      word_r     <= i_first_word;
       inflight_r <= '0;
     end else begin
       if (request) begin
         if (row_end) begin
-          word_r   <= '0;
+          word_r   <= i_first_word;
           row_r    <= next_row;
           slot_r   <= slot_offset(slot_r, LANES);
           active_r <= next_row < ROWCNT_W'(i_height);

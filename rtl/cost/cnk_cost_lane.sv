@@ -2,20 +2,25 @@
 // fetchers bring eight-column stacks of the seven census rows of each image,
 // and the emitter shifts one clamped column per image into a 9x7 window per
 // step. Once a window is centred on column x, the census, the new SAD columns,
-// the flags and the P2 pixels of x are queued as one feature entry.
+// the flags and the P2 pixels of x are queued as one feature entry. In the
+// reverse pass the right window runs DMIN + R - 1 columns ahead of the left
+// one, and each row starts with R + 3 priming entries that carry only right
+// features.
 module cnk_cost_lane
   import cnk_pkg::*;
   import cnk_cost_pkg::*;
 #(
     parameter int unsigned LANE = LANE_A
 ) (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input cnk_col_t              i_width,
-    input cnk_row_t              i_height,
-    input logic     [DINT_W-1:0] i_dmin,
-    input logic                  i_start,
-    input logic                  i_clear,
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input cnk_col_t               i_width,
+    input cnk_row_t               i_height,
+    input logic     [ DINT_W-1:0] i_dmin,
+    input logic     [GROUP_W-1:0] i_groups,
+    input logic                   i_rev,
+    input logic                   i_start,
+    input logic                   i_clear,
 
     // Left line buffer
     input  logic          i_left_grant,
@@ -48,13 +53,25 @@ module cnk_cost_lane
   localparam cnk_scol_t FIRST_STEP = -cnk_scol_t'(HALF_COLS);
   localparam cnk_scol_t CENTRE_STEP = cnk_scol_t'(HALF_COLS);
   localparam cnk_scol_t STEP_ONE = cnk_scol_t'(1);
+  localparam cnk_scol_t PRIME_EXTRA = cnk_scol_t'(SAD_SIZE - 2);
+  localparam cnk_scol_t WORD_BACK = cnk_scol_t'(2 * HALF_COLS);
 
   // Job geometry
   cnk_scol_t                        width_s;
   cnk_scol_t                        dmin_s;
   cnk_scol_t                        right_end;
+  cnk_scol_t                        levels_s;
+  cnk_scol_t                        prime_steps;
+  cnk_scol_t                        first_step;
+  cnk_col_t                         rev_first_col;
+  cnk_lb_addr_t                     right_first_word;
   cnk_lb_addr_t                     left_last_word;
-  cnk_lb_addr_t                     right_last_word;
+
+  // Pass geometry, registered
+  cnk_scol_t                        first_step_r;
+  cnk_scol_t                        emit_step_r;
+  cnk_scol_t                        right_offset_r;
+  cnk_lb_addr_t                     right_last_word_r;
 
   // Fetched stacks
   logic                             left_word_valid;
@@ -90,6 +107,7 @@ module cnk_cost_lane
 
   // Entry waiting to be queued
   logic                             pending_r;
+  logic                             pending_priming_r;
   cnk_col_t                         pending_col_r;
   cnk_row_t                         pending_row_r;
   cnk_feat_t                        entry;
@@ -112,9 +130,36 @@ module cnk_cost_lane
   // Geometry
   assign width_s = signed'(SCOL_W'(i_width));
   assign dmin_s = signed'(SCOL_W'(i_dmin));
+  assign levels_s = signed'(SCOL_W'(i_groups) * SCOL_W'(GROUP_DISP));
   assign right_end = width_s + CENTRE_STEP - 1 - dmin_s;
   assign left_last_word = LB_ADDR_W'((i_width >> WORD_PIX_W) - 1'b1);
-  assign right_last_word = LB_ADDR_W'(clamp_col(right_end, width_s) >> WORD_PIX_W);
+  assign prime_steps = i_rev ? levels_s + PRIME_EXTRA : '0;
+  assign first_step = FIRST_STEP - prime_steps;
+  assign rev_first_col = clamp_col(dmin_s - WORD_BACK, width_s);
+  assign right_first_word = i_rev ? LB_ADDR_W'(rev_first_col >> WORD_PIX_W) : '0;
+
+  // The descriptor and the pass are stable from the start, and the first step
+  // waits for a written line-buffer word, so the geometry can lag one cycle.
+  // The first step and the first right word are loaded at the start, so they
+  // are also used unregistered.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_step_r      <= FIRST_STEP;
+      emit_step_r       <= CENTRE_STEP;
+      right_offset_r    <= '0;
+      right_last_word_r <= '0;
+    end else begin
+      first_step_r <= first_step;
+      emit_step_r  <= CENTRE_STEP - prime_steps;
+      if (i_rev) begin
+        right_offset_r    <= dmin_s + levels_s - STEP_ONE;
+        right_last_word_r <= left_last_word;
+      end else begin
+        right_offset_r    <= -dmin_s;
+        right_last_word_r <= LB_ADDR_W'(clamp_col(right_end, width_s) >> WORD_PIX_W);
+      end
+    end
+  end
 
   cnk_cost_fetch #(
       .FIRST_ROW(LANE)
@@ -124,6 +169,7 @@ module cnk_cost_lane
       .i_start        (i_start),
       .i_clear        (i_clear),
       .i_height       (i_height),
+      .i_first_word   ('0),
       .i_last_word    (left_last_word),
       .i_grant        (i_left_grant),
       .o_read         (o_left_read),
@@ -147,7 +193,8 @@ module cnk_cost_lane
       .i_start        (i_start),
       .i_clear        (i_clear),
       .i_height       (i_height),
-      .i_last_word    (right_last_word),
+      .i_first_word   (right_first_word),
+      .i_last_word    (right_last_word_r),
       .i_grant        (i_right_grant),
       .o_read         (o_right_read),
       .i_read_valid   (i_right_read_valid),
@@ -165,8 +212,8 @@ module cnk_cost_lane
   // Source columns of this step and the next, clamped to the image
   assign left_col = clamp_col(step_r, width_s);
   assign left_col_next = clamp_col(step_r + STEP_ONE, width_s);
-  assign right_col = clamp_col(step_r - dmin_s, width_s);
-  assign right_col_next = clamp_col(step_r + STEP_ONE - dmin_s, width_s);
+  assign right_col = clamp_col(step_r + right_offset_r, width_s);
+  assign right_col_next = clamp_col(step_r + STEP_ONE + right_offset_r, width_s);
   assign last_step = step_r == width_s + CENTRE_STEP - 1;
 
   // Step control
@@ -198,24 +245,26 @@ module cnk_cost_lane
   // Emitter walk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r  <= 1'b0;
-      row_r     <= '0;
-      step_r    <= '0;
-      pending_r <= 1'b0;
+      active_r          <= 1'b0;
+      row_r             <= '0;
+      step_r            <= '0;
+      pending_r         <= 1'b0;
+      pending_priming_r <= 1'b0;
     end else if (i_clear) begin
       active_r  <= 1'b0;
       pending_r <= 1'b0;
     end else if (i_start) begin
       active_r  <= LANE < 32'(i_height);
       row_r     <= ROWCNT_W'(LANE);
-      step_r    <= FIRST_STEP;
+      step_r    <= first_step;
       pending_r <= 1'b0;
     end else begin
-      pending_r <= step_fire && (step_r >= CENTRE_STEP);
+      pending_r         <= step_fire && (step_r >= emit_step_r);
+      pending_priming_r <= step_r < CENTRE_STEP;
       if (step_fire) begin
         if (last_step) begin
           row_r    <= row_r + ROWCNT_W'(LANES);
-          step_r   <= FIRST_STEP;
+          step_r   <= first_step_r;
           active_r <= row_r + ROWCNT_W'(LANES) < ROWCNT_W'(i_height);
         end else begin
           step_r <= step_r + STEP_ONE;
@@ -241,8 +290,9 @@ module cnk_cost_lane
     entry              = '0;
     entry.row          = pending_row_r;
     entry.col          = pending_col_r;
-    entry.first        = pending_col_r == '0;
-    entry.last         = pending_col_r == i_width - 1'b1;
+    entry.first        = !pending_priming_r && (pending_col_r == '0);
+    entry.last         = !pending_priming_r && (pending_col_r == i_width - 1'b1);
+    entry.priming      = pending_priming_r;
     entry.left_census  = census_9x7(left_window_r);
     entry.right_census = census_9x7(right_window_r);
     entry.left_flag    = left_flags_r[HALF_COLS];

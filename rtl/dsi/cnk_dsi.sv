@@ -3,7 +3,9 @@
 // the following slot each cycle selects one group of 64 disparities from that
 // lane's right window and feeds the 64 cost leaves, so group g of the pixel
 // leaves on phase g a fixed DSI_LATENCY cycles after the issue. Nothing after
-// the issue can stall.
+// the issue can stall. In the reverse pass the right windows hold disparity k
+// at index k with the newest column at the top of the range, and the priming
+// entries at each row start shift in through a one-entry stage per lane.
 module cnk_dsi
   import cnk_pkg::*;
   import cnk_dsi_pkg::*;
@@ -17,9 +19,7 @@ module cnk_dsi
     input logic      i_start,
     input logic      i_clear,
     // Pass of an eight-path job, set in the reverse pass
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic      i_rev,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Features per lane
     input  logic      [LANES-1:0] i_feat_valid,
@@ -29,9 +29,7 @@ module cnk_dsi
     // Issue conditions
     input cnk_wb_t [LANES-1:0] i_wb,
     input logic    [LANES-1:0] i_post_credit,
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic    [LANES-1:0] i_rev_credit,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Cost groups
     output cnk_dsi_out_t o_dsi
@@ -53,10 +51,22 @@ module cnk_dsi
   logic                                                                     issue_lane_r;
   cnk_feat_t                                                                entry_r;
   cnk_dcol_t                                                                reach_r;
+  cnk_dcol_t                                                                reach_base;
+  cnk_dcol_t                                                                reach_step;
+  cnk_dcol_t                                                                edge_r;
   logic                                                                     shifted_r;
   logic                                                                     shifted_lane_r;
   logic                                                                     group_slot_r;
   logic                                                                     group_lane_r;
+
+  // Priming stage per lane
+  logic           [         LANES-1:0]                                      priming_pop;
+  logic           [         LANES-1:0]                                      priming_r;
+  cnk_feat_t      [         LANES-1:0]                                      priming_entry_r;
+  logic           [         LANES-1:0]                                      window_read_next;
+  logic           [         LANES-1:0]                                      priming_write;
+  logic           [         LANES-1:0]                                      priming_room;
+  logic           [         LANES-1:0]                                      priming_held;
 
   // Lane windows
   logic           [         LANES-1:0]                                      shift;
@@ -88,21 +98,27 @@ module cnk_dsi
   logic           [      PE_LATENCY:0]                                      side_valid_r;
 
   cnk_dsi_sched u_sched (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_width      (i_desc.width),
-      .i_start      (i_start),
-      .i_clear      (i_clear),
-      .i_feat_valid (i_feat_valid),
-      .i_feat       (i_feat),
-      .i_wb         (i_wb),
-      .i_post_credit(i_post_credit),
-      .o_issue      (issue),
-      .o_phase      (phase),
-      .o_slot_lane  (slot_lane)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_width       (i_desc.width),
+      .i_start       (i_start),
+      .i_clear       (i_clear),
+      .i_rev         (i_rev),
+      .i_eight       (i_desc.eight_path),
+      .i_feat_valid  (i_feat_valid),
+      .i_feat        (i_feat),
+      .i_wb          (i_wb),
+      .i_post_credit (i_post_credit),
+      .i_rev_credit  (i_rev_credit),
+      .o_issue       (issue),
+      .i_priming_room(priming_room),
+      .i_priming_held(priming_held),
+      .o_priming_pop (priming_pop),
+      .o_phase       (phase),
+      .o_slot_lane   (slot_lane)
   );
 
-  assign o_feat_ready = issue;
+  assign o_feat_ready = issue | priming_pop;
 
   // Issue stage, then the shift into the lane windows one cycle later
   always_ff @(posedge i_clk) begin
@@ -129,12 +145,62 @@ module cnk_dsi
     end
   end
 
+  // Highest k inside the image is x - DMIN, or W - 1 - DMIN - x in the
+  // reverse pass. The descriptor is stable, so W - 1 - DMIN is registered.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      edge_r <= '0;
+    end else begin
+      edge_r <= cnk_dcol_t'(i_desc.width) - cnk_dcol_t'(1) - cnk_dcol_t'(i_desc.dmin);
+    end
+  end
+
+  assign reach_base = i_rev ? edge_r : cnk_dcol_t'(i_feat[slot_lane].col);
+  assign reach_step = i_rev ? cnk_dcol_t'(i_feat[slot_lane].col) : cnk_dcol_t'(i_desc.dmin);
+
   // Only the slot's own lane can issue, so its entry is selected by the slot
   // register rather than by the late issue decision
   always_ff @(posedge i_clk) begin
     if (|issue) begin
       entry_r <= i_feat[slot_lane];
-      reach_r <= cnk_dcol_t'(i_feat[slot_lane].col) - cnk_dcol_t'(i_desc.dmin);
+      reach_r <= reach_base - reach_step;
+    end
+  end
+
+  // A priming entry is written once the lane window is not read in the next
+  // cycle, which is the case outside the group slot of the lane's last pixel.
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      window_read_next[lane] = (group_slot_r && (group_lane_r == lane[0])
+                                && (phase != LAST_PHASE))
+          || (shifted_r && (shifted_lane_r == lane[0]) && (phase == LAST_PHASE));
+      priming_write[lane] = priming_r[lane] && !window_read_next[lane];
+      priming_room[lane] = !priming_r[lane] || priming_write[lane];
+      priming_held[lane] = priming_r[lane] && !priming_write[lane];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      priming_r <= '0;
+    end else if (i_clear || i_start) begin
+      priming_r <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (priming_pop[lane]) begin
+          priming_r[lane] <= 1'b1;
+        end else if (priming_write[lane]) begin
+          priming_r[lane] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (priming_pop[lane]) begin
+        priming_entry_r[lane] <= i_feat[lane];
+      end
     end
   end
 
@@ -144,9 +210,13 @@ module cnk_dsi
     cnk_dsi_window u_window (
         .i_clk          (i_clk),
         .i_width        (i_desc.width),
+        .i_groups       (i_desc.groups),
+        .i_rev          (i_rev),
         .i_shift        (shift[lane]),
         .i_reach        (reach_r),
         .i_feat         (entry_r),
+        .i_priming      (priming_write[lane]),
+        .i_priming_feat (priming_entry_r[lane]),
         .o_pixel        (pixel[lane]),
         .o_right_columns(right_columns[lane]),
         .o_right_census (right_census[lane]),
@@ -249,6 +319,15 @@ module cnk_dsi
   a_slot_lane_fixed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_dsi.valid |-> o_dsi.lane == (slot_lane ^ 1'((DSI_LATENCY / SLOT_CYCLES) % 2)));
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_priming_checks
+    a_priming_apart_from_shift :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(priming_write[lane] && shift[lane]));
+
+    a_priming_not_in_group_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                     priming_write[lane] |=> !(group_slot_r && group_lane_r == lane[0]));
+  end
 
   a_groups_consecutive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
