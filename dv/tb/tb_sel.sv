@@ -50,13 +50,13 @@ module tb_sel;
   logic feeding;
 
   // Vectors from the reference model
-  logic [SUM_W-1:0] sum_mem[MAX_ELEMENTS];
+  logic [TSUM_W-1:0] sum_mem[MAX_ELEMENTS];
   logic [GROUP_DISP-1:0] invalid_mem[MAX_PIXELS*MAX_GROUPS];
   logic [PIXEL_W-1:0] pixel_mem[MAX_PIXELS];
   logic [RWIN_W-1:0] rwin_mem[MAX_PIXELS];
 
   // DUT connections
-  cnk_sgm_out_t sgm;
+  cnk_tsum_out_t sgm;
   cnk_disp_t disp;
   cnk_rwin_t [LANES-1:0] rwin;
   cnk_ecc_evt_t ecc;
@@ -89,27 +89,13 @@ module tb_sel;
   int unsigned disp_total;
   int unsigned right_total;
 
-  // 11-bit sums widened for the 12-bit input
-  cnk_tsum_out_t sgm_sum;
-
-  always_comb begin
-    sgm_sum.valid     = sgm.valid;
-    sgm_sum.lane      = sgm.lane;
-    sgm_sum.row       = sgm.row;
-    sgm_sum.col       = sgm.col;
-    sgm_sum.group     = sgm.group;
-    sgm_sum.left_flag = sgm.left_flag;
-    sgm_sum.invalid   = sgm.invalid;
-    for (int k = 0; k < GROUP_DISP; k++) sgm_sum.sum[k] = TSUM_W'(sgm.sum[k]);
-  end
-
   cnk_sel u_dut (
       .i_clk  (clk),
       .i_rst_n(rst_n),
       .i_desc (desc),
       .i_start(start),
       .i_clear(clear),
-      .i_sum  (sgm_sum),
+      .i_sum  (sgm),
       .o_disp (disp),
       .o_rwin (rwin),
       .o_ecc  (ecc)
@@ -145,9 +131,9 @@ module tb_sel;
 
   // Idle cycles carry random payload, so a unit that ignores valid shows up
   task automatic drive_idle();
-    logic [GROUP_DISP-1:0][SUM_W-1:0] noise;
+    logic [GROUP_DISP-1:0][TSUM_W-1:0] noise;
     for (int k = 0; k < GROUP_DISP; k++) begin
-      noise[k] = SUM_W'($urandom);
+      noise[k] = TSUM_W'($urandom);
     end
     sgm <= '{
         valid: 1'b0,
@@ -166,7 +152,7 @@ module tb_sel;
                              input int unsigned col, input int unsigned group);
     int unsigned pixel;
     int unsigned base;
-    logic [GROUP_DISP-1:0][SUM_W-1:0] group_sum;
+    logic [GROUP_DISP-1:0][TSUM_W-1:0] group_sum;
     pixel = pixel_index(row, col);
     base  = pixel * levels + group * GROUP_DISP;
     for (int k = 0; k < GROUP_DISP; k++) begin
@@ -392,7 +378,9 @@ module tb_sel;
     while ($fscanf(
         file, "%s %d\n", name, value
     ) == 2) begin
-      if (!set_feature_field(desc, name, value)) begin
+      if (name == "eight_path") begin
+        desc.eight_path = 1'(value);
+      end else if (!set_feature_field(desc, name, value)) begin
         $display("TEST FAILED config=%s unknown config line '%s'", test_name, name);
         $finish;
       end

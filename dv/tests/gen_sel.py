@@ -15,12 +15,16 @@ MAX_BENCH_PIXELS = 32768
 MAX_BENCH_ELEMENTS = 3_000_000
 
 SUM_MAX = (1 << 11) - 1
+# Forward sum plus expanded reverse sum of an eight-path job
+WIDE_SUM_MAX = 2 * SUM_MAX
+# Confidence margin without a second cost in eight-path jobs
+WIDE_MARGIN = (1 << 12) - 1
 GROUP = cnk_model.GROUP_DISP
 NEVER = 1 << 20
 
 ENABLES = ("subpix_en", "uniq_en", "lr_en", "median_en", "conf_en")
 FEATURE_FIELDS = ENABLES + ("uniq_ratio", "lr_thresh", "conf_shift")
-CONFIG_FIELDS = ("width", "height", "dmin", "groups") + FEATURE_FIELDS
+CONFIG_FIELDS = ("width", "height", "dmin", "groups", "eight_path") + FEATURE_FIELDS
 
 
 def hex_lines(values, digits):
@@ -40,18 +44,24 @@ class Volume:
         self.invalid = np.zeros(shape, bool)
         self.lflag = np.zeros(shape[:2], bool)
         self.planted = np.zeros(shape[:2], bool)
+        self.top = WIDE_SUM_MAX if desc.eight_path else SUM_MAX
+        self.high_rows = np.zeros(desc.height, bool)
+
+    def scale(self, value):
+        """A four-path sum level moved to the same place in this job's sum range."""
+        return value * self.top // SUM_MAX
 
     def edge_valid(self, x, k):
         return x - (self.desc.dmin + k) >= 0
 
     def fill(self, y, x, low, high):
         """Every level of a pixel random in [low, high]."""
-        low = int(min(max(low, 0), SUM_MAX))
-        high = int(min(max(high, low), SUM_MAX))
+        low = int(min(max(low, 0), self.top))
+        high = int(min(max(high, low), self.top))
         self.sums[y, x] = self.rng.integers(low, high + 1, self.levels)
 
     def put(self, y, x, k, value):
-        self.sums[y, x, k] = min(SUM_MAX, max(0, int(value)))
+        self.sums[y, x, k] = min(self.top, max(0, int(value)))
 
     def keep_valid(self, y, x, levels):
         for k in levels:
@@ -64,22 +74,34 @@ def background(vol, style):
     height, width, levels = vol.sums.shape
     k = np.arange(levels)
     styles = ["random", "valley", "low"] if style == "mixed" else [style]
+    # Eight-path jobs also get pixels and whole rows whose every sum is above
+    # the 11-bit range, the rows so that right-view winners lie there too
+    wide = vol.top > SUM_MAX and style in ("mixed", "low")
+    if wide:
+        styles.append("high")
+        vol.high_rows = rng.random(height) < 0.3
     for y in range(height):
         for x in range(width):
             kind = styles[int(rng.integers(0, len(styles)))]
+            if wide and vol.high_rows[y]:
+                kind = "high"
             if kind == "random":
-                vol.sums[y, x] = rng.integers(0, SUM_MAX + 1, levels)
+                vol.sums[y, x] = rng.integers(0, vol.top + 1, levels)
             elif kind == "valley":
                 centre = int(rng.integers(0, levels))
                 slope = int(rng.integers(1, 24))
-                base = int(rng.integers(0, 900))
+                base = int(rng.integers(0, vol.scale(900)))
                 noise = rng.integers(0, int(rng.integers(1, 40)) + 1, levels)
-                vol.sums[y, x] = np.minimum(SUM_MAX, base + slope * np.abs(k - centre) + noise)
+                vol.sums[y, x] = np.minimum(vol.top, base + slope * np.abs(k - centre) + noise)
             elif kind == "low":
                 top = int(rng.integers(0, 3))
-                vol.sums[y, x] = int(rng.integers(0, 2000)) + rng.integers(0, top + 1, levels)
+                level = int(rng.integers(0, vol.scale(2000)))
+                vol.sums[y, x] = level + rng.integers(0, top + 1, levels)
+            elif kind == "high":
+                base = int(rng.integers(SUM_MAX + 1, vol.top - 64))
+                vol.sums[y, x] = base + rng.integers(0, int(rng.integers(1, 64)) + 1, levels)
             elif kind == "constant":
-                vol.sums[y, x] = int(rng.choice([0, 1, int(rng.integers(0, SUM_MAX + 1)), SUM_MAX]))
+                vol.sums[y, x] = int(rng.choice([0, 1, int(rng.integers(0, vol.top + 1)), vol.top]))
             else:
                 raise SystemExit(f"unknown background {kind}")
 
@@ -114,10 +136,10 @@ def plant_uniq_boundary(vol, y, x):
     if not vol.edge_valid(x, max(needed)):
         return False
     ratio = vol.desc.uniq_ratio
-    best = int(rng.integers(0, 1000))
+    best = int(rng.integers(0, vol.scale(1000)))
     threshold = -(-(16 + ratio) * best // 16)
-    second = min(SUM_MAX, max(best, threshold + int(rng.integers(-2, 3))))
-    vol.fill(y, x, second, SUM_MAX)
+    second = min(vol.top, max(best, threshold + int(rng.integers(-2, 3))))
+    vol.fill(y, x, second, vol.top)
     vol.keep_valid(y, x, needed)
     vol.put(y, x, kstar, best)
     for k in neighbours:
@@ -142,9 +164,9 @@ def plant_later_group(vol, y, x):
     third = int(rng.choice(far))
     if not vol.edge_valid(x, max(kstar + 1, early, third)):
         return False
-    best = int(rng.integers(0, 1500))
+    best = int(rng.integers(0, vol.scale(1500)))
     step = int(rng.integers(1, 30))
-    vol.fill(y, x, best + 4 * step + 1, SUM_MAX)
+    vol.fill(y, x, best + 4 * step + 1, vol.top)
     vol.keep_valid(y, x, [kstar, early, third])
     vol.put(y, x, kstar, best)
     vol.put(y, x, early, best + step)
@@ -168,9 +190,9 @@ def plant_neighbours_only(vol, y, x):
     levels = [k for k in levels if 0 <= k < vol.levels]
     if not vol.edge_valid(x, max(levels)):
         return False
-    best = int(rng.integers(0, SUM_MAX - 20))
+    best = int(rng.integers(0, vol.top - 20))
     vol.invalid[y, x] = True
-    vol.fill(y, x, 0, SUM_MAX)
+    vol.fill(y, x, 0, vol.top)
     vol.keep_valid(y, x, levels)
     for k in levels:
         vol.put(y, x, k, best + (0 if k == kstar else int(rng.integers(1 if k < kstar else 0, 20))))
@@ -184,7 +206,7 @@ def plant_single_level(vol, y, x):
     if kstar >= vol.levels or not vol.edge_valid(x, kstar):
         return False
     vol.invalid[y, x] = True
-    vol.fill(y, x, 0, SUM_MAX)
+    vol.fill(y, x, 0, vol.top)
     vol.keep_valid(y, x, [kstar])
     return True
 
@@ -197,7 +219,7 @@ def plant_ratio(vol, y, x):
     where = int(rng.choice(far))
     if not vol.edge_valid(x, max(kstar + 1, where)):
         return False
-    top = SUM_MAX * 16 // (16 + ratio)
+    top = vol.top * 16 // (16 + ratio)
     kind = int(rng.integers(0, 4))
     if kind < 2:
         multiple = int(rng.integers(0, top // 16 + 1))
@@ -209,8 +231,8 @@ def plant_ratio(vol, y, x):
     else:
         best = int(rng.choice([0, top]))
         second = best + int(rng.integers(0, 3))
-    second = min(SUM_MAX, max(best, second))
-    vol.fill(y, x, second, SUM_MAX)
+    second = min(vol.top, max(best, second))
+    vol.fill(y, x, second, vol.top)
     vol.keep_valid(y, x, [kstar, where])
     vol.put(y, x, kstar, best)
     for k in (kstar - 1, kstar + 1):
@@ -224,19 +246,19 @@ def _fit(vol, y, x, kstar, below, above, best):
     """k* with c0 = best + below and c2 = best + above, every other level above best."""
     if not 1 <= kstar <= vol.levels - 2 or not vol.edge_valid(x, kstar + 1):
         return False
-    vol.fill(y, x, best + 1, SUM_MAX)
+    vol.fill(y, x, best + 1, vol.top)
     vol.keep_valid(y, x, [kstar - 1, kstar, kstar + 1])
     vol.put(y, x, kstar, best)
-    vol.put(y, x, kstar - 1, min(SUM_MAX, best + below))
-    vol.put(y, x, kstar + 1, min(SUM_MAX, best + above))
+    vol.put(y, x, kstar - 1, min(vol.top, best + below))
+    vol.put(y, x, kstar + 1, min(vol.top, best + above))
     return True
 
 
 def plant_fit_boundary(vol, y, x):
     rng = vol.rng
     kstar = int(rng.choice([63, 64, 127, 128, 1, vol.levels - 2]))
-    best = int(rng.integers(0, 1800))
-    room = SUM_MAX - best
+    best = int(rng.integers(0, vol.scale(1800)))
+    room = vol.top - best
     scale = int(rng.choice([10, 100, room]))
     return _fit(vol, y, x, kstar, int(rng.integers(1, scale + 1)),
                 int(rng.integers(0, scale + 1)), best)
@@ -245,7 +267,7 @@ def plant_fit_boundary(vol, y, x):
 def plant_fit_floor(vol, y, x):
     rng = vol.rng
     kstar = int(rng.integers(1, vol.levels - 1))
-    best = int(rng.integers(0, 1500))
+    best = int(rng.integers(0, vol.scale(1500)))
     for _ in range(20):
         below = int(rng.integers(1, 200))
         above = int(rng.integers(below + 1, 500))
@@ -261,23 +283,23 @@ def plant_fit_extremes(vol, y, x):
     kind = int(rng.integers(0, 6))
     if kind == 0:
         # c2 equal to c1 gives +8
-        best = int(rng.integers(0, 2000))
-        return _fit(vol, y, x, kstar, int(rng.integers(1, SUM_MAX - best + 1)), 0, best)
+        best = int(rng.integers(0, vol.scale(2000)))
+        return _fit(vol, y, x, kstar, int(rng.integers(1, vol.top - best + 1)), 0, best)
     if kind == 1:
         # c2 - c1 above 31 (c0 - c1) gives -8
         below = int(rng.integers(1, 40))
-        best = int(rng.integers(0, SUM_MAX - 32 * below))
+        best = int(rng.integers(0, vol.top - 32 * below))
         return _fit(vol, y, x, kstar, below,
-                    int(rng.integers(31 * below + 1, SUM_MAX - best + 1)), best)
+                    int(rng.integers(31 * below + 1, vol.top - best + 1)), best)
     if kind == 2:
-        return _fit(vol, y, x, kstar, SUM_MAX, SUM_MAX, 0)
+        return _fit(vol, y, x, kstar, vol.top, vol.top, 0)
     if kind == 3:
-        return _fit(vol, y, x, kstar, SUM_MAX, 1, 0)
+        return _fit(vol, y, x, kstar, vol.top, 1, 0)
     if kind == 4:
-        return _fit(vol, y, x, kstar, 1, SUM_MAX, 0)
+        return _fit(vol, y, x, kstar, 1, vol.top, 0)
     # One neighbour invalid, so there is no fit
     if not _fit(vol, y, x, kstar, int(rng.integers(1, 50)), int(rng.integers(0, 50)),
-                int(rng.integers(0, 1900))):
+                int(rng.integers(0, vol.scale(1900)))):
         return False
     vol.invalid[y, x, kstar + int(rng.choice([-1, 1]))] = True
     return True
@@ -288,8 +310,8 @@ def plant_fit_ends(vol, y, x):
     kstar = int(rng.choice([0, vol.levels - 1]))
     if not vol.edge_valid(x, kstar):
         return False
-    best = int(rng.integers(0, 1900))
-    vol.fill(y, x, best + 1, SUM_MAX)
+    best = int(rng.integers(0, vol.scale(1900)))
+    vol.fill(y, x, best + 1, vol.top)
     near = kstar + (1 if kstar == 0 else -1)
     vol.keep_valid(y, x, [kstar, near])
     vol.put(y, x, kstar, best)
@@ -306,9 +328,9 @@ def plant_margin(vol, y, x):
     if not vol.edge_valid(x, max(kstar + 1, where)):
         return False
     step = int(rng.integers(1, 9))
-    margin = min(SUM_MAX, max(0, (step << shift) - int(rng.integers(0, 2))))
-    best = int(rng.integers(0, SUM_MAX - margin + 1))
-    vol.fill(y, x, best + margin, SUM_MAX)
+    margin = min(vol.top, max(0, (step << shift) - int(rng.integers(0, 2))))
+    best = int(rng.integers(0, vol.top - margin + 1))
+    vol.fill(y, x, best + margin, vol.top)
     vol.keep_valid(y, x, [kstar, where])
     vol.put(y, x, kstar, best)
     for k in (kstar - 1, kstar + 1):
@@ -325,7 +347,7 @@ def plant_left_tie(vol, y, x):
     tied = sorted(int(k) for k in rng.choice(vol.levels, count, replace=False))
     if not vol.edge_valid(x, tied[-1]):
         return False
-    best = int(rng.integers(0, 2000))
+    best = int(rng.integers(0, vol.scale(2000)))
     vol.fill(y, x, best, best + int(rng.integers(0, 10)))
     vol.keep_valid(y, x, tied)
     for k in tied:
@@ -342,6 +364,8 @@ def plant_right_tie(vol, y, x):
         return False
     tied = rng.choice(ks, min(len(ks), int(rng.integers(2, 4))), replace=False)
     value = int(rng.choice([0, int(rng.integers(0, 40))]))
+    if vol.high_rows[y]:
+        value += SUM_MAX + 1
     for k in tied:
         left = right + vol.desc.dmin + int(k)
         vol.invalid[y, left, int(k)] = False
@@ -360,8 +384,8 @@ def plant_lr_offset(vol, y, x):
     other = right + desc.dmin + kstar + step
     if right < 0 or other >= desc.width or vol.planted[y, other] or step == 0:
         return False
-    best = int(rng.integers(20, 1500))
-    vol.fill(y, x, best + 40, SUM_MAX)
+    best = int(rng.integers(20, vol.scale(1500)))
+    vol.fill(y, x, best + 40, vol.top)
     vol.keep_valid(y, x, [kstar])
     vol.put(y, x, kstar, best)
     vol.invalid[y, other, kstar + step] = False
@@ -436,9 +460,66 @@ def build(desc, case, rng, plant_rate=0.6, flag_rate=0.03):
     return vol.sums, vol.invalid, vol.lflag
 
 
-def corners(desc, sums, invalid, lflag):
+def spec_select(desc, sums, invalid, lflag):
+    """Selection and codes worked pixel by pixel from the specification's text.
+
+    Written apart from the reference model so that eight-path jobs, whose
+    12-bit sums and 4095 margin the model may not know, have expected values
+    too. Pixels with no valid level get k* 0 and NEVER for both costs.
+    """
+    height, width, levels = sums.shape
+    no_second = WIDE_MARGIN if desc.eight_path else SUM_MAX
+    fields = {name: np.zeros((height, width), np.int64)
+              for name in ("disp16", "dint", "code", "kstar", "best", "second")}
+    has_second = np.zeros((height, width), bool)
+    for y in range(height):
+        for x in range(width):
+            row = sums[y, x].tolist()
+            usable = [not flag for flag in invalid[y, x].tolist()]
+            valid = [k for k in range(levels) if usable[k]]
+            kstar, best, second = 0, NEVER, NEVER
+            if valid:
+                best = min(row[k] for k in valid)
+                kstar = next(k for k in valid if row[k] == best)
+                others = [row[k] for k in valid if abs(k - kstar) > 1]
+                if others:
+                    second = min(others)
+            found_second = second < NEVER
+
+            # Codes in priority order
+            if lflag[y, x]:
+                code = cnk_model.CODE_OUTSIDE
+            elif not valid:
+                code = cnk_model.CODE_NO_MATCH
+            elif desc.uniq_en and found_second and 16 * second < (16 + desc.uniq_ratio) * best:
+                code = cnk_model.CODE_UNIQUE
+            elif desc.conf_en:
+                margin = second - best if found_second else no_second
+                code = min(7, margin >> desc.conf_shift)
+            else:
+                code = 0
+
+            # Sub-pixel offset, floor division as written
+            dint = desc.dmin + kstar if valid else 0
+            offset = 0
+            if (desc.subpix_en and valid and 1 <= kstar <= levels - 2 and usable[kstar - 1]
+                    and usable[kstar + 1]):
+                c0, c1, c2 = row[kstar - 1], best, row[kstar + 1]
+                den = c0 + c2 - 2 * c1
+                if den != 0:
+                    offset = (16 * (c0 - c2) + den) // (2 * den)
+            fields["disp16"][y, x] = 16 * dint + offset if code < 8 else 0
+            fields["dint"][y, x] = dint
+            fields["code"][y, x] = code
+            fields["kstar"][y, x] = kstar
+            fields["best"][y, x] = best
+            fields["second"][y, x] = second
+            has_second[y, x] = found_second
+    return cnk_model.Selection(has_second=has_second, **fields)
+
+
+def corners(desc, sums, invalid, lflag, chosen):
     """Counts of every corner that a case can ask for."""
-    chosen = cnk_model.select_detail(desc, sums, invalid, lflag)
     found, d_right = cnk_model.right_winners(desc, sums, invalid)
     masked = np.where(invalid, NEVER, np.asarray(sums, np.int64))
     levels = desc.levels
@@ -474,6 +555,8 @@ def corners(desc, sums, invalid, lflag):
         near = np.minimum(near, np.where(inside, value, NEVER))
     stats["second_beyond_neighbour"] = int((any_valid & has_second & (near < second)).sum())
     stats["no_second_multi"] = int((any_valid & ~has_second & (valid_count >= 2)).sum())
+    stats["best_above_2047"] = int((any_valid & (best > SUM_MAX)).sum())
+    stats["second_above_2047"] = int((any_valid & has_second & (second > SUM_MAX)).sum())
 
     # Second cost formed in a group below the winner's
     far = np.abs(np.arange(levels)[None, None, :] - kstar[..., None]) > 1
@@ -509,13 +592,17 @@ def corners(desc, sums, invalid, lflag):
     stats["offset_plus_8"] = int((fit & (offset == 8)).sum())
     stats["offset_minus_8"] = int((fit & (offset == -8)).sum())
     stats["fit_den_large"] = int((fit & (den >= 2048)).sum())
+    stats["fit_above_2047"] = int((fit & (np.maximum(c0, c2) > SUM_MAX)).sum())
     stats["fit_den_zero"] = int((fit & (den == 0)).sum())
     stats["no_fit_missing_neighbour"] = int(
         (valid & (kstar >= 1) & (kstar <= levels - 2) & ((c0 >= NEVER) | (c2 >= NEVER))).sum())
 
     # Confidence
-    margin = np.where(has_second, second - best, cnk_model.NO_SECOND_MARGIN)
+    margin_none = WIDE_MARGIN if desc.eight_path else SUM_MAX
+    margin = np.where(has_second, second - best, margin_none)
     stats["conf_saturated"] = int((any_valid & ((margin >> desc.conf_shift) >= 7)).sum())
+    stats["conf_no_second_max"] = int(
+        (any_valid & ~has_second & (code == min(7, margin_none >> desc.conf_shift))).sum())
     stats["conf_below_max"] = int(
         (any_valid & ((margin >> desc.conf_shift) < 7) & (margin > 0)).sum())
 
@@ -528,11 +615,12 @@ def corners(desc, sums, invalid, lflag):
     low = candidates.min(axis=2)
     stats["right_tie"] = int(((low < NEVER) & ((candidates == low[..., None]).sum(axis=2) > 1)).sum())
     stats["right_found"] = int(found.sum())
+    stats["right_above_2047"] = int((found & (low > SUM_MAX) & (low < NEVER)).sum())
     stats["right_missing"] = int((~found).sum())
     reach = np.arange(width) + desc.dmin <= width - 1
     stats["right_no_candidate"] = int((~found & ~reach[None, :]).sum())
     stats["right_missing_mid"] = int((~found & reach[None, :]).sum())
-    return chosen, found, d_right, stats
+    return found, d_right, stats
 
 
 def write_job(folder, desc, sums, invalid, lflag, chosen, found, d_right):
@@ -577,6 +665,7 @@ def make_desc(job):
                           lr_thresh=job["lr_thresh"], conf_shift=job["conf_shift"])
     for bit, name in enumerate(ENABLES):
         setattr(desc, name, (job["features"] >> bit) & 1)
+    desc.eight_path = job["eight_path"]
     return desc
 
 
@@ -592,6 +681,8 @@ def main():
     parser.add_argument("--uniq-ratio", type=int, default=4)
     parser.add_argument("--lr-thresh", type=int, default=1)
     parser.add_argument("--conf-shift", type=int, default=3)
+    parser.add_argument("--eight-path", type=int, choices=(0, 1), default=0,
+                        help="eight-path job: 12-bit sums and the wider confidence margin")
     parser.add_argument("--plant-rate", type=float, default=0.6)
     parser.add_argument("--flag-rate", type=float, default=0.03)
     parser.add_argument("--need", action="append", default=[],
@@ -605,7 +696,7 @@ def main():
     defaults = {"case": args.case, "width": args.width, "height": args.height,
                 "groups": args.groups, "dmin": args.dmin, "features": args.features,
                 "uniq_ratio": args.uniq_ratio, "lr_thresh": args.lr_thresh,
-                "conf_shift": args.conf_shift}
+                "conf_shift": args.conf_shift, "eight_path": args.eight_path}
     jobs = [parse_job(text, defaults) for text in args.job] or [dict(defaults)]
     extra = {}
     for text in args.need:
@@ -623,9 +714,21 @@ def main():
             raise SystemExit("descriptor outside the specification's limits")
         case = job["case"]
         sums, invalid, lflag = build(desc, case, rng, args.plant_rate, args.flag_rate)
-        if sums.max() > SUM_MAX or sums.min() < 0:
-            raise SystemExit("a planted sum does not fit in 11 bits")
-        chosen, found, d_right, stats = corners(desc, sums, invalid, lflag)
+        top = WIDE_SUM_MAX if desc.eight_path else SUM_MAX
+        if sums.max() > top or sums.min() < 0:
+            raise SystemExit(f"a planted sum is above {top}")
+
+        # Four-path jobs take the reference model, and the pixel-by-pixel
+        # reading of the specification must agree with it there
+        chosen = spec_select(desc, sums, invalid, lflag)
+        if not desc.eight_path:
+            model = cnk_model.select_detail(desc, sums, invalid, lflag)
+            for name in ("disp16", "dint", "code", "kstar", "best", "second", "has_second"):
+                if not np.array_equal(np.asarray(getattr(model, name), np.int64),
+                                      np.asarray(getattr(chosen, name), np.int64)):
+                    raise SystemExit(f"job {number}: model and specification differ in {name}")
+            chosen = model
+        found, d_right, stats = corners(desc, sums, invalid, lflag, chosen)
 
         # Every corner the case stands for must be present in the vectors
         needs = dict(CASES[case][3])
@@ -638,7 +741,8 @@ def main():
                   found, d_right)
         shown = ", ".join(f"{name} {stats[name]}" for name in sorted(needs)) or "no corners asked"
         print(f"gen_sel job {number}: {case} {desc.width}x{desc.height} dmin {desc.dmin} "
-              f"levels {desc.levels} features {job['features']:#x}: valid {stats['valid']}, "
+              f"levels {desc.levels} features {job['features']:#x}"
+              f"{' eight-path' if desc.eight_path else ''}: valid {stats['valid']}, "
               f"unique {stats['unique_code']}, fits {stats['fit']}, right found "
               f"{stats['right_found']} of {desc.width * desc.height}; {shown}")
     with open(os.path.join(args.out, "jobs.txt"), "w", encoding="utf-8") as handle:

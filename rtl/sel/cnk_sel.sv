@@ -26,7 +26,7 @@ module cnk_sel
 );
 
   typedef struct packed {
-    logic [GROUP_DISP-1:0][SUM_W-1:0] sum;
+    logic [GROUP_DISP-1:0][TSUM_W-1:0] sum;
     logic [GROUP_DISP-1:0] invalid;
   } sums_t;
 
@@ -47,35 +47,21 @@ module cnk_sel
   cnk_sel_group_t [ DELAY_STAGES:1] delay;
   cnk_sel_pixel_t                   pixel;
 
-  // Narrowed input, until the datapath takes the 12-bit sum
-  cnk_sgm_out_t sgm_in;
-
-  always_comb begin
-    sgm_in.valid     = i_sum.valid;
-    sgm_in.lane      = i_sum.lane;
-    sgm_in.row       = i_sum.row;
-    sgm_in.col       = i_sum.col;
-    sgm_in.group     = i_sum.group;
-    sgm_in.left_flag = i_sum.left_flag;
-    sgm_in.invalid   = i_sum.invalid;
-    for (int k = 0; k < GROUP_DISP; k++) sgm_in.sum[k] = i_sum.sum[k][SUM_W-1:0];
-  end
-
   // Input control
   always_comb begin
-    in_ctrl.valid     = sgm_in.valid;
-    in_ctrl.lane      = sgm_in.lane;
-    in_ctrl.row       = sgm_in.row;
-    in_ctrl.col       = sgm_in.col;
-    in_ctrl.group     = sgm_in.group;
-    in_ctrl.left_flag = sgm_in.left_flag;
+    in_ctrl.valid     = i_sum.valid;
+    in_ctrl.lane      = i_sum.lane;
+    in_ctrl.row       = i_sum.row;
+    in_ctrl.col       = i_sum.col;
+    in_ctrl.group     = i_sum.group;
+    in_ctrl.left_flag = i_sum.left_flag;
   end
 
   // Group argmin
   cnk_sel_argmin u_argmin (
       .i_clk    (i_clk),
-      .i_sum    (sgm_in.sum),
-      .i_invalid(sgm_in.invalid),
+      .i_sum    (i_sum.sum),
+      .i_invalid(i_sum.invalid),
       .o_best   (group_best)
   );
 
@@ -165,7 +151,7 @@ module cnk_sel
   end
 
   always_ff @(posedge i_clk) begin
-    delay_sums_r[1] <= '{sum: sgm_in.sum, invalid: sgm_in.invalid};
+    delay_sums_r[1] <= '{sum: i_sum.sum, invalid: i_sum.invalid};
     for (int unsigned stage = 2; stage <= DELAY_STAGES; stage++) begin
       delay_sums_r[stage] <= delay_sums_r[stage-1];
     end
@@ -196,6 +182,7 @@ module cnk_sel
       .i_rst_n     (i_rst_n),
       .i_clear     (i_clear),
       .i_dmin      (i_desc.dmin),
+      .i_eight_path(i_desc.eight_path),
       .i_subpix_en (i_desc.subpix_en),
       .i_uniq_en   (i_desc.uniq_en),
       .i_uniq_ratio(i_desc.uniq_ratio),
@@ -227,34 +214,34 @@ module cnk_sel
 `ifndef SYNTHESIS
   a_group_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   sgm_in.valid |-> sgm_in.group < i_desc.groups);
+                   i_sum.valid |-> i_sum.group < i_desc.groups);
 
   a_group_follows_previous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   sgm_in.valid && sgm_in.group != '0 |-> $past(
-      sgm_in.valid
+                   i_sum.valid && i_sum.group != '0 |-> $past(
+      i_sum.valid
   ) && $past(
-      sgm_in.group
-  ) == sgm_in.group - GROUP_W'(1'b1) && $past(
-      sgm_in.lane
-  ) == sgm_in.lane && $past(
-      sgm_in.row
-  ) == sgm_in.row && $past(
-      sgm_in.col
-  ) == sgm_in.col);
+      i_sum.group
+  ) == i_sum.group - GROUP_W'(1'b1) && $past(
+      i_sum.lane
+  ) == i_sum.lane && $past(
+      i_sum.row
+  ) == i_sum.row && $past(
+      i_sum.col
+  ) == i_sum.col);
 
   a_group_continues :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   sgm_in.valid && sgm_in.group < i_desc.groups - GROUP_W'(1'b1) |=> sgm_in.valid
-                   && sgm_in.group == $past(
-      sgm_in.group
+                   i_sum.valid && i_sum.group < i_desc.groups - GROUP_W'(1'b1) |=> i_sum.valid
+                   && i_sum.group == $past(
+      i_sum.group
   ) + GROUP_W'(1'b1));
 
   a_flag_stable_in_pixel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   sgm_in.valid && sgm_in.group != '0 |-> $past(
-      sgm_in.left_flag
-  ) == sgm_in.left_flag);
+                   i_sum.valid && i_sum.group != '0 |-> $past(
+      i_sum.left_flag
+  ) == i_sum.left_flag);
 
   a_winner_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -7,9 +7,9 @@ module cnk_sel_argmin
 (
     input logic i_clk,
 
-    input  logic          [GROUP_DISP-1:0][SUM_W-1:0] i_sum,
-    input  logic          [GROUP_DISP-1:0]            i_invalid,
-    output cnk_sel_cand_t                             o_best
+    input  logic          [GROUP_DISP-1:0][TSUM_W-1:0] i_sum,
+    input  logic          [GROUP_DISP-1:0]             i_invalid,
+    output cnk_sel_cand_t                              o_best
 );
 
   localparam int unsigned STAGE1_NODES = GROUP_DISP / TREE_RADIX;

@@ -16,11 +16,14 @@ package cnk_sel_pkg;
 
   // Uniqueness, confidence and sub-pixel fit
   localparam int unsigned RATIO_W = 4;
-  localparam int unsigned PRODUCT_W = SUM_W + RATIO_W + 1;
+  localparam int unsigned PRODUCT_W = TSUM_W + RATIO_W + 1;
   localparam int unsigned CONF_MAX = 7;
   localparam int unsigned CONF_W = 3;
-  localparam logic [SUM_W-1:0] NO_SECOND_MARGIN = '1;
-  localparam int unsigned DEN_W = SUM_W + 1;
+  // Margin without a second cost. Four-path jobs keep the 11-bit value, so
+  // their confidence codes do not change with the wider sum.
+  localparam logic [TSUM_W-1:0] NO_SECOND_FOUR_PATH = TSUM_W'(SUM_MAX);
+  localparam logic [TSUM_W-1:0] NO_SECOND_EIGHT_PATH = '1;
+  localparam int unsigned DEN_W = TSUM_W + 1;
   localparam int unsigned DIVISOR_W = DEN_W + 1;
   localparam int unsigned NUMER_W = DEN_W + 6;
   localparam int unsigned QUOTIENT_W = 5;
@@ -33,7 +36,7 @@ package cnk_sel_pkg;
   // One candidate of the argmin, index within its group or over the range
   typedef struct packed {
     logic found;
-    logic [SUM_W-1:0] cost;
+    logic [TSUM_W-1:0] cost;
     logic [INDEX_W-1:0] index;
   } cnk_sel_cand_t;
 
@@ -50,14 +53,14 @@ package cnk_sel_pkg;
   // One group with its sums in the delay line
   typedef struct packed {
     cnk_sel_ctrl_t ctrl;
-    logic [GROUP_DISP-1:0][SUM_W-1:0] sum;
+    logic [GROUP_DISP-1:0][TSUM_W-1:0] sum;
     logic [GROUP_DISP-1:0] invalid;
   } cnk_sel_group_t;
 
   // Running winner of the pixel whose groups are being merged
   typedef struct packed {
     logic found;
-    logic [SUM_W-1:0] cost;
+    logic [TSUM_W-1:0] cost;
     logic [LEVEL_W-1:0] level;
   } cnk_sel_best_t;
 
@@ -69,14 +72,14 @@ package cnk_sel_pkg;
     cnk_col_t col;
     logic left_flag;
     logic found;
-    logic [SUM_W-1:0] cost;
+    logic [TSUM_W-1:0] cost;
     logic [LEVEL_W-1:0] level;
   } cnk_sel_win_t;
 
   // One sum that may be missing
   typedef struct packed {
     logic found;
-    logic [SUM_W-1:0] cost;
+    logic [TSUM_W-1:0] cost;
   } cnk_sel_cost_t;
 
   // Pixel after the second pass
@@ -87,7 +90,7 @@ package cnk_sel_pkg;
     cnk_col_t col;
     logic left_flag;
     logic found;
-    logic [SUM_W-1:0] best;
+    logic [TSUM_W-1:0] best;
     logic [LEVEL_W-1:0] level;
     cnk_sel_cost_t second;
     cnk_sel_cost_t below;

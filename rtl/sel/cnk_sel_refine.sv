@@ -11,6 +11,7 @@ module cnk_sel_refine
     input logic               i_rst_n,
     input logic               i_clear,
     input logic [ DINT_W-1:0] i_dmin,
+    input logic               i_eight_path,
     input logic               i_subpix_en,
     input logic               i_uniq_en,
     input logic [RATIO_W-1:0] i_uniq_ratio,
@@ -24,8 +25,8 @@ module cnk_sel_refine
   localparam int unsigned DIV_STAGES = QUOTIENT_W;
   localparam int unsigned OFFSET_W = QUOTIENT_W + 1;
 
-  logic         [     SUM_W-1:0] margin;
-  logic         [     SUM_W-1:0] shifted_margin;
+  logic         [    TSUM_W-1:0] margin;
+  logic         [    TSUM_W-1:0] shifted_margin;
   logic         [    CONF_W-1:0] conf;
   logic                          ambiguous;
   logic         [    CODE_W-1:0] code;
@@ -45,9 +46,15 @@ module cnk_sel_refine
 
   // Confidence level
   always_comb begin
-    margin = i_pixel.second.found ? i_pixel.second.cost - i_pixel.best : NO_SECOND_MARGIN;
+    if (i_pixel.second.found) begin
+      margin = i_pixel.second.cost - i_pixel.best;
+    end else if (i_eight_path) begin
+      margin = NO_SECOND_EIGHT_PATH;
+    end else begin
+      margin = NO_SECOND_FOUR_PATH;
+    end
     shifted_margin = margin >> i_conf_shift;
-    conf = (shifted_margin > SUM_W'(CONF_MAX)) ? CONF_W'(CONF_MAX) : shifted_margin[CONF_W-1:0];
+    conf = (shifted_margin > TSUM_W'(CONF_MAX)) ? CONF_W'(CONF_MAX) : shifted_margin[CONF_W-1:0];
   end
 
   // Uniqueness test

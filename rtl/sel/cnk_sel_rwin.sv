@@ -30,12 +30,12 @@ module cnk_sel_rwin
   typedef logic signed [POINTER_W-1:0] pointer_t;
 
   logic      [    WINDOW-1:0]              found_r;
-  logic      [    WINDOW-1:0][  SUM_W-1:0] cost_r;
+  logic      [    WINDOW-1:0][ TSUM_W-1:0] cost_r;
   logic      [    WINDOW-1:0][LEVEL_W-1:0] level_r;
-  logic      [GROUP_DISP-1:0][  SUM_W-1:0] group_sum;
+  logic      [GROUP_DISP-1:0][ TSUM_W-1:0] group_sum;
   logic      [    WINDOW-1:0]              take;
   logic      [    WINDOW-1:0]              found_new;
-  logic      [    WINDOW-1:0][  SUM_W-1:0] cost_new;
+  logic      [    WINDOW-1:0][ TSUM_W-1:0] cost_new;
   logic      [    WINDOW-1:0][LEVEL_W-1:0] level_new;
   logic      [   LEVEL_W-1:0]              top;
   logic                                    top_found;
@@ -92,7 +92,7 @@ module cnk_sel_rwin
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      cost_r  <= {cost_new[WINDOW-2:0], SUM_W'(0)};
+      cost_r  <= {cost_new[WINDOW-2:0], TSUM_W'(0)};
       level_r <= {level_new[WINDOW-2:0], LEVEL_W'(0)};
     end else begin
       cost_r  <= cost_new;

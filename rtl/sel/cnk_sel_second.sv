@@ -24,27 +24,27 @@ module cnk_sel_second
     cnk_sel_cost_t above;
   } side_t;
 
-  logic           [   LEVEL_W-1:0]            below_level;
-  logic           [   LEVEL_W-1:0]            above_level;
-  logic           [GROUP_DISP-1:0][SUM_W-1:0] group_sum;
-  logic           [GROUP_DISP-1:0]            near;
-  logic           [GROUP_DISP-1:0]            masked;
+  logic           [   LEVEL_W-1:0]             below_level;
+  logic           [   LEVEL_W-1:0]             above_level;
+  logic           [GROUP_DISP-1:0][TSUM_W-1:0] group_sum;
+  logic           [GROUP_DISP-1:0]             near;
+  logic           [GROUP_DISP-1:0]             masked;
   // The second pass needs no index
   /* verilator lint_off UNUSEDSIGNAL */
-  cnk_sel_cand_t                              group_second;
+  cnk_sel_cand_t                               group_second;
   /* verilator lint_on UNUSEDSIGNAL */
-  side_t                                      side_in;
-  side_t          [ TREE_STAGES:1]            side_r;
-  side_t                                      tree_side;
-  logic                                       first_group;
-  logic                                       last_group;
-  cnk_sel_cost_t                              second_r;
-  cnk_sel_cost_t                              below_r;
-  cnk_sel_cost_t                              above_r;
-  cnk_sel_cost_t                              second;
-  cnk_sel_cost_t                              below;
-  cnk_sel_cost_t                              above;
-  cnk_sel_pixel_t                             pixel_r;
+  side_t                                       side_in;
+  side_t          [ TREE_STAGES:1]             side_r;
+  side_t                                       tree_side;
+  logic                                        first_group;
+  logic                                        last_group;
+  cnk_sel_cost_t                               second_r;
+  cnk_sel_cost_t                               below_r;
+  cnk_sel_cost_t                               above_r;
+  cnk_sel_cost_t                               second;
+  cnk_sel_cost_t                               below;
+  cnk_sel_cost_t                               above;
+  cnk_sel_pixel_t                              pixel_r;
 
   function automatic cnk_sel_cost_t lower(input cnk_sel_cost_t low, input cnk_sel_cost_t high);
     if (high.found && (!low.found || (high.cost < low.cost))) begin
