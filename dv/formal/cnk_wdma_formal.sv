@@ -1,6 +1,6 @@
 // Proof harness of cnk_wdma: every launched write burst has its W beats and
-// its response before the unit reports idle. The row assemblers and the
-// histogram are cut points, so their outputs are free.
+// its response before the unit reports idle. The row assemblers, the record
+// assemblers and the histogram are cut points, so their outputs are free.
 module cnk_wdma_formal
   import cnk_pkg::*;
 #(
@@ -12,8 +12,11 @@ module cnk_wdma_formal
     input logic                     i_start,
     input logic                     i_clear,
     input logic                     i_stop_issue,
+    input logic                     i_rev,
     input logic                     i_opix_valid,
     input cnk_opix_t                i_opix,
+    input logic      [   LANES-1:0] i_rec_valid,
+    input cnk_rec_t  [   LANES-1:0] i_rec,
     input logic                     i_awready,
     input logic                     i_wready,
     input logic                     i_bvalid,
@@ -24,6 +27,7 @@ module cnk_wdma_formal
   localparam int unsigned COUNT_W = $clog2(OUTSTANDING + 1);
 
   logic                          opix_ready;
+  logic         [     LANES-1:0] rec_ready;
   logic                          awvalid;
   logic         [  AXI_ID_W-1:0] awid;
   logic         [AXI_ADDR_W-1:0] awaddr;
@@ -48,9 +52,13 @@ module cnk_wdma_formal
       .i_start     (i_start),
       .i_clear     (i_clear),
       .i_stop_issue(i_stop_issue),
+      .i_rev       (i_rev),
       .i_opix_valid(i_opix_valid),
       .o_opix_ready(opix_ready),
       .i_opix      (i_opix),
+      .i_rec_valid (i_rec_valid),
+      .i_rec       (i_rec),
+      .o_rec_ready (rec_ready),
       .o_awvalid   (awvalid),
       .i_awready   (i_awready),
       .o_awid      (awid),
@@ -106,7 +114,8 @@ module cnk_wdma_formal
     assume (!i_start || idle);
     assume (!i_clear || idle);
     assume (!(i_start && i_clear));
-    assume (!i_bvalid || (address_open_r != '0 && data_open_r != '0 && i_bid == WID_MAP));
+    assume (!i_bvalid || (address_open_r != '0 && data_open_r != '0));
+    assume (!i_bvalid || i_bid == (u_dut.b_rec_head ? WID_REC : WID_MAP));
   end
 
   // Every launched burst is finished and answered once the unit is idle
@@ -114,7 +123,7 @@ module cnk_wdma_formal
     if (i_rst_n && !first_cycle) begin
       a_idle_all_answered : assert (!idle || (address_open_r == '0 && data_open_r == '0));
       a_outstanding_limit : assert (32'(address_open_r) <= OUTSTANDING);
-      a_write_id : assert (!awvalid || awid == WID_MAP);
+      a_write_id : assert (!awvalid || awid == WID_MAP || awid == WID_REC);
     end
   end
 

@@ -2,11 +2,16 @@
 module tb_wdma;
   import cnk_pkg::*;
 
-  localparam int unsigned WRITE_LIMIT = 8;
+  localparam int unsigned WRITE_LIMIT = WR_OUTSTANDING;
   localparam int unsigned MEM_BYTES = 2 ** 21;
   localparam longint unsigned MEM_SIZE = 64'(MEM_BYTES);
   localparam longint unsigned WATCHDOG_CYCLES = 200_000;
   localparam int unsigned MAX_ROWS = 128;
+  localparam int unsigned REC_BYTES = REC_W / 8;
+  localparam int unsigned REC_BURST_RECORDS = 16;
+  localparam int unsigned REC_BURST_BYTES = REC_BURST_RECORDS * REC_BYTES;
+  localparam int unsigned REC_SLOTS = 2;
+  localparam int unsigned REC_READY_GRACE = 4;
 
   typedef struct {
     int unsigned width;
@@ -27,6 +32,12 @@ module tb_wdma;
     int unsigned stall_min;
     int unsigned stall_max;
     bit expect_row_pileup;
+    bit rev;
+    longint unsigned scratch_base;
+    longint unsigned scratch_stride;
+    int unsigned rec_valid_pct;
+    int unsigned rec_shuffle_pct;
+    bit expect_rec_stall;
   } job_cfg_t;
 
   typedef struct {
@@ -138,6 +149,23 @@ module tb_wdma;
   longint unsigned first_pixel_cycle;
   longint unsigned last_pixel_cycle;
 
+  // Records of the reverse pass, offered per lane in reverse scan order
+  logic rev;
+  logic [LANES-1:0] rec_valid;
+  logic [LANES-1:0] rec_ready;
+  cnk_rec_t [LANES-1:0] rec;
+  logic [REC_W-1:0] rec_data[];
+  int unsigned rec_order[LANES][$];
+  int unsigned rec_sent;
+  burst_t rec_bursts[$];
+  int unsigned rec_burst_records[longint unsigned];
+  bit rec_burst_launched[longint unsigned];
+  longint unsigned rec_aw_order[$];
+  int unsigned rec_w_unmatched;
+  int unsigned rec_open[LANES];
+  int unsigned rec_low_cycles[LANES];
+  int unsigned rec_stall_cycles;
+
   // Map rows completed on the W channel
   localparam int unsigned PIXELS_PER_BEAT = cnk_wdma_pkg::PIXELS_PER_BEAT;
   burst_t aw_accepted[$];
@@ -155,13 +183,13 @@ module tb_wdma;
       .i_start     (start),
       .i_clear     (clear),
       .i_stop_issue(stop_issue),
-      .i_rev       (1'b0),
+      .i_rev       (rev),
       .i_opix_valid(opix_valid),
       .o_opix_ready(opix_ready),
       .i_opix      (opix),
-      .i_rec_valid ('0),
-      .i_rec       ('0),
-      .o_rec_ready (),
+      .i_rec_valid (rec_valid),
+      .i_rec       (rec),
+      .o_rec_ready (rec_ready),
       .o_awvalid   (awvalid),
       .i_awready   (awready),
       .o_awid      (awid),
@@ -264,12 +292,64 @@ module tb_wdma;
     end
   endfunction
 
+  function automatic longint unsigned rec_addr(input int unsigned row, input int unsigned col);
+    return cfg.scratch_base + longint'(row) * cfg.scratch_stride + longint'(col) * REC_BYTES;
+  endfunction
+
+  // Lane of an image row, scan row H - 1 - y goes to lane A when even
+  function automatic int unsigned rec_lane(input int unsigned row);
+    return (cfg.height - 1 - row) % LANES;
+  endfunction
+
+  function automatic int unsigned rec_row_of(input longint unsigned addr);
+    return int'((addr - cfg.scratch_base) / cfg.scratch_stride);
+  endfunction
+
+  // Records of a reverse pass: each lane takes its scan rows bottom up, each
+  // row right to left, and some bursts in a random order of their 16 records
+  function automatic void plan_records();
+    int unsigned bursts_per_row;
+    bursts_per_row = cfg.width / REC_BURST_RECORDS;
+    rec_data = new[cfg.width * cfg.height];
+    foreach (rec_data[index]) begin
+      rec_data[index] = {bench_random(), bench_random(), bench_random(), bench_random()};
+    end
+    for (int unsigned lane = 0; lane < LANES; lane++) rec_order[lane].delete();
+    for (int unsigned scan_row = 0; scan_row < cfg.height; scan_row++) begin
+      int unsigned row;
+      row = cfg.height - 1 - scan_row;
+      for (int burst = int'(bursts_per_row) - 1; burst >= 0; burst--) begin
+        int unsigned cols[REC_BURST_RECORDS];
+        for (int unsigned k = 0; k < REC_BURST_RECORDS; k++) begin
+          cols[k] = 32'(burst) * REC_BURST_RECORDS + REC_BURST_RECORDS - 1 - k;
+        end
+        if (random_range(1, 100) <= cfg.rec_shuffle_pct) begin
+          for (int unsigned k = REC_BURST_RECORDS - 1; k > 0; k--) begin
+            int unsigned other;
+            int unsigned keep;
+            other = random_range(0, k);
+            keep = cols[k];
+            cols[k] = cols[other];
+            cols[other] = keep;
+          end
+        end
+        for (int unsigned k = 0; k < REC_BURST_RECORDS; k++) begin
+          rec_order[scan_row%LANES].push_back(row * cfg.width + cols[k]);
+        end
+        rec_bursts.push_back('{addr: rec_addr(row, 32'(burst) * REC_BURST_RECORDS),
+                             beats: REC_BURST_RECORDS});
+      end
+    end
+  endfunction
+
   // Pixels, expected memory image and bursts of one job
   function automatic void plan_job();
     for (int unsigned bin = 0; bin < 256; bin++) hist_expected[bin] = 0;
     map_bursts.delete();
     hist_bursts.delete();
-    for (int unsigned row = 0; row < cfg.height; row++) begin
+    rec_bursts.delete();
+    if (cfg.rev) plan_records();
+    for (int unsigned row = 0; row < cfg.height && !cfg.rev; row++) begin
       logic [7:0] common_bin;
       pixels[row] = new[cfg.width];
       common_bin  = 8'(random_range(0, 255));
@@ -287,7 +367,7 @@ module tb_wdma;
       end
       split_region(cfg.map_base + longint'(row) * cfg.map_stride, cfg.width / 8, map_bursts);
     end
-    split_region(cfg.hist_base, 64, hist_bursts);
+    if (!cfg.rev) split_region(cfg.hist_base, 64, hist_bursts);
     errors_expected = 0;
     first_error_expected = '1;
     foreach (map_bursts[index]) begin
@@ -302,6 +382,16 @@ module tb_wdma;
       if (range_in_error(hist_bursts[index].addr, longint'(hist_bursts[index].beats) * 16)) begin
         errors_expected++;
         if (first_error_expected == '1) first_error_expected = hist_bursts[index].addr;
+      end
+    end
+    // Record tests place their error range in one burst only, so the first
+    // error report is that burst whatever the launch order
+    foreach (rec_bursts[index]) begin
+      if (range_in_error(rec_bursts[index].addr, REC_BURST_BYTES)) begin
+        errors_expected++;
+        if (rec_bursts[index].addr < first_error_expected) begin
+          first_error_expected = rec_bursts[index].addr;
+        end
       end
     end
   endfunction
@@ -343,6 +433,19 @@ module tb_wdma;
         end
       end
     end
+    foreach (rec_bursts[index]) begin
+      if (!range_in_error(rec_bursts[index].addr, REC_BURST_BYTES)) begin
+        for (int unsigned byte_index = 0; byte_index < REC_BURST_BYTES; byte_index++) begin
+          longint unsigned addr;
+          int unsigned row;
+          int unsigned col;
+          addr = rec_bursts[index].addr + 64'(byte_index);
+          row = rec_row_of(addr);
+          col = int'((addr - rec_addr(row, 0)) / REC_BYTES);
+          expected[21'(addr)] = rec_data[row*cfg.width+col][8*(byte_index%REC_BYTES)+:8];
+        end
+      end
+    end
   endfunction
 
   function automatic void set_descriptor();
@@ -352,6 +455,9 @@ module tb_wdma;
     desc.map_base = 32'(cfg.map_base);
     desc.map_stride = 32'(cfg.map_stride);
     desc.hist_base = 32'(cfg.hist_base);
+    desc.eight_path = cfg.rev;
+    desc.scratch_base = 32'(cfg.scratch_base);
+    desc.scratch_stride = 32'(cfg.scratch_stride);
   endfunction
 
   function automatic void default_cfg(input int unsigned width, input int unsigned height);
@@ -373,6 +479,12 @@ module tb_wdma;
     cfg.stall_min = 0;
     cfg.stall_max = 0;
     cfg.expect_row_pileup = 1'b0;
+    cfg.rev = 1'b0;
+    cfg.scratch_base = 64'h000C_0000;
+    cfg.scratch_stride = 64'(16 * width);
+    cfg.rec_valid_pct = 100;
+    cfg.rec_shuffle_pct = 0;
+    cfg.expect_rec_stall = 1'b0;
     error_base = 0;
     error_size = 0;
     error_resp = AXI_RESP_OKAY;
@@ -450,6 +562,65 @@ module tb_wdma;
         cfg.wr_lat_max  = 200;
         cfg.invalid_pct = 10;
       end
+      "rec_basic": begin
+        default_cfg(64, 8);
+        cfg.rev = 1'b1;
+      end
+      "rec_shuffled": begin
+        default_cfg(256, 16);
+        cfg.rev = 1'b1;
+        cfg.scratch_base = 64'h000C_4300;
+        cfg.scratch_stride = 64'h1300;
+        cfg.rec_shuffle_pct = 100;
+        cfg.wr_lat_max = 60;
+        cfg.ready_pct = 30;
+        cfg.rec_valid_pct = 70;
+        cfg.expect_rec_stall = 1'b1;
+      end
+      "rec_outstanding": begin
+        default_cfg(1920, 8);
+        cfg.rev = 1'b1;
+        cfg.wr_lat_min = 800;
+        cfg.wr_lat_max = 850;
+        cfg.min_outstanding = WR_OUTSTANDING;
+        cfg.expect_rec_stall = 1'b1;
+      end
+      "rec_latency_range": begin
+        default_cfg(512, 16);
+        cfg.rev = 1'b1;
+        cfg.scratch_stride = 64'h2100;
+        cfg.rec_shuffle_pct = 50;
+        cfg.wr_lat_max = 850;
+        cfg.ready_pct = 70;
+        cfg.rec_valid_pct = 60;
+      end
+      "rec_slverr", "rec_decerr": begin
+        default_cfg(256, 8);
+        cfg.rev = 1'b1;
+        cfg.rec_shuffle_pct = 30;
+        cfg.wr_lat_max = 100;
+        cfg.ready_pct = 80;
+        error_base = rec_addr(3, 32) + 40;
+        error_size = 8;
+        error_resp = (test_name == "rec_slverr") ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+      end
+      "rec_then_map": begin
+        default_cfg(320, 12);
+        cfg.rev = 1'b1;
+        cfg.rec_shuffle_pct = 20;
+        cfg.wr_lat_max = 200;
+        cfg.ready_pct = 70;
+        cfg.rec_valid_pct = 80;
+      end
+      "rec_stop", "rec_reset": begin
+        default_cfg(1920, 8);
+        cfg.rev = 1'b1;
+        cfg.rec_shuffle_pct = 20;
+        cfg.wr_lat_min = 100;
+        cfg.wr_lat_max = 850;
+        cfg.ready_pct = 60;
+        cfg.rec_valid_pct = 80;
+      end
       "stop", "reset": begin
         default_cfg(1920, 8);
         cfg.wr_lat_min = 100;
@@ -482,7 +653,7 @@ module tb_wdma;
                opix_ready
                ));
         end
-      end else if (producing) begin
+      end else if (producing && !cfg.rev) begin
         if (opix_valid && opix_ready) begin
           int unsigned row;
           row = int'(opix.row);
@@ -523,6 +694,105 @@ module tb_wdma;
         end
       end else begin
         opix_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Record producer, each lane on its own and in its own order
+  always @(posedge clk) begin
+    if (selected) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (!rst_n || !producing || !cfg.rev) begin
+          rec_valid[lane] <= 1'b0;
+          if (!rst_n && rec_ready[lane]) fail($sformatf("o_rec_ready[%0d] during reset", lane));
+        end else begin
+          if (rec_valid[lane] && rec_ready[lane]) begin
+            longint unsigned burst_addr;
+            burst_addr = rec_addr(int'(rec[lane].row), int'(rec[lane].col) & ~15);
+            if (rec_burst_records[burst_addr] == 0) rec_open[lane]++;
+            rec_burst_records[burst_addr]++;
+            void'(rec_order[lane].pop_front());
+            rec_sent++;
+          end
+
+          // No room is the only reason to hold a record back
+          if (rec_valid[lane] && !rec_ready[lane] && !stop_issue) begin
+            rec_stall_cycles++;
+            rec_low_cycles[lane]++;
+            if (rec_low_cycles[lane] > REC_READY_GRACE && rec_open[lane] < REC_SLOTS) begin
+              fail($sformatf(
+                   "o_rec_ready[%0d] low for %0d cycles with %0d bursts held",
+                   lane,
+                   rec_low_cycles[lane],
+                   rec_open[lane]
+                   ));
+            end
+          end else begin
+            rec_low_cycles[lane] = 0;
+          end
+
+          if (!rec_valid[lane] || rec_ready[lane]) begin
+            if (rec_order[lane].size() != 0 && random_range(1, 100) <= cfg.rec_valid_pct) begin
+              int unsigned index;
+              index = rec_order[lane][0];
+              rec_valid[lane] <= 1'b1;
+              rec[lane].row   <= cnk_row_t'(index / cfg.width);
+              rec[lane].col   <= cnk_col_t'(index % cfg.width);
+              rec[lane].data  <= rec_data[index];
+            end else begin
+              rec_valid[lane] <= 1'b0;
+              rec[lane] <= '{
+                  row: cnk_row_t'(bench_random()),
+                  col: cnk_col_t'(bench_random()),
+                  data: {4{bench_random()}}
+              };
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Record bursts on AW, each one exactly once at its scratch address, and
+  // held bursts of each lane until the W channel has taken their last beat
+  always @(posedge clk) begin
+    if (selected && rst_n && producing) begin
+      if (awvalid && awready) begin
+        if (awid != (cfg.rev ? WID_REC : WID_MAP)) begin
+          fail($sformatf(
+               "AW 0x%08x has ID %0d in a %s pass", awaddr, awid, cfg.rev ? "reverse" : "forward"));
+        end
+        if (cfg.rev) begin
+          longint unsigned addr;
+          addr = longint'(awaddr);
+          if (addr < cfg.scratch_base || (addr - cfg.scratch_base) % 256 != 0 || rec_row_of(
+                  addr
+              ) >= cfg.height || addr - rec_addr(
+                  rec_row_of(addr), 0
+              ) >= cfg.width * REC_BYTES) begin
+            fail($sformatf("record AW 0x%08x is no burst of the scratch region", awaddr));
+          end else if (rec_burst_launched.exists(addr)) begin
+            fail($sformatf("record burst 0x%08x written twice", awaddr));
+          end else if (rec_burst_records[addr] != REC_BURST_RECORDS) begin
+            fail($sformatf(
+                 "record burst 0x%08x on AW with %0d of its records given",
+                 awaddr,
+                 rec_burst_records[addr]
+                 ));
+          end
+          if (awlen != AXI_LEN_W'(REC_BURST_RECORDS - 1)) begin
+            fail($sformatf("record AW 0x%08x with awlen %0d", awaddr, awlen));
+          end
+          rec_burst_launched[addr] = 1'b1;
+          rec_aw_order.push_back(addr);
+        end
+      end
+      if (cfg.rev && wvalid && wready && wlast) rec_w_unmatched++;
+      while (rec_w_unmatched != 0 && rec_aw_order.size() != 0) begin
+        longint unsigned addr;
+        addr = rec_aw_order.pop_front();
+        rec_w_unmatched--;
+        rec_open[rec_lane(rec_row_of(addr))]--;
       end
     end
   end
@@ -609,9 +879,9 @@ module tb_wdma;
 
   task automatic start_job();
     plan_job();
-    ecc_corr_seen = 0;
+    ecc_corr_seen   = 0;
     ecc_uncorr_seen = 0;
-    hist_flip_done = 1'b0;
+    hist_flip_done  = 1'b0;
     for (int unsigned row = 0; row < MAX_ROWS; row++) next_col[row] = 0;
     active_rows.delete();
     next_row_to_start = 0;
@@ -625,6 +895,17 @@ module tb_wdma;
     for (int unsigned row = 0; row < MAX_ROWS; row++) row_beats_written[row] = 0;
     rows_written = 0;
     held_row_starts = 0;
+    rec_sent = 0;
+    rec_burst_records.delete();
+    rec_burst_launched.delete();
+    rec_aw_order.delete();
+    rec_w_unmatched  = 0;
+    rec_stall_cycles = 0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      rec_open[lane] = 0;
+      rec_low_cycles[lane] = 0;
+    end
+    rev = cfg.rev;
     u_mem.clear_errors();
     if (error_size != 0) u_mem.add_error(error_base, error_size, error_resp);
     u_mem.configure(0, 0, cfg.wr_lat_min, cfg.wr_lat_max, cfg.ready_pct, test_seed);
@@ -670,7 +951,8 @@ module tb_wdma;
     if (rst_n && test_name == "hist_flip" && !hist_flip_done && u_dut.hist_phase_r) begin
       for (int unsigned bin = 0; bin < 256; bin++) begin
         if (hist_expected[bin] != 0 && !hist_flip_done) begin
-          u_dut.u_hist.u_ram.u_ram.flip_bit(bin / 4, (bin % 4) * HIST_GRANULE_CODE_W + HIST_FLIP_BIT);
+          u_dut.u_hist.u_ram.u_ram.flip_bit(bin / 4,
+                                            (bin % 4) * HIST_GRANULE_CODE_W + HIST_FLIP_BIT);
           hist_flip_done = 1'b1;
           $display("wdma test=%s: bit flipped in histogram bin %0d", test_name, bin);
         end
@@ -694,9 +976,21 @@ module tb_wdma;
   task automatic finish_job();
     build_expected();
     while (!done && !failed) @(posedge clk);
+    if (cfg.rev && u_mem.writes_outstanding() != 0) begin
+      fail($sformatf("o_done with %0d record bursts unanswered", u_mem.writes_outstanding()));
+    end
     check_ecc_events();
     producing = 1'b0;
-    if (rows_finished != cfg.height) begin
+    if (cfg.rev) begin
+      if (rec_sent != cfg.width * cfg.height) begin
+        fail($sformatf("done after %0d of %0d records", rec_sent, cfg.width * cfg.height));
+      end
+      if (cfg.expect_rec_stall && rec_stall_cycles == 0) begin
+        fail("no record was held back for lack of room");
+      end
+      $display("wdma test=%s: %0d records, %0d cycles with a record held back", test_name,
+               rec_sent, rec_stall_cycles);
+    end else if (rows_finished != cfg.height) begin
       fail($sformatf("done after %0d of %0d rows", rows_finished, cfg.height));
     end
     repeat (8) begin
@@ -707,10 +1001,10 @@ module tb_wdma;
     if (u_mem.writes_outstanding() != 0) begin
       fail($sformatf("memory still has %0d writes outstanding", u_mem.writes_outstanding()));
     end
-    if (u_mem.write_bursts != map_bursts.size() + hist_bursts.size()) begin
+    if (u_mem.write_bursts != map_bursts.size() + hist_bursts.size() + rec_bursts.size()) begin
       fail($sformatf(
            "write bursts expected %0d got %0d",
-           map_bursts.size() + hist_bursts.size(),
+           map_bursts.size() + hist_bursts.size() + rec_bursts.size(),
            u_mem.write_bursts
            ));
     end
@@ -741,8 +1035,8 @@ module tb_wdma;
       if (held_row_starts == 0) begin
         fail("no new row was held back behind two rows still being written");
       end
-      $display("wdma test=%s: %0d cycles with a new row held behind two unwritten rows",
-               test_name, held_row_starts);
+      $display("wdma test=%s: %0d cycles with a new row held behind two unwritten rows", test_name,
+               held_row_starts);
     end
     $display("wdma test=%s: %0d pixels in %0d cycles, %0d bursts, max writes outstanding %0d",
              test_name, pixels_sent, last_pixel_cycle - first_pixel_cycle + 1, u_mem.write_bursts,
@@ -751,6 +1045,24 @@ module tb_wdma;
     @(posedge clk);
     if (done) fail("o_done still set after clear");
   endtask
+
+  // The records of the reverse pass after the forward pass of the same job
+  function automatic void check_records_kept();
+    int unsigned mismatches;
+    mismatches = 0;
+    for (int unsigned row = 0; row < cfg.height; row++) begin
+      for (int unsigned col = 0; col < cfg.width; col++) begin
+        for (int unsigned byte_index = 0; byte_index < REC_BYTES; byte_index++) begin
+          logic [7:0] value;
+          value = u_mem.mem[21'(rec_addr(row, col)+64'(byte_index))];
+          if (value != rec_data[row*cfg.width+col][8*byte_index+:8]) mismatches++;
+        end
+      end
+    end
+    if (mismatches != 0) begin
+      fail($sformatf("%0d record bytes changed by the forward pass", mismatches));
+    end
+  endfunction
 
   // Stops or resets the running job at a random point under traffic
   task automatic interrupt_job(input bit by_reset);
@@ -927,6 +1239,9 @@ module tb_wdma;
     stop_issue = 1'b0;
     opix_valid = 1'b0;
     opix = '0;
+    rev = 1'b0;
+    rec_valid = '0;
+    rec = '0;
     bench_drive = 1'b0;
     bench_awvalid = 1'b0;
     bench_wvalid = 1'b0;
@@ -941,9 +1256,10 @@ module tb_wdma;
 
     if (test_name == "mem_checks") begin
       run_mem_checks();
-    end else if (test_name == "stop" || test_name == "reset") begin
+    end else if (test_name == "stop" || test_name == "reset" || test_name == "rec_stop" ||
+                 test_name == "rec_reset") begin
       start_job();
-      interrupt_job(test_name == "reset");
+      interrupt_job(test_name == "reset" || test_name == "rec_reset");
       // A second, smaller job over the same map starts at once
       for (int unsigned addr = 0; addr < MEM_BYTES; addr++) begin
         u_mem.mem[addr] = background(64'(addr));
@@ -953,6 +1269,15 @@ module tb_wdma;
       cfg.ready_pct  = 70;
       start_job();
       finish_job();
+    end else if (test_name == "rec_then_map") begin
+      // The forward pass follows the reverse pass with the same descriptor
+      start_job();
+      finish_job();
+      cfg.rev = 1'b0;
+      cfg.wr_lat_max = 100;
+      start_job();
+      finish_job();
+      check_records_kept();
     end else begin
       start_job();
       finish_job();

@@ -1,6 +1,8 @@
-// Write DMA for the map and the histogram. Output pixels pass a skid buffer and
-// are steered to the assembler that owns their row, and each complete burst
-// joins one queue in completion order. A burst is launched only when the AW
+// Write DMA for the map, the histogram and the records of the reverse pass.
+// Output pixels pass a skid buffer and are steered to the assembler that owns
+// their row, and each complete burst joins one queue in completion order.
+// Records are gathered per lane into whole 16-beat bursts, which are launched
+// with the two lanes taking turns. A burst is launched only when the AW
 // register and the W sender are both free, so its address and first data beat
 // are raised together and every launched burst is finished even after a stop.
 // The histogram bursts follow once every map burst has been launched.
@@ -8,20 +10,18 @@ module cnk_wdma
   import cnk_pkg::*;
   import cnk_wdma_pkg::*;
 #(
-    parameter int unsigned OUTSTANDING = 8
+    parameter int unsigned OUTSTANDING = WR_OUTSTANDING
 ) (
     input logic      i_clk,
     input logic      i_rst_n,
-    // The unit reads only the size and the map and histogram regions.
+    // The unit reads only the size, the mode and its write regions.
     /* verilator lint_off UNUSEDSIGNAL */
     input cnk_desc_t i_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      i_start,
     input logic      i_clear,
     input logic      i_stop_issue,
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic      i_rev,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Output pixels
     input  logic      i_opix_valid,
@@ -29,10 +29,8 @@ module cnk_wdma
     input  cnk_opix_t i_opix,
 
     // Records of the reverse pass, one port per lane
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic     [LANES-1:0] i_rec_valid,
     input  cnk_rec_t [LANES-1:0] i_rec,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic     [LANES-1:0] o_rec_ready,
 
     // AXI4 write address
@@ -68,6 +66,9 @@ module cnk_wdma
   localparam int unsigned OUTSTANDING_W = $clog2(OUTSTANDING + 1);
   localparam int unsigned READY_DEPTH = ASSEMBLERS * HALVES;
   localparam int unsigned READY_W = $bits(cnk_wdma_burst_t);
+  localparam int unsigned RESPONSE_W = BEAT_ADDR_W + 1;
+  localparam int unsigned REC_BURSTS_W = ROW_W + COL_W - BURST_LEN_W;
+  localparam logic [BURST_LEN_W-1:0] REC_LEN = BURST_LEN_W'(MAX_BURST_BEATS - 1);
   localparam logic [2:0] AXI_SIZE_16B = 3'd4;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
 
@@ -75,97 +76,120 @@ module cnk_wdma
     $error("cnk_wdma needs OUTSTANDING >= 8");
   end
 
-  logic                                                         active_r;
-  logic            [          BEAT_ADDR_W-1:0]                  map_base_r;
-  logic            [          BEAT_ADDR_W-1:0]                  map_stride_r;
+  logic                                                                          active_r;
+  logic            [          BEAT_ADDR_W-1:0]                                   map_base_r;
+  logic            [          BEAT_ADDR_W-1:0]                                   map_stride_r;
+  logic            [          BEAT_ADDR_W-1:0]                                   scratch_base_r;
+  logic            [          BEAT_ADDR_W-1:0]                                   scratch_stride_r;
 
   // Input skid
-  logic                                                         pix_valid;
-  logic                                                         pix_ready;
-  cnk_opix_t                                                    pix;
-  logic            [    $bits(cnk_opix_t)-1:0]                  pix_bits;
-  logic                                                         input_valid;
-  logic                                                         input_ready;
+  logic                                                                          pix_valid;
+  logic                                                                          pix_ready;
+  cnk_opix_t                                                                     pix;
+  logic            [    $bits(cnk_opix_t)-1:0]                                   pix_bits;
+  logic                                                                          input_valid;
+  logic                                                                          input_ready;
 
   // Steering
-  logic            [           ASSEMBLERS-1:0]                  row_busy;
-  cnk_row_t        [           ASSEMBLERS-1:0]                  row_number;
-  logic            [           ASSEMBLERS-1:0]                  row_ready;
-  logic            [           ASSEMBLERS-1:0]                  row_owned;
-  logic            [           ASSEMBLERS-1:0]                  row_push;
-  logic            [          ASSEMBLER_W-1:0]                  target;
-  logic                                                         target_usable;
-  logic                                                         pix_fire;
-  cnk_rowcnt_t                                                  rows_done_r;
+  logic            [           ASSEMBLERS-1:0]                                   row_busy;
+  cnk_row_t        [           ASSEMBLERS-1:0]                                   row_number;
+  logic            [           ASSEMBLERS-1:0]                                   row_ready;
+  logic            [           ASSEMBLERS-1:0]                                   row_owned;
+  logic            [           ASSEMBLERS-1:0]                                   row_push;
+  logic            [          ASSEMBLER_W-1:0]                                   target;
+  logic                                                                          target_usable;
+  logic                                                                          pix_fire;
+  cnk_rowcnt_t                                                                   rows_done_r;
 
   // Bursts from the assemblers
-  logic            [           ASSEMBLERS-1:0]                  burst_valid;
-  logic            [           ASSEMBLERS-1:0]                  burst_half;
-  logic            [           ASSEMBLERS-1:0][BURST_LEN_W-1:0] burst_len;
-  logic            [           ASSEMBLERS-1:0][BEAT_ADDR_W-1:0] burst_addr;
-  logic            [           ASSEMBLERS-1:0][ AXI_DATA_W-1:0] row_read_data;
-  logic            [           ASSEMBLERS-1:0]                  row_release;
-  cnk_wdma_burst_t                                              ready_in;
-  logic            [              READY_W-1:0]                  ready_head_bits;
-  cnk_wdma_burst_t                                              ready_head;
-  logic                                                         ready_full;
-  logic                                                         ready_empty;
-  logic            [$clog2(READY_DEPTH+1)-1:0]                  ready_count;
+  logic            [           ASSEMBLERS-1:0]                                   burst_valid;
+  logic            [           ASSEMBLERS-1:0]                                   burst_half;
+  logic            [           ASSEMBLERS-1:0][BURST_LEN_W-1:0]                  burst_len;
+  logic            [           ASSEMBLERS-1:0][BEAT_ADDR_W-1:0]                  burst_addr;
+  logic            [           ASSEMBLERS-1:0][ AXI_DATA_W-1:0]                  row_read_data;
+  logic            [           ASSEMBLERS-1:0]                                   row_release;
+  cnk_wdma_burst_t                                                               ready_in;
+  logic            [              READY_W-1:0]                                   ready_head_bits;
+  cnk_wdma_burst_t                                                               ready_head;
+  logic                                                                          ready_full;
+  logic                                                                          ready_empty;
+  logic            [$clog2(READY_DEPTH+1)-1:0]                                   ready_count;
 
   // Histogram
-  logic                                                         hist_count;
-  logic                                                         hist_busy;
-  logic                                                         hist_beat_valid;
-  logic            [           AXI_DATA_W-1:0]                  hist_beat_data;
-  logic                                                         hist_take;
-  logic                                                         hist_phase_r;
-  logic            [          HIST_LEFT_W-1:0]                  hist_left_r;
-  logic            [          BEAT_ADDR_W-1:0]                  hist_addr_r;
-  logic            [        BURST_BEATS_W-1:0]                  hist_to_boundary;
-  logic            [        BURST_BEATS_W-1:0]                  hist_beats;
-  logic                                                         map_flushed;
+  logic                                                                          hist_count;
+  logic                                                                          hist_busy;
+  logic                                                                          hist_beat_valid;
+  logic            [           AXI_DATA_W-1:0]                                   hist_beat_data;
+  logic                                                                          hist_take;
+  logic                                                                          hist_phase_r;
+  logic            [          HIST_LEFT_W-1:0]                                   hist_left_r;
+  logic            [          BEAT_ADDR_W-1:0]                                   hist_addr_r;
+  logic            [        BURST_BEATS_W-1:0]                                   hist_to_boundary;
+  logic            [        BURST_BEATS_W-1:0]                                   hist_beats;
+  logic                                                                          map_flushed;
+
+  // Record assembly
+  logic                                                                          rec_enable;
+  logic            [                LANES-1:0][  REC_SLOTS-1:0]                  rec_pending;
+  logic            [                LANES-1:0][  REC_SLOTS-1:0][BEAT_ADDR_W-1:0] rec_addr;
+  logic            [                LANES-1:0][ AXI_DATA_W-1:0]                  rec_read_data;
+  logic            [                LANES-1:0]                                   rec_lane_pending;
+  logic                                                                          rec_turn_r;
+  logic                                                                          rec_lane;
+  logic            [           REC_SLOT_W-1:0]                                   rec_slot;
+  logic            [                LANES-1:0]                                   rec_launch;
+  logic            [                LANES-1:0]                                   rec_release;
+  logic            [         REC_BURSTS_W-1:0]                                   rec_bursts_r;
+  logic            [         REC_BURSTS_W-1:0]                                   rec_answered_r;
 
   // Launch
-  logic                                                         aw_free;
-  logic                                                         w_free;
-  logic                                                         launch_ok;
-  logic                                                         launch_map;
-  logic                                                         launch_hist;
-  logic                                                         launch;
-  logic            [          BEAT_ADDR_W-1:0]                  launch_addr;
-  logic            [          BURST_LEN_W-1:0]                  launch_len;
+  logic                                                                          aw_free;
+  logic                                                                          w_free;
+  logic                                                                          launch_ok;
+  logic                                                                          launch_map;
+  logic                                                                          launch_hist;
+  logic                                                                          launch_rec;
+  logic                                                                          launch;
+  logic            [          BEAT_ADDR_W-1:0]                                   launch_addr;
+  logic            [          BURST_LEN_W-1:0]                                   launch_len;
+  logic            [          ASSEMBLER_W-1:0]                                   launch_assembler;
+  logic                                                                          launch_half;
 
   // AW register
-  logic                                                         awvalid_r;
-  logic            [          BEAT_ADDR_W-1:0]                  aw_beat_addr_r;
-  logic            [          BURST_LEN_W-1:0]                  awlen_r;
+  logic                                                                          awvalid_r;
+  logic                                                                          aw_rec_r;
+  logic            [          BEAT_ADDR_W-1:0]                                   aw_beat_addr_r;
+  logic            [          BURST_LEN_W-1:0]                                   awlen_r;
 
   // W sender
-  logic                                                         w_busy_r;
-  logic                                                         w_hist_r;
-  logic            [          ASSEMBLER_W-1:0]                  w_assembler_r;
-  logic                                                         w_half_r;
-  logic            [          BURST_LEN_W-1:0]                  w_beat_r;
-  logic            [          BURST_LEN_W-1:0]                  w_len_r;
-  logic                                                         w_load;
-  logic                                                         w_load_last;
-  logic                                                         wvalid_r;
-  logic                                                         wlast_r;
-  logic            [           AXI_DATA_W-1:0]                  wdata_r;
+  logic                                                                          w_busy_r;
+  logic                                                                          w_hist_r;
+  logic                                                                          w_rec_r;
+  logic            [          ASSEMBLER_W-1:0]                                   w_assembler_r;
+  logic                                                                          w_half_r;
+  logic            [          BURST_LEN_W-1:0]                                   w_beat_r;
+  logic            [          BURST_LEN_W-1:0]                                   w_len_r;
+  logic                                                                          w_load;
+  logic                                                                          w_load_last;
+  logic                                                                          wvalid_r;
+  logic                                                                          wlast_r;
+  logic            [           AXI_DATA_W-1:0]                                   wdata_r;
 
   // Responses
-  logic                                                         bready_r;
-  logic                                                         b_fire;
-  logic            [        OUTSTANDING_W-1:0]                  outstanding_r;
-  logic            [        OUTSTANDING_W-1:0]                  outstanding_nxt;
-  logic            [          BEAT_ADDR_W-1:0]                  b_addr_head;
-  logic                                                         b_addr_full;
-  logic                                                         b_addr_empty;
-  logic            [        OUTSTANDING_W-1:0]                  b_addr_count;
-  logic                                                         err_valid_r;
-  logic            [                      1:0]                  err_resp_r;
-  cnk_addr_t                                                    err_addr_r;
-  logic                                                         done_r;
+  logic                                                                          bready_r;
+  logic                                                                          b_fire;
+  logic            [        OUTSTANDING_W-1:0]                                   outstanding_r;
+  logic            [        OUTSTANDING_W-1:0]                                   outstanding_nxt;
+  logic            [           RESPONSE_W-1:0]                                   b_head_bits;
+  logic            [          BEAT_ADDR_W-1:0]                                   b_addr_head;
+  logic                                                                          b_rec_head;
+  logic                                                                          b_addr_full;
+  logic                                                                          b_addr_empty;
+  logic            [        OUTSTANDING_W-1:0]                                   b_addr_count;
+  logic                                                                          err_valid_r;
+  logic            [                      1:0]                                   err_resp_r;
+  cnk_addr_t                                                                     err_addr_r;
+  logic                                                                          done_r;
 
   // Job window
   always_ff @(posedge i_clk) begin
@@ -178,11 +202,18 @@ module cnk_wdma
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      map_base_r   <= '0;
-      map_stride_r <= '0;
+      map_base_r       <= '0;
+      map_stride_r     <= '0;
+      scratch_base_r   <= '0;
+      scratch_stride_r <= '0;
+      rec_bursts_r     <= '0;
     end else if (i_start) begin
-      map_base_r   <= i_desc.map_base[AXI_ADDR_W-1:BEAT_SHIFT];
+      map_base_r <= i_desc.map_base[AXI_ADDR_W-1:BEAT_SHIFT];
       map_stride_r <= i_desc.map_stride[AXI_ADDR_W-1:BEAT_SHIFT];
+      scratch_base_r <= i_desc.scratch_base[AXI_ADDR_W-1:BEAT_SHIFT];
+      scratch_stride_r <= i_desc.scratch_stride[AXI_ADDR_W-1:BEAT_SHIFT];
+      rec_bursts_r     <= REC_BURSTS_W'(i_desc.height) *
+          REC_BURSTS_W'(i_desc.width[COL_W-1:BURST_LEN_W]);
     end
   end
 
@@ -226,7 +257,8 @@ module cnk_wdma
 
   for (genvar k = 0; k < ASSEMBLERS; k++) begin : g_row
     assign row_push[k] = pix_fire && (target == ASSEMBLER_W'(unsigned'(k)));
-    assign row_release[k] = w_load_last && !w_hist_r && (w_assembler_r == ASSEMBLER_W'(unsigned'(k)));
+    assign row_release[k] = w_load_last && !w_hist_r && !w_rec_r &&
+        (w_assembler_r == ASSEMBLER_W'(unsigned'(k)));
 
     cnk_wdma_row u_row (
         .i_clk         (i_clk),
@@ -286,6 +318,50 @@ module cnk_wdma
 
   assign ready_head = cnk_wdma_burst_t'(ready_head_bits);
 
+  // Record assembly, one per lane
+  assign rec_enable = active_r && i_rev;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_rec
+    assign rec_launch[lane] = launch_rec && (rec_lane == lane[0]);
+    assign rec_release[lane] = w_load_last && w_rec_r && (w_assembler_r == ASSEMBLER_W'(lane));
+    assign rec_lane_pending[lane] = |rec_pending[lane];
+
+    cnk_wdma_rec u_rec (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_clear         (i_clear),
+        .i_enable        (rec_enable),
+        .i_scratch_base  (scratch_base_r),
+        .i_scratch_stride(scratch_stride_r),
+        .i_rec_valid     (i_rec_valid[lane]),
+        .o_rec_ready     (o_rec_ready[lane]),
+        .i_rec           (i_rec[lane]),
+        .o_pending       (rec_pending[lane]),
+        .o_addr          (rec_addr[lane]),
+        .i_launch        (rec_launch[lane]),
+        .i_launch_slot   (rec_slot),
+        .i_release       (rec_release[lane]),
+        .i_release_slot  (w_half_r),
+        .i_read_slot     (w_half_r),
+        .i_read_beat     (w_beat_r),
+        .o_read_data     (rec_read_data[lane])
+    );
+  end
+
+  // Lanes take turns, the lane that did not launch last goes first
+  always_comb begin
+    rec_lane = rec_lane_pending[rec_turn_r] ? rec_turn_r : !rec_turn_r;
+    rec_slot = rec_pending[rec_lane][0] ? REC_SLOT_W'(0) : REC_SLOT_W'(1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || i_start) begin
+      rec_turn_r <= 1'b0;
+    end else if (launch_rec) begin
+      rec_turn_r <= !rec_lane;
+    end
+  end
+
   // Histogram
   assign hist_count = pix_fire && !pix.data[CODE_INVALID_BIT];
 
@@ -334,18 +410,32 @@ module cnk_wdma
       (outstanding_r < OUTSTANDING_W'(OUTSTANDING));
   assign launch_map = launch_ok && !ready_empty;
   assign launch_hist = launch_ok && ready_empty && hist_phase_r && (hist_left_r != '0);
-  assign launch = launch_map || launch_hist;
-  assign launch_addr = launch_map ? ready_head.beat_addr : hist_addr_r;
-  assign launch_len = launch_map ? ready_head.len : BURST_LEN_W'(hist_beats - BURST_BEATS_W'(1'b1));
+  assign launch_rec = launch_ok && ready_empty && !hist_phase_r && (|rec_lane_pending);
+  assign launch = launch_map || launch_hist || launch_rec;
+
+  always_comb begin
+    if (launch_map) begin
+      launch_addr = ready_head.beat_addr;
+      launch_len  = ready_head.len;
+    end else if (launch_rec) begin
+      launch_addr = rec_addr[rec_lane][rec_slot];
+      launch_len  = REC_LEN;
+    end else begin
+      launch_addr = hist_addr_r;
+      launch_len  = BURST_LEN_W'(hist_beats - BURST_BEATS_W'(1'b1));
+    end
+  end
 
   // AW register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       awvalid_r      <= 1'b0;
+      aw_rec_r       <= 1'b0;
       aw_beat_addr_r <= '0;
       awlen_r        <= '0;
     end else if (launch) begin
       awvalid_r      <= 1'b1;
+      aw_rec_r       <= launch_rec;
       aw_beat_addr_r <= launch_addr;
       awlen_r        <= launch_len;
     end else if (i_awready) begin
@@ -356,11 +446,15 @@ module cnk_wdma
   // VALID and READY are gated with the reset so that no transfer can happen in
   // the first cycle of a reset, before the flops have seen it.
   assign o_awvalid = awvalid_r && i_rst_n;
-  assign o_awid = WID_MAP;
+  assign o_awid = aw_rec_r ? WID_REC : WID_MAP;
   assign o_awaddr = {aw_beat_addr_r, BEAT_SHIFT'(1'b0)};
   assign o_awlen = AXI_LEN_W'(awlen_r);
   assign o_awsize = AXI_SIZE_16B;
   assign o_awburst = AXI_BURST_INCR;
+
+  // Record bursts name their lane and slot in the assembler and half fields
+  assign launch_assembler = launch_rec ? rec_lane : ready_head.assembler;
+  assign launch_half = launch_rec ? rec_slot : ready_head.half;
 
   // W sender, histogram beats come from the queue in beat order
   assign w_load = w_busy_r && (!wvalid_r || i_wready) && (!w_hist_r || hist_beat_valid);
@@ -371,6 +465,7 @@ module cnk_wdma
     if (!i_rst_n) begin
       w_busy_r      <= 1'b0;
       w_hist_r      <= 1'b0;
+      w_rec_r       <= 1'b0;
       w_assembler_r <= '0;
       w_half_r      <= 1'b0;
       w_beat_r      <= '0;
@@ -378,8 +473,9 @@ module cnk_wdma
     end else if (launch) begin
       w_busy_r      <= 1'b1;
       w_hist_r      <= launch_hist;
-      w_assembler_r <= ready_head.assembler;
-      w_half_r      <= ready_head.half;
+      w_rec_r       <= launch_rec;
+      w_assembler_r <= launch_assembler;
+      w_half_r      <= launch_half;
       w_beat_r      <= '0;
       w_len_r       <= launch_len;
     end else if (w_load) begin
@@ -402,7 +498,13 @@ module cnk_wdma
 
   always_ff @(posedge i_clk) begin
     if (w_load) begin
-      wdata_r <= w_hist_r ? hist_beat_data : row_read_data[w_assembler_r];
+      if (w_hist_r) begin
+        wdata_r <= hist_beat_data;
+      end else if (w_rec_r) begin
+        wdata_r <= rec_read_data[w_assembler_r];
+      end else begin
+        wdata_r <= row_read_data[w_assembler_r];
+      end
     end
   end
 
@@ -434,21 +536,33 @@ module cnk_wdma
     end
   end
 
+  // Responses of one pass all carry the same ID, so they come back in
+  // launch order.
   cnk_fifo #(
-      .WIDTH(BEAT_ADDR_W),
+      .WIDTH(RESPONSE_W),
       .DEPTH(OUTSTANDING)
   ) u_response_addr (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(1'b0),
       .i_push (launch),
-      .i_wdata(launch_addr),
+      .i_wdata({launch_rec, launch_addr}),
       .o_full (b_addr_full),
       .i_pop  (b_fire),
-      .o_rdata(b_addr_head),
+      .o_rdata(b_head_bits),
       .o_empty(b_addr_empty),
       .o_count(b_addr_count)
   );
+
+  assign {b_rec_head, b_addr_head} = b_head_bits;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || i_start) begin
+      rec_answered_r <= '0;
+    end else if (b_fire && b_rec_head) begin
+      rec_answered_r <= rec_answered_r + REC_BURSTS_W'(1'b1);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -471,16 +585,14 @@ module cnk_wdma
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || i_start) begin
       done_r <= 1'b0;
-    end else if (hist_phase_r && (hist_left_r == '0) && (outstanding_r == '0)) begin
+    end else if (i_rev ? (rec_answered_r == rec_bursts_r) && active_r :
+                 hist_phase_r && (hist_left_r == '0) && (outstanding_r == '0)) begin
       done_r <= 1'b1;
     end
   end
 
   assign o_done = done_r;
   assign o_idle = (outstanding_r == '0) && !awvalid_r && !wvalid_r && !w_busy_r;
-
-  // Record writes, not yet built
-  assign o_rec_ready = '0;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -516,7 +628,20 @@ module cnk_wdma
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> !b_addr_empty);
 
   a_response_id :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> i_bid == WID_MAP);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   b_fire |-> i_bid == (b_rec_head ? WID_REC : WID_MAP));
+
+  a_records_in_reverse_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   launch |-> launch_rec == (i_rev && !launch_map && !launch_hist));
+
+  a_record_launch_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   launch_rec |-> launch_addr[BLOCK_SLOT_W-1:0] == '0);
+
+  a_record_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rec_answered_r <= rec_bursts_r || !i_rev);
 
   // A new row may arrive while the assemblers still hold finished rows, and it
   // then waits for one of them to drain
