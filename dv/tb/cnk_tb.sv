@@ -9,6 +9,7 @@ module cnk_tb;
   tb_dsi u_dsi ();
   tb_sgm u_sgm ();
   tb_sel u_sel ();
+  tb_rev u_rev ();
   tb_post u_post ();
   tb_safe u_safe ();
   tb_ram_tiles u_ram_tiles ();

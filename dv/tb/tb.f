@@ -9,6 +9,7 @@ dv/tb/tb_rect.sv
 dv/tb/tb_dsi.sv
 dv/tb/tb_sgm.sv
 dv/tb/tb_sel.sv
+dv/tb/tb_rev.sv
 dv/tb/tb_post.sv
 dv/tb/tb_safe.sv
 dv/tb/tb_ram_tiles.sv

@@ -90,14 +90,17 @@ module cnk_rev
   logic         [    LANES-1:0]                      credit_r;
   cnk_ecc_evt_t                                      ecc_r;
 
-  // Mode and job settings, stable over a pass
+  // Pass, set by the start and ended by the clear
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reverse_r <= 1'b0;
       forward_r <= 1'b0;
-    end else begin
+    end else if (i_start) begin
       reverse_r <= i_desc.eight_path & i_rev;
       forward_r <= i_desc.eight_path & ~i_rev;
+    end else if (i_clear) begin
+      reverse_r <= 1'b0;
+      forward_r <= 1'b0;
     end
   end
 
