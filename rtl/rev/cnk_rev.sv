@@ -151,6 +151,15 @@ module cnk_rev
 
     assign o_rec_valid[lane] = ~out_empty[lane];
     assign o_rec[lane] = cnk_rec_t'(out_data[lane]);
+
+`ifndef SYNTHESIS
+    a_rec_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
+                     o_rec_valid[lane] && !i_rec_ready[lane] |=>
+                     o_rec_valid[lane] && $stable(
+        o_rec[lane]
+    ));
+`endif
   end
 
   // Forward pass, one record buffer per lane
@@ -396,20 +405,6 @@ module cnk_rev
 
   a_records_in_reverse_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_valid != '0 |-> reverse_r);
-
-  a_rec_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
-                   o_rec_valid[LANE_A] && !i_rec_ready[LANE_A] |=>
-                   o_rec_valid[LANE_A] && $stable(
-      o_rec[LANE_A]
-  ));
-
-  a_rec_stable_b :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
-                   o_rec_valid[LANE_B] && !i_rec_ready[LANE_B] |=>
-                   o_rec_valid[LANE_B] && $stable(
-      o_rec[LANE_B]
-  ));
 `endif
 
 endmodule
