@@ -689,7 +689,11 @@ module tb_top;
       end
     end
 
-    if (rst_n && u_dut.start) begin
+    // The forward pass of the running eight-path job starts again, with rev low
+    if (rst_n && u_dut.start && running != null && running.eight_path && !u_dut.rev &&
+        int'(u_dut.desc.tag) == running.tag) begin
+      $display("[%0d] job %0d: forward pass starts", cycle, running.tag);
+    end else if (rst_n && u_dut.start) begin
       job_record job;
       int tag;
       if (restart_armed) measure_restart(cycle, "started");
