@@ -1061,9 +1061,14 @@ def record_crcs(records) -> np.ndarray:
     return out
 
 
+def record_term(crc: int) -> int:
+    """What one record adds to the signature: the 64-bit square of its CRC."""
+    return crc * crc
+
+
 def record_sum(records) -> int:
     """Record signature of a frame of records (H, W, 16), modulo 2^64."""
-    return sum(int(value) for value in record_crcs(records).reshape(-1)) % (1 << 64)
+    return sum(record_term(int(value)) for value in record_crcs(records).reshape(-1)) % (1 << 64)
 
 
 # Whole job

@@ -1055,7 +1055,8 @@ def test_record_sum_over_frame():
     total = 0
     for y in range(3):
         for x in range(16):
-            total += scalar_crc32(records[y, x].tobytes() + bytes([x, 0, y, 0]))
+            crc = scalar_crc32(records[y, x].tobytes() + bytes([x, 0, y, 0]))
+            total += crc * crc
     assert m.record_sum(records) == total % (1 << 64)
 
     # Two records trading places or one bit flipped in two records change the sum
@@ -1066,6 +1067,18 @@ def test_record_sum_over_frame():
     flipped[0, 2, 5] ^= 4
     flipped[2, 9, 5] ^= 4
     assert m.record_sum(flipped) != m.record_sum(records)
+
+    # A burst of equal records trading places with the burst below it, which
+    # a plain sum of CRCs cannot see
+    uniform = records.copy()
+    uniform[0, :] = uniform[0, 0]
+    uniform[1, :] = uniform[1, 5]
+    moved = uniform.copy()
+    moved[[0, 1]] = moved[[1, 0]]
+    assert m.record_sum(moved) != m.record_sum(uniform)
+    plain = sum(int(crc) for crc in m.record_crcs(uniform).reshape(-1))
+    plain_moved = sum(int(crc) for crc in m.record_crcs(moved).reshape(-1))
+    assert plain == plain_moved
 
 
 # Eight-path mode: reverse window
