@@ -1241,7 +1241,8 @@ def test_eight_path_whole_job(eight_cases):
         for y in range(desc.height):
             for x in range(desc.width):
                 data = m.record_bytes(scalar["records"][y][x])
-                total += scalar_crc32(data + bytes([x & 255, x >> 8, y & 255, y >> 8]))
+                crc = scalar_crc32(data + bytes([x & 255, x >> 8, y & 255, y >> 8]))
+                total += crc * crc
                 assert memory.read(desc.scratch_base + y * desc.scratch_stride + 16 * x, 16) == data
         assert result.rec_write_sum == result.rec_read_sum == total % (1 << 64)
 
