@@ -254,11 +254,37 @@ def record_address(desc, x, y):
     return desc.scratch_base + y * desc.scratch_stride + RECORD_BYTES * x
 
 
+def damage_signature_change(desc, memory, plan):
+    """Change of the model's record signature that the damage makes, from the
+    records it touches."""
+    flip, first, second, size, _ = plan
+    touched = [address for address in (first, second) if address >= 0]
+    positions = []
+    for address in touched:
+        offset = address - desc.scratch_base
+        y, x = offset // desc.scratch_stride, offset % desc.scratch_stride // RECORD_BYTES
+        positions += [(x + index, y) for index in range(size // RECORD_BYTES)]
+    before = sum(model.record_crc(memory.read(record_address(desc, x, y), RECORD_BYTES), x, y)
+                 for x, y in positions)
+    damaged = memory.copy()
+    apply_damage(damaged, plan)
+    after = sum(model.record_crc(damaged.read(record_address(desc, x, y), RECORD_BYTES), x, y)
+                for x, y in positions)
+    return (after - before) % (1 << 64)
+
+
 def plan_damage(desc, kind, memory, rng):
     """Memory damage of one kind on the records of desc as memory holds them
     after the reverse pass, as (flip, first, second, bytes, bit). Positions
-    are drawn until the damage changes a record."""
+    are drawn until the damage changes the record signature.
+
+    A burst of 16 equal records moved to the next row mostly leaves the
+    signature as it was, because over the 16 columns the column bits of the
+    CRC take every value and the sum changes only where the two CRCs differ
+    in a bit that the columns do not reach. Such bursts (the left edge, flat
+    areas) are skipped, and the generator says how many were."""
     width, height = desc.width, desc.height
+    skipped = 0
     for _ in range(200):
         if kind == "swap_beats":
             y = int(rng.integers(0, height))
@@ -285,9 +311,15 @@ def plan_damage(desc, kind, memory, rng):
             plan = (1, first, second, RECORD_BYTES, bit)
         else:
             raise SystemExit(f"unknown damage {kind}")
-        if plan[0] == 1 or memory.read(plan[1], plan[3]) != memory.read(plan[2], plan[3]):
-            return plan
-    raise SystemExit(f"job {desc.tag}: no {kind} damage that changes a record")
+        if plan[0] == 0 and memory.read(plan[1], plan[3]) == memory.read(plan[2], plan[3]):
+            continue
+        if damage_signature_change(desc, memory, plan) == 0:
+            skipped += 1
+            continue
+        if skipped:
+            print(f"job {desc.tag}: {skipped} {kind} damages left the record signature unchanged")
+        return plan
+    raise SystemExit(f"job {desc.tag}: no {kind} damage that changes the record signature")
 
 
 def apply_damage(memory, plan):
