@@ -1211,7 +1211,8 @@ module tb_top;
       fail($sformatf("job %0d: record write at %h in a four-path job", running.tag, low));
       return;
     end
-    if (!u_dut.rev)
+    // The pass may end during the drain of an event, with a record AW still waiting
+    if (!u_dut.rev && job_event_cycle(running) < 0)
       fail($sformatf("job %0d: record write at %h in the forward pass", running.tag, low));
     running.rec_bursts_written++;
     if (high - low != longint'(REC_BURST_BYTES))
