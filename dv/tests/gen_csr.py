@@ -2,9 +2,9 @@
 """Job files for the csr bench: descriptor check cases and random job mixes.
 
 The verdict of every descriptor comes from the reference model's check, with
-the feature bits of this build. The eight-path rules (scratch region) come from
-this file's own check, written from the specification, and are compared with
-the model's verdict once the model takes the scratch fields. The stand-in
+the feature bits of this build. The eight-path rules (scratch region) are also
+checked by this file's own code, written from the specification, and the two
+verdicts must agree. The stand-in
 behaviour of each job sits in its P2 table, with the byte layout of
 dv/tb/cnk_csr_bench.h.
 """
@@ -133,21 +133,18 @@ def scratch_errors(desc, scratch, features):
     return errors
 
 
-def model_takes_scratch():
-    return all(hasattr(model.Desc(), name)
-               for name in ("eight_path", "scratch_base", "scratch_stride"))
-
-
 def verdict(desc, scratch, features):
-    """Pass or fail of the whole check, with the model's verdict compared where
-    the model has the eight-path rules."""
-    passes = model.check_descriptor(desc, features) and not scratch_errors(desc, scratch, features)
-    if model_takes_scratch():
-        full = desc.copy(eight_path=scratch.eight_path, scratch_base=scratch.base,
-                         scratch_stride=scratch.stride)
-        if model.check_descriptor(full, features) != passes:
-            raise SystemExit(f"gen_csr: the model and this check disagree on tag {desc.tag}: "
-                             f"{scratch_errors(desc, scratch, features)}")
+    """Pass or fail of the whole check, from the model, compared with this
+    file's scratch rules on top of the model's four-path rules."""
+    four_path = desc.copy(eight_path=0, scratch_base=0, scratch_stride=0)
+    own = model.check_descriptor(four_path, features) and \
+        not scratch_errors(desc, scratch, features)
+    full = desc.copy(eight_path=scratch.eight_path, scratch_base=scratch.base,
+                     scratch_stride=scratch.stride)
+    passes = model.check_descriptor(full, features)
+    if passes != own:
+        raise SystemExit(f"gen_csr: the model and this check disagree on tag {desc.tag}: "
+                         f"{scratch_errors(desc, scratch, features)}")
     return passes
 
 
