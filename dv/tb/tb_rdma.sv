@@ -854,6 +854,12 @@ module tb_rdma;
             end else begin
               rows_allowed[s] <= '0;
             end
+          end else if (is_record(s) && stream_rows[s] == 0) begin
+            // A record credit outside the forward pass of an eight-path job
+            // must not start a record read
+            if (job_running && random_range(1, 100) <= 10) begin
+              rec_allowed[s-REC_A] <= REC_BURST_CNT_W'(bench_random());
+            end
           end else if (job_running && target > current && random_range(
                   1, 100
               ) <= (is_record(

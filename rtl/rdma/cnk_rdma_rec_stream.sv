@@ -51,9 +51,10 @@ module cnk_rdma_rec_stream
   assign o_burst.row = cnk_row_t'(row_r);
   assign o_burst.word = burst_r;
 
-  // Credit a cycle late, as in the row streams
+  // Credit a cycle late, as in the row streams. It is held at zero until the
+  // stream runs, so that a count left over from another pass is never used.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || i_clear || !active_r) begin
       allowed_r <= '0;
     end else begin
       allowed_r <= i_allowed;
