@@ -115,7 +115,8 @@ module cnk_stop_formal
 
   cnk_rdma #(
       .OUTSTANDING (OUTSTANDING),
-      .STREAM_DEPTH(STREAM_DEPTH)
+      .STREAM_DEPTH(STREAM_DEPTH),
+      .MESH_DEPTH  (STREAM_DEPTH)
   ) u_rdma (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -317,6 +318,15 @@ module cnk_stop_formal
                              + 32'(u_rdma.in_valid_r && u_rdma.in_last_r));
       h_read_limit : assert (32'(u_rdma.outstanding_r) <= OUTSTANDING);
       h_read_stage : assert (!u_rdma.in_valid_r || u_rdma.in_id_r < AXI_ID_W'(STREAMS));
+      h_read_queue_ids :
+      assert ((!u_rdma.u_ar.out_valid_r || 32'(u_rdma.u_ar.out_data_r[u_rdma.AR_W-1-:3]) < STREAMS)
+              && (!u_rdma.u_ar.skid_valid_r
+                  || 32'(u_rdma.u_ar.skid_data_r[u_rdma.AR_W-1-:3]) < STREAMS));
+      h_records_idle :
+      assert (u_rdma.push_r[STREAMS+:LANES] == '0 && u_rdma.beat_count_r[STREAMS] == '0
+              && u_rdma.beat_count_r[STREAMS+1] == '0);
+      h_record_credit_a : assert (u_rdma.g_rec[0].u_stream.allowed_r == '0);
+      h_record_credit_b : assert (u_rdma.g_rec[1].u_stream.allowed_r == '0);
       h_write_address :
       assert (32'(u_wdma.outstanding_r) == 32'(address_open_r) + 32'(u_wdma.awvalid_r));
       h_write_data :
