@@ -387,8 +387,9 @@ module cnk_rdma
   assign r_known  = in_id_r < AXI_ID_W'(STREAMS);
   assign r_stream = in_id_r[STREAM_W-1:0];
   assign r_record = r_stream >= STREAM_W'(STREAM_REC_A);
-  assign r_head   = tracker_head[r_stream];
-  assign r_index  = beat_count_r[r_stream];
+  // An ID past the streams would index past the arrays, so its lookup is zero
+  assign r_head   = r_known ? tracker_head[r_stream] : '0;
+  assign r_index  = r_known ? beat_count_r[r_stream] : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
