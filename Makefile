@@ -179,7 +179,7 @@ formal:
 	  | tee $(BUILD)/formal/report.txt
 
 # Unit timing on ASAP7 at the slow corner
-TIMING_UNITS := sgm dsi cost sel post rect mesh rdma wdma csr safe
+TIMING_UNITS := sgm dsi cost sel post rect mesh rdma wdma csr safe rev
 
 timing: $(addprefix timing-,$(TIMING_UNITS))
 
