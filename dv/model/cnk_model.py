@@ -885,6 +885,7 @@ class RecordLayout:
     bins: int = 24
     bin_disp: int = 8
     table: tuple = (0, 8, 16, 32, 64, 128, 256, 512)
+    rounding: str = "floor"
 
     @property
     def fine_lsb(self) -> int:
@@ -907,7 +908,13 @@ class RecordLayout:
             raise ValueError("record layout does not fit in 128 bits")
         if self.bins * self.bin_disp < GROUP_DISP * MAX_GROUPS:
             raise ValueError("the bins do not cover every level")
+        if self.rounding not in ROUNDINGS:
+            raise ValueError(f"bin rounding must be one of {', '.join(ROUNDINGS)}")
 
+
+# Bin code rules. The specification's is floor, the largest entry at most the
+# value. Nearest takes the closest entry, the lower code on a tie.
+ROUNDINGS = ("floor", "nearest")
 
 REC_KB_W = 8
 REC_SB_LSB = 8
@@ -966,6 +973,9 @@ def record_fields(sb, layout: RecordLayout = None) -> RecordFields:
     least = masked[..., :span].reshape(masked.shape[:-1] + (layout.bins, layout.bin_disp)).min(axis=-1)
     table = np.asarray(layout.table, np.int64)
     codes = np.searchsorted(table, least, side="right") - 1
+    if layout.rounding == "nearest":
+        upper = np.minimum(codes + 1, len(table) - 1)
+        codes = np.where(table[upper] - least < least - table[codes], upper, codes)
     codes = np.where(least >= _NEVER, 0, codes)
     return RecordFields(kb, sb_kb, fine, codes)
 

@@ -36,6 +36,14 @@ ALL_FEATURES = {"subpix_en": 1, "uniq_en": 1, "lr_en": 1, "median_en": 1, "conf_
 # Modes and their EIGHT_PATH bit. The float SGM of each mode is the reference.
 MODES = {"four": 0, "eight": 1}
 
+# Bin tables by code width for --record-layout. The 3-bit one is the
+# specification's. The 4-bit one keeps its ends and adds the half-octave
+# steps, with 4 and 6 below 8.
+BIN_TABLES = {
+    3: (0, 8, 16, 32, 64, 128, 256, 512),
+    4: (0, 4, 6, 8, 12, 16, 24, 32, 48, 64, 96, 128, 192, 256, 384, 512),
+}
+
 
 def scene_desc(spec, tag=1, settings=None, eight_path=0):
     desc = model.Desc(tag=tag, width=spec.width, height=spec.height, dmin=spec.dmin,
@@ -43,6 +51,30 @@ def scene_desc(spec, tag=1, settings=None, eight_path=0):
     for name, value in (settings or RECOMMENDED).items():
         setattr(desc, name, list(value) if isinstance(value, list) else value)
     return model.layout(desc)
+
+
+def parse_record_layout(text):
+    """A record layout from F,B[,table][,rounding], the table entries joined by '/'."""
+    if text is None:
+        return model.RECORD_LAYOUT
+    fields = text.split(",")
+    try:
+        fine_w, bin_w = int(fields[0]), int(fields[1])
+        rest = fields[2:]
+        rounding = rest.pop() if rest and rest[-1] in model.ROUNDINGS else "floor"
+        if len(rest) > 1:
+            raise ValueError("too many fields")
+        table = tuple(int(value) for value in rest[0].split("/")) if rest else BIN_TABLES[bin_w]
+        layout = model.RecordLayout(fine_w=fine_w, bin_w=bin_w, table=table, rounding=rounding)
+        layout.check()
+    except (IndexError, KeyError, ValueError) as error:
+        raise SystemExit(f"accuracy: bad record layout {text}: {error}") from None
+    return layout
+
+
+def describe_layout(layout):
+    return (f"F {layout.fine_w}, B {layout.bin_w}, table {'/'.join(map(str, layout.table))}, "
+            f"{layout.rounding} rounding")
 
 
 def parse_settings(changes):
@@ -121,12 +153,16 @@ class Counts:
         return missed
 
 
-def measure(spec, settings=None, modes=tuple(MODES)):
+def measure(spec, settings=None, modes=tuple(MODES), layout=None):
     """Render one scene, run both models in each mode and count.
 
     Returns (name, counts by mode, seconds).
     """
     start = time.time()
+
+    # Every record function of the model reads the module's layout
+    if layout is not None:
+        model.RECORD_LAYOUT = layout
     scene = scenes.render(spec)
     counts = {}
     for mode in modes:
@@ -142,9 +178,9 @@ def measure(spec, settings=None, modes=tuple(MODES)):
 
 
 def _measure_safely(job):
-    spec, settings, modes = job
+    spec, settings, modes, layout = job
     try:
-        return measure(spec, settings, modes), None
+        return measure(spec, settings, modes, layout), None
     except Exception as error:  # noqa: BLE001 reported by the parent, which fails the run
         return None, f"{spec.name}: {type(error).__name__}: {error}"
 
@@ -202,11 +238,18 @@ def main():
                         help="comma-separated modes to run: four, eight or both")
     parser.add_argument("--set", action="append", default=[], metavar="NAME=VALUE",
                         help="change one recommended setting, to compare settings")
+    parser.add_argument("--record-layout", metavar="F,B[,TABLE][,ROUNDING]",
+                        help="measure eight-path mode with another record layout: fine and bin "
+                             "code widths, the bin table as entries joined by '/' (a default "
+                             "exists for B of 3 and 4) and floor or nearest rounding")
     args = parser.parse_args()
     settings = parse_settings(args.set)
+    layout = parse_record_layout(args.record_layout)
     modes = tuple(mode for mode in args.modes.split(",") if mode)
     if not modes or any(mode not in MODES for mode in modes):
         raise SystemExit(f"accuracy: modes must be taken from {', '.join(MODES)}")
+    if args.record_layout and "eight" not in modes:
+        raise SystemExit("accuracy: a record layout is only used in eight-path mode")
     if args.check:
         return check_dump(args.check)
 
@@ -218,10 +261,14 @@ def main():
         raise SystemExit("accuracy: no scene selected")
     # A worker that dies breaks the pool, and the exception ends the run
     with concurrent.futures.ProcessPoolExecutor(max(1, args.jobs)) as pool:
-        outcomes = list(pool.map(_measure_safely, [(spec, settings, modes) for spec in specs]))
+        outcomes = list(pool.map(_measure_safely,
+                                 [(spec, settings, modes, layout) for spec in specs]))
 
     if args.set:
         print("settings changed from the recommended ones: " + " ".join(args.set))
+    if "eight" in modes:
+        default = " (the specification's)" if layout == model.RecordLayout() else ""
+        print(f"record layout: {describe_layout(layout)}{default}")
 
     print(f"limits: bad pixels at most {100 * BAD_PIXEL_LIMIT:.0f}% of non-occluded pixels "
           f"(invalid pixels counted as bad), at least {100 * FLOAT_AGREEMENT:.0f}% of valid "
@@ -231,6 +278,7 @@ def main():
     failures = [problem for _, problem in outcomes if problem is not None]
     totals = {(mode, target): Counts() for mode in modes for target in (True, False)}
     missed = []
+    measured_target = []
     for spec, (measured, problem) in zip(specs, outcomes):
         if problem is not None:
             print(f"{spec.name:24} ERROR {problem}")
@@ -246,12 +294,24 @@ def main():
             else:
                 verdict = "outside the target set" + (" (" + ",".join(misses) + ")" if misses else "")
             print(row(name, mode, describe(spec), counts, verdict))
+            if spec.target:
+                measured_target.append((name, mode, counts))
 
     for mode in modes:
         if totals[mode, True].measured:
             misses = totals[mode, True].misses()
             verdict = "ok" if not misses else "MISS " + ",".join(misses)
             print(row("overall (target set)", mode, ("", "", "", ""), totals[mode, True], verdict))
+    for mode in modes:
+        scored = [(name, counts) for name, scene_mode, counts in measured_target
+                  if scene_mode == mode]
+        if scored:
+            worst = max(scored, key=lambda item: item[1].bad_rate)
+            lowest = min(scored, key=lambda item: item[1].agreement)
+            fewest = min(scored, key=lambda item: item[1].valid_share)
+            print(f"target set ({mode}): worst bad {100 * worst[1].bad_rate:.2f}% on {worst[0]}, "
+                  f"lowest float {100 * lowest[1].agreement:.2f}% on {lowest[0]}, "
+                  f"lowest valid {100 * fewest[1].valid_share:.2f}% on {fewest[0]}")
     print("columns: bad% counts invalid pixels as bad, valid% is the share of non-occluded "
           "pixels that are valid, badv% is the bad share among those valid pixels, float% is "
           "the share of valid map pixels within one disparity of the float SGM of the same "
