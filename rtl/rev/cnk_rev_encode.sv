@@ -135,12 +135,13 @@ module cnk_rev_encode
     return (second < first) ? second : first;
   endfunction
 
-  // Largest code whose table value is at most the difference
+  // Code of the nearest table value, the lower one on a tie: the number of
+  // midpoints between neighbouring entries that lie below the difference
   function automatic logic [REC_BIN_W-1:0] bin_code(input rev_sum_t difference);
     logic [REC_BIN_W-1:0] code;
     code = '0;
     for (int unsigned index = 1; index < REC_CODES; index++) begin
-      if (difference >= REC_BIN_TABLE[index]) begin
+      if (difference > (REC_BIN_TABLE[index-1] + REC_BIN_TABLE[index]) >> 1) begin
         code = REC_BIN_W'(index);
       end
     end
