@@ -24,7 +24,7 @@ NEVER = 1 << 20
 
 ENABLES = ("subpix_en", "uniq_en", "lr_en", "median_en", "conf_en")
 FEATURE_FIELDS = ENABLES + ("uniq_ratio", "lr_thresh", "conf_shift")
-CONFIG_FIELDS = ("width", "height", "dmin", "groups", "eight_path") + FEATURE_FIELDS
+CONFIG_FIELDS = ("width", "height", "dmin", "groups") + FEATURE_FIELDS
 
 
 def hex_lines(values, digits):
@@ -44,7 +44,7 @@ class Volume:
         self.invalid = np.zeros(shape, bool)
         self.lflag = np.zeros(shape[:2], bool)
         self.planted = np.zeros(shape[:2], bool)
-        self.top = WIDE_SUM_MAX if desc.eight_path else SUM_MAX
+        self.top = WIDE_SUM_MAX if getattr(desc, "eight_path", 0) else SUM_MAX
         self.high_rows = np.zeros(desc.height, bool)
 
     def scale(self, value):
@@ -629,6 +629,7 @@ def write_job(folder, desc, sums, invalid, lflag, chosen, found, d_right):
     with open(os.path.join(folder, "config.txt"), "w", encoding="utf-8") as handle:
         for name in CONFIG_FIELDS:
             handle.write(f"{name} {int(getattr(desc, name))}\n")
+        handle.write(f"eight_path {int(desc.eight_path)}\n")
     with open(os.path.join(folder, "sum.hex"), "w", encoding="utf-8") as handle:
         handle.write(hex_lines(sums, 3))
     # One 64-bit invalid word per pixel and group, disparity 64g + b in bit b
