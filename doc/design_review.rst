@@ -446,3 +446,19 @@ plan and in the specification.
        eight-path mode as below 30.
      - ``top_perf_8path_1920x32`` in ``make perf`` (at most 6.4 cycles per
        output pixel) and the derived frame rates
+   * - 33
+     - The fix of row 27 still misses a burst of 16 equal records that
+       trades places with the burst at the same columns of the next row. The
+       CRCs of one record at 16 aligned columns form a coset of a
+       4-dimensional subspace, and a plain sum over a coset depends only on
+       the bits that the subspace leaves constant, which the step from row y
+       to row y + 1 does not touch. Such bursts are common in flat regions
+       and at the left edge, so the wrong map goes out with status OK. The
+       case was found by the top-level damage tests, where every uniform
+       burst that was moved went unseen, and confirmed on 300 random record
+       pairs.
+     - critical
+     - The signature adds the 64-bit square of each record's CRC instead of
+       the CRC itself. On the same 300 pairs no move is missed.
+     - Model test of the signature on moved uniform bursts;
+       ``top8_damage_move_burst`` with uniform bursts

@@ -1069,16 +1069,20 @@ failing record beat, or the start address of the failing record burst.
 Record signature
 ~~~~~~~~~~~~~~~~
 
-The record signature adds, for every record, the CRC-32 of Signatures over
-20 bytes (the 16 record bytes in address order, then x and y as 16-bit
-little-endian numbers) into a 64-bit sum modulo 2^64. The write sum covers
+For every record, let c be the CRC-32 of Signatures over 20 bytes (the 16
+record bytes in address order, then x and y as 16-bit little-endian numbers).
+The record signature adds c x c, the 64-bit square of c, into a 64-bit sum
+modulo 2^64. The write sum covers
 the records as they are written in the reverse pass. The read sum covers
 them as they are used in the forward pass, after the record buffer's ECC,
 with the coordinates of the pixel that uses them. An eight-path job that
 ends with cause ``OK`` and whose two sums differ gets ``REC_MISMATCH`` and
 ``CORRUPT`` in its status. The sum, unlike an XOR, also changes when two
 records trade places or the same bit is flipped in two records, except for
-rare values. Every job with another cause, every four-path job and a job
+rare values. The square matters for bursts of equal records, which are
+common in flat regions. The CRCs of one record at 16 aligned columns form a
+coset of a 4-dimensional subspace, and a plain sum over such a coset does
+not change when the whole burst moves to another row. Every job with another cause, every four-path job and a job
 with an uncorrectable record buffer error (which sets ``CORRUPT``) may have
 ``REC_MISMATCH`` set or clear, and its map must not be used either way.
 ``EIGHT_PATH`` in ``S_WORD`` repeats the mode bit of the job's descriptor.
