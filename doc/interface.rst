@@ -594,9 +594,10 @@ stride + 2x. Histogram bin b is the 32-bit little-endian word at histogram
 base + 4b, for b from 0 to 255.
 
 Each source image, each mesh and the map is accessed exactly once per job in
-rows (the images and meshes once per pass in eight-path mode). Image rows and mesh rows are read in increasing row order per stream.
-Each map row is written in increasing column order, and up to two map rows can
-be in progress at once. The histogram is written after the last map burst has
+rows (the images and meshes once per pass in eight-path mode). Image rows and
+mesh rows are read in increasing row order per stream, except in the reverse
+pass of Eight-path mode. Each map row is written in increasing column order,
+and up to two map rows can be in progress at once. The histogram is written after the last map burst has
 been issued.
 
 Rectification
@@ -984,11 +985,16 @@ delta j, for j of -2, -1, +1 and +2, is min(63, Sb(p, kb + j) - Sb(p, kb)),
 or 63 when kb + j lies outside 0 to R - 1. Bin b, for b from 0 to 23, covers
 k from 8b to 8b + 7 and holds the smallest Sb(p, k) - Sb(p, kb) over the k of
 the bin that lie from 0 to R - 1 and outside kb - 2 to kb + 2. Its code is
-the largest c with T[c] at most that value, with the bin table
+the c whose T[c] is nearest to that value, the lower c on a tie, with the bin
+table
 
 ::
 
    T = 0, 8, 16, 32, 64, 128, 256, 512          (code 0 to 7)
+
+The code is therefore the number of the midpoints 4, 12, 24, 48, 96, 192 and
+384 that lie below the value, so a value of 12 gives code 1 and 13 gives
+code 2.
 
 A bin with no such k, including every bin at or past R / 8, has code 0. The
 record is packed as below, and its unused bits are 0.
@@ -1085,7 +1091,8 @@ coset of a 4-dimensional subspace, and a plain sum over such a coset does
 not change when the whole burst moves to another row. Every job with another cause, every four-path job and a job
 with an uncorrectable record buffer error (which sets ``CORRUPT``) may have
 ``REC_MISMATCH`` set or clear, and its map must not be used either way.
-``EIGHT_PATH`` in ``S_WORD`` repeats the mode bit of the job's descriptor.
+``EIGHT_PATH`` in ``S_WORD`` repeats the mode bit of the job's descriptor in
+every status, those with cause ``BAD_DESC`` and ``NOT_STARTED`` included.
 
 Performance in eight-path mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
