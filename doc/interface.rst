@@ -578,6 +578,49 @@ parentheses (``dv/tests/accuracy.py --set name=value``).
        The confidence code moves no disparity, so ``make accuracy`` does not
        measure it.
 
+The record layout of Eight-path mode was chosen the same way. The record
+leaves 109 bits for the four fine deltas (F bits each) and the 24 bin codes
+(B bits each). We compared the two splits that fill it, F = 6 with B = 3 and
+F = 3 with B = 4, in eight-path mode on the whole scene set, and then floor
+against nearest bin rounding. The 4-bit bin table was 0, 4, 6, 8, 12, 16, 24,
+32, 48, 64, 96, 128, 192, 256, 384, 512, which keeps the ends of the 3-bit
+table and adds half-octave steps. F = 6 gave fewer bad pixels than the finer
+bins of B = 4 with either rounding, and nearest rounding gained a little on
+every figure while only the encoder's thresholds move. We chose F = 6 and B
+= 3 with nearest rounding (Record). The differences are small, and every
+layout meets the accuracy limits of eight-path mode with a wide margin. Each
+row was measured by ``make accuracy`` in eight-path mode with the layout
+shown (``dv/tests/accuracy.py --modes eight --record-layout value``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``--record-layout``
+     - bad pixels, target set
+     - ``planes_n8_warp_192``
+     - lowest agreement with the float SGM
+     - valid share
+   * - ``6,3,floor``
+     - 0.60%
+     - 2.86%
+     - 99.88%
+     - 99.52%
+   * - ``3,4,floor``
+     - 0.63%
+     - 2.87%
+     - 99.92%
+     - 99.49%
+   * - ``6,3,nearest`` (chosen)
+     - 0.56%
+     - 2.70%
+     - 99.94%
+     - 99.55%
+   * - ``3,4,nearest``
+     - 0.62%
+     - 2.82%
+     - 99.92%
+     - 99.50%
+
 Memory layout
 -------------
 
