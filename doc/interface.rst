@@ -578,6 +578,49 @@ parentheses (``dv/tests/accuracy.py --set name=value``).
        The confidence code moves no disparity, so ``make accuracy`` does not
        measure it.
 
+The record layout of Eight-path mode was chosen the same way. The record
+leaves 109 bits for the four fine deltas (F bits each) and the 24 bin codes
+(B bits each). We compared the two splits that fill it, F = 6 with B = 3 and
+F = 3 with B = 4, in eight-path mode on the whole scene set, and then floor
+against nearest bin rounding. The 4-bit bin table was 0, 4, 6, 8, 12, 16, 24,
+32, 48, 64, 96, 128, 192, 256, 384, 512, which keeps the ends of the 3-bit
+table and adds half-octave steps. F = 6 gave fewer bad pixels than the finer
+bins of B = 4 with either rounding, and nearest rounding gained a little on
+every figure while only the encoder's thresholds move. We chose F = 6 and B
+= 3 with nearest rounding (Record). The differences are small, and every
+layout meets the accuracy limits of eight-path mode with a wide margin. Each
+row was measured by ``make accuracy`` in eight-path mode with the layout
+shown (``dv/tests/accuracy.py --modes eight --record-layout value``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``--record-layout``
+     - bad pixels, target set
+     - ``planes_n8_warp_192``
+     - lowest agreement with the float SGM
+     - valid share
+   * - ``6,3,floor``
+     - 0.60%
+     - 2.86%
+     - 99.88%
+     - 99.52%
+   * - ``3,4,floor``
+     - 0.63%
+     - 2.87%
+     - 99.92%
+     - 99.49%
+   * - ``6,3,nearest`` (chosen)
+     - 0.56%
+     - 2.70%
+     - 99.94%
+     - 99.55%
+   * - ``3,4,nearest``
+     - 0.62%
+     - 2.82%
+     - 99.92%
+     - 99.50%
+
 Memory layout
 -------------
 
@@ -594,9 +637,10 @@ stride + 2x. Histogram bin b is the 32-bit little-endian word at histogram
 base + 4b, for b from 0 to 255.
 
 Each source image, each mesh and the map is accessed exactly once per job in
-rows (the images and meshes once per pass in eight-path mode). Image rows and mesh rows are read in increasing row order per stream.
-Each map row is written in increasing column order, and up to two map rows can
-be in progress at once. The histogram is written after the last map burst has
+rows (the images and meshes once per pass in eight-path mode). Image rows and
+mesh rows are read in increasing row order per stream, except in the reverse
+pass of Eight-path mode. Each map row is written in increasing column order,
+and up to two map rows can be in progress at once. The histogram is written after the last map burst has
 been issued.
 
 Rectification
@@ -984,11 +1028,16 @@ delta j, for j of -2, -1, +1 and +2, is min(63, Sb(p, kb + j) - Sb(p, kb)),
 or 63 when kb + j lies outside 0 to R - 1. Bin b, for b from 0 to 23, covers
 k from 8b to 8b + 7 and holds the smallest Sb(p, k) - Sb(p, kb) over the k of
 the bin that lie from 0 to R - 1 and outside kb - 2 to kb + 2. Its code is
-the largest c with T[c] at most that value, with the bin table
+the c whose T[c] is nearest to that value, the lower c on a tie, with the bin
+table
 
 ::
 
    T = 0, 8, 16, 32, 64, 128, 256, 512          (code 0 to 7)
+
+The code is therefore the number of the midpoints 4, 12, 24, 48, 96, 192 and
+384 that lie below the value, so a value of 12 gives code 1 and 13 gives
+code 2.
 
 A bin with no such k, including every bin at or past R / 8, has code 0. The
 record is packed as below, and its unused bits are 0.
@@ -1069,19 +1118,24 @@ failing record beat, or the start address of the failing record burst.
 Record signature
 ~~~~~~~~~~~~~~~~
 
-The record signature adds, for every record, the CRC-32 of Signatures over
-20 bytes (the 16 record bytes in address order, then x and y as 16-bit
-little-endian numbers) into a 64-bit sum modulo 2^64. The write sum covers
+For every record, let c be the CRC-32 of Signatures over 20 bytes (the 16
+record bytes in address order, then x and y as 16-bit little-endian numbers).
+The record signature adds c x c, the 64-bit square of c, into a 64-bit sum
+modulo 2^64. The write sum covers
 the records as they are written in the reverse pass. The read sum covers
 them as they are used in the forward pass, after the record buffer's ECC,
 with the coordinates of the pixel that uses them. An eight-path job that
 ends with cause ``OK`` and whose two sums differ gets ``REC_MISMATCH`` and
 ``CORRUPT`` in its status. The sum, unlike an XOR, also changes when two
 records trade places or the same bit is flipped in two records, except for
-rare values. Every job with another cause, every four-path job and a job
+rare values. The square matters for bursts of equal records, which are
+common in flat regions. The CRCs of one record at 16 aligned columns form a
+coset of a 4-dimensional subspace, and a plain sum over such a coset does
+not change when the whole burst moves to another row. Every job with another cause, every four-path job and a job
 with an uncorrectable record buffer error (which sets ``CORRUPT``) may have
 ``REC_MISMATCH`` set or clear, and its map must not be used either way.
-``EIGHT_PATH`` in ``S_WORD`` repeats the mode bit of the job's descriptor.
+``EIGHT_PATH`` in ``S_WORD`` repeats the mode bit of the job's descriptor in
+every status, those with cause ``BAD_DESC`` and ``NOT_STARTED`` included.
 
 Performance in eight-path mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
