@@ -95,6 +95,7 @@ module tb_dsi;
   longint lane_last_issue[LANES];
   int unsigned issued_after_fill;
   int unsigned credit_stalls;
+  int unsigned record_stalls;
   int unsigned outstanding[LANES];
   int unsigned max_outstanding[LANES];
   longint wb_due[LANES][$];
@@ -319,6 +320,8 @@ module tb_dsi;
         end else if (feat_valid[lane] && (rev_pass ? rec_outstanding[lane] >= REV_CREDITS
                                           : outstanding[lane] >= POST_CREDITS)) begin
           credit_stalls++;
+        end else if (feat_valid[lane] && !rev_pass && eight && rec_held[lane] == 0) begin
+          record_stalls++;
         end
 
         // Post credit returns, one pulse per lane and cycle at most
@@ -565,6 +568,7 @@ module tb_dsi;
     lane_last_issue = '{default: -1};
     issued_after_fill = 0;
     credit_stalls = 0;
+    record_stalls = 0;
     priming_total = 0;
     flipped = 1'b0;
     flip_overwritten = 1'b0;
@@ -750,6 +754,10 @@ module tb_dsi;
         end
         $display("tb_dsi job %0d: credit stalls %0d, most credits held %0d/%0d", job,
                  credit_stalls, max_outstanding[LANE_A], max_outstanding[LANE_B]);
+        if (eight && !rev_pass) begin
+          $display("tb_dsi job %0d: eight-path forward pass, %0d cycles waiting for a record", job,
+                   record_stalls);
+        end
         if (rev_pass) begin
           $display("tb_dsi job %0d: reverse pass, %0d priming entries, most record slots %0d/%0d",
                    job, priming_total, max_rec_outstanding[LANE_A], max_rec_outstanding[LANE_B]);

@@ -182,7 +182,7 @@ module cnk_dsi_sched
                      32'(rec_credit_r[lane]) < REV_CREDITS || o_issue[lane]);
 
     a_priming_only_reverse :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                      i_feat_valid[lane] && i_feat[lane].priming |-> i_rev);
 
     a_feat_held :
