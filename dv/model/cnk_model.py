@@ -885,7 +885,7 @@ class RecordLayout:
     bins: int = 24
     bin_disp: int = 8
     table: tuple = (0, 8, 16, 32, 64, 128, 256, 512)
-    rounding: str = "floor"
+    rounding: str = "nearest"
 
     @property
     def fine_lsb(self) -> int:
@@ -912,8 +912,9 @@ class RecordLayout:
             raise ValueError(f"bin rounding must be one of {', '.join(ROUNDINGS)}")
 
 
-# Bin code rules. The specification's is floor, the largest entry at most the
-# value. Nearest takes the closest entry, the lower code on a tie.
+# Bin code rules. The specification's is nearest, the closest entry and the
+# lower code on a tie. Floor, the largest entry at most the value, is kept for
+# layout comparisons.
 ROUNDINGS = ("floor", "nearest")
 
 REC_KB_W = 8

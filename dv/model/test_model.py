@@ -898,8 +898,8 @@ def scalar_record(sb, levels):
                 least = delta if least is None else min(least, delta)
         code = 0
         if least is not None:
-            for c in range(8):
-                if table[c] <= least:
+            for c in range(1, 8):
+                if table[c] - least < least - table[c - 1]:
                     code = c
         record |= code << (43 + 3 * b)
     return record
@@ -941,22 +941,26 @@ def test_record_layout_constants():
 def test_record_kb_at_zero():
     sb = [1000] * 64
     sb[0], sb[1], sb[2], sb[5], sb[9] = 100, 110, 163, 108, 300
-    codes = [1, 5] + [7] * 6 + [0] * 16
+    # Bin 1 holds 200, which is 56 below 256 and 72 above 128
+    codes = [1, 6] + [7] * 6 + [0] * 16
     expected = pack_record(0, 100, [63, 63, 10, 63], codes)
     assert m.record_encode(sb, 64) == expected
+    assert expected == scalar_record(sb, 64)
     e = m.record_expand(expected, 64)
     assert e[:4].tolist() == [100, 110, 163, 108]
-    assert e[9] == 100 + 128 and e[8] == 228 and e[16] == 612 and e[63] == 612
+    assert e[9] == 100 + 256 and e[8] == 356 and e[16] == 612 and e[63] == 612
 
 
 def test_record_kb_at_last_level():
     sb = [500] * 64
     sb[63], sb[62], sb[61], sb[60] = 10, 12, 73, 18
-    codes = [6] * 7 + [1] + [0] * 16
+    # 490 is past the last midpoint, 384
+    codes = [7] * 7 + [1] + [0] * 16
     expected = pack_record(63, 10, [63, 2, 63, 63], codes)
     assert m.record_encode(sb, 64) == expected
+    assert expected == scalar_record(sb, 64)
     e = m.record_expand(expected, 64)
-    assert e[63] == 10 and e[62] == 12 and e[61] == 73 and e[60] == 18 and e[0] == 266
+    assert e[63] == 10 and e[62] == 12 and e[61] == 73 and e[60] == 18 and e[0] == 522
 
 
 def test_record_ties_take_lowest_level():
@@ -983,7 +987,7 @@ def test_record_saturated_fine_deltas():
     # Expansion loses the saturated deltas and saturates the sum at 2047
     assert e[18:23].tolist() == [1063, 1063, 1000, 1063, 1001]
     assert e[0] == min(2047, 1000 + 512) == 1512
-    # An encoded record never exceeds its true sums, so only a damaged one saturates
+    # Every code at 7
     e = m.record_expand(pack_record(3, 2000, [63] * 4, [7] * 24), 64)
     assert e[3] == 2000 and e[4] == 2047 and e[40] == 2047
 
@@ -1000,6 +1004,45 @@ def test_record_bins_next_to_winner():
     e = m.record_expand(record, 64)
     assert e[6:11].tolist() == [101, 102, 100, 103, 104]
     assert e[0] == 132 and e[12] == 116
+
+
+MIDPOINTS = (4, 12, 24, 48, 96, 192, 384)
+
+
+def midpoint_sums(offset):
+    # kb = 0 at 100, and bin b from 1 to 7 holds midpoint b - 1 plus offset
+    sb = [1000] * 64
+    sb[0] = 100
+    for b in range(1, 8):
+        sb[8 * b + 4] = 100 + MIDPOINTS[b - 1] + offset
+    return sb
+
+
+def test_record_bins_on_midpoints():
+    # A tie takes the lower code, which is also the floor code
+    sb = midpoint_sums(0)
+    codes = [7, 0, 1, 2, 3, 4, 5, 6] + [0] * 16
+    expected = pack_record(0, 100, [63] * 4, codes)
+    assert m.record_encode(sb, 64) == expected
+    assert expected == scalar_record(sb, 64)
+    floor = m.RecordLayout(rounding="floor")
+    assert m.decode_records(m.encode_records(np.array(sb), floor), floor).codes.tolist() == codes
+    e = m.record_expand(expected, 64)
+    assert e[12] == 100 and e[20] == 108 and e[60] == 100 + 256
+
+
+def test_record_bins_above_midpoints():
+    sb = midpoint_sums(1)
+    codes = [7, 1, 2, 3, 4, 5, 6, 7] + [0] * 16
+    expected = pack_record(0, 100, [63] * 4, codes)
+    assert m.record_encode(sb, 64) == expected
+    assert expected == scalar_record(sb, 64)
+    # Floor still rounds these down
+    floor = m.RecordLayout(rounding="floor")
+    fields = m.decode_records(m.encode_records(np.array(sb), floor), floor)
+    assert fields.codes.tolist() == [7, 0, 1, 2, 3, 4, 5, 6] + [0] * 16
+    e = m.record_expand(expected, 64)
+    assert e[12] == 108 and e[20] == 116 and e[60] == 100 + 512
 
 
 @pytest.mark.parametrize("levels", [64, 128, 192])
@@ -1027,11 +1070,17 @@ def test_records_against_scalar(levels):
                 ref = scalar_record(sb[y, x].tolist(), levels)
                 assert m.record_bytes(ref) == records[y, x].tobytes()
                 assert expanded[y, x].tolist() == scalar_expand(ref, levels)
-        # E is exact at kb and never above the true sum
+        # E is exact at kb and never below it
         kb = sb.argmin(axis=2)
         assert np.array_equal(np.take_along_axis(expanded, kb[..., None], 2),
                               np.take_along_axis(sb, kb[..., None], 2))
-        assert np.all(expanded <= sb) and np.all(expanded >= sb.min(axis=2, keepdims=True))
+        assert np.all(expanded >= sb.min(axis=2, keepdims=True))
+
+        # Nearest rounding can land above a bin's minimum, by less than half the
+        # top step (512 - 256), while floor never does.
+        assert np.all(expanded < sb + 128)
+        floor = m.RecordLayout(rounding="floor")
+        assert np.all(m.expand_records(m.encode_records(sb, floor), levels, floor) <= sb)
 
 
 def test_record_rejects_wide_sums():
@@ -1469,7 +1518,7 @@ def test_expanded_sums_pick_the_exact_winner():
     assert valid.mean() > 0.9
     close = np.abs(exact.dint - result.selection.dint) <= 1
     assert close[valid].mean() >= 0.99
-    assert np.all(result.expanded <= result.sums_rev)
+    assert np.all(result.expanded < result.sums_rev + 128)
 
 
 def test_record_constants_match_package():

@@ -61,11 +61,12 @@ def parse_record_layout(text):
     try:
         fine_w, bin_w = int(fields[0]), int(fields[1])
         rest = fields[2:]
-        rounding = rest.pop() if rest and rest[-1] in model.ROUNDINGS else "floor"
+        rounding = rest.pop() if rest and rest[-1] in model.ROUNDINGS else None
         if len(rest) > 1:
             raise ValueError("too many fields")
         table = tuple(int(value) for value in rest[0].split("/")) if rest else BIN_TABLES[bin_w]
-        layout = model.RecordLayout(fine_w=fine_w, bin_w=bin_w, table=table, rounding=rounding)
+        layout = model.RecordLayout(fine_w=fine_w, bin_w=bin_w, table=table,
+                                    rounding=rounding or model.RECORD_LAYOUT.rounding)
         layout.check()
     except (IndexError, KeyError, ValueError) as error:
         raise SystemExit(f"accuracy: bad record layout {text}: {error}") from None
@@ -241,7 +242,8 @@ def main():
     parser.add_argument("--record-layout", metavar="F,B[,TABLE][,ROUNDING]",
                         help="measure eight-path mode with another record layout: fine and bin "
                              "code widths, the bin table as entries joined by '/' (a default "
-                             "exists for B of 3 and 4) and floor or nearest rounding")
+                             "exists for B of 3 and 4) and floor or nearest rounding "
+                             f"({model.RECORD_LAYOUT.rounding} if left out)")
     args = parser.parse_args()
     settings = parse_settings(args.set)
     layout = parse_record_layout(args.record_layout)
