@@ -734,8 +734,11 @@ def case_eight_bus(plan):
     for index, desc in enumerate(order):
         plan.push(order[index + 1] if index + 1 < len(order) else clean)
         if desc is refused:
+            # The refusal is pushed right after the job before it, before the
+            # script clears that job's interrupt and error log, so neither
+            # shows it any more
             plan.checks.append(("status", desc.tag, model.CAUSE_BAD_DESC))
-            plan.status(desc, model.CAUSE_BAD_DESC)
+            plan.status(desc, model.CAUSE_BAD_DESC, log=False)
             continue
         cause, address = next((cause, address) for victim, cause, address in victims if victim is desc)
         plan.started(desc, cause)
@@ -747,13 +750,16 @@ def case_eight_bus(plan):
 def case_eight_watchdog(plan):
     """A reference eight-path job, then the same job with watchdog limits in
     its reverse pass, at the cycle its reverse pass ended and in its forward
-    pass, and one limit above its length."""
+    pass, and one limit above its length. The same two-pass job does not
+    take exactly the same time again (with 850 cycles of latency it took 95
+    cycles more than the reference), so that limit is an eighth above the
+    reference length."""
     reference = plan.job(0x70, 128, 24, groups=2, eight_path=1, lmesh="shift")
     clones = [
         (plan.clone(reference, 0x71), "w_cycles 094 1 4 0", model.CAUSE_WATCHDOG),
         (plan.clone(reference, 0x72), f"w_switch 094 {reference.tag:x} 0", model.CAUSE_WATCHDOG),
         (plan.clone(reference, 0x73), "w_cycles 094 3 4 0", model.CAUSE_WATCHDOG),
-        (plan.clone(reference, 0x74), "w_cycles 094 1 1 64", model.CAUSE_OK),
+        (plan.clone(reference, 0x74), "w_cycles 094 9 8 0", model.CAUSE_OK),
     ]
     plan.push(reference)
     plan.started(reference, model.CAUSE_OK, "ok")
