@@ -56,12 +56,12 @@ Units
        interrupt, error log
      - flops
    * - cnk_safe
-     - job sequencer and drain, watchdog, ECC counters, the three CRC-32
-       signatures
+     - job sequencer with the two passes of eight-path jobs, drain,
+       watchdog, ECC counters, the three CRC-32 signatures
      - flops
    * - cnk_rdma
-     - four 2D read streams, credits from each consumer, at least eight
-       bursts outstanding
+     - four 2D read streams and two record streams, credits from each
+       consumer, 24 bursts outstanding
      - burst trackers
    * - cnk_mesh (two)
      - node rows, vertical then horizontal interpolation, source-row
@@ -82,6 +82,10 @@ Units
    * - cnk_sgm
      - four aggregation paths, path buffer, row minimum, path sums
      - path buffer and row minimum, SECDED
+   * - cnk_rev
+     - record encoder of the reverse pass, record buffers, decoder and the
+       12-bit sum of the forward pass, record signatures
+     - two record RAMs of 256 x 128 bits, SECDED, queues in flops
    * - cnk_sel
      - argmin, then sub-pixel, uniqueness and right-view winners
      - cost vectors, winner windows
@@ -90,8 +94,9 @@ Units
        packing
      - 4 disparity rows, SECDED
    * - cnk_wdma
-     - map bursts per row, histogram counted by read-modify-write
-     - burst buffers, histogram RAM, SECDED
+     - map bursts per row, record bursts per lane, histogram counted by
+       read-modify-write, 24 bursts outstanding
+     - burst buffers, record slots, histogram RAM, SECDED
 
 Unit interfaces
 ---------------
@@ -562,6 +567,164 @@ for 4,770 bits, which is why it has been left in flops.
 The per-lane queues of cnk_post (input queue, left-right pending queue and
 ring) are each below the limit and together hold about 17 kbit of flops. The
 pending queue is 256 deep, where about 200 places are used at 192 levels.
+
+Eight-path mode
+---------------
+
+An eight-path job runs the frame twice through the same units. The reverse
+pass scans the frame bottom to top and right to left and aggregates it with
+the unchanged recurrences of cnk_sgm, which in that scan give the right,
+down-right, down and down-left paths. It writes one 128-bit record per pixel
+to the scratch region and no map. The forward pass is a four-path job whose
+sums pick up each pixel's expanded reverse sum on the way to cnk_sel. The
+forward pass comes second so that cnk_sel, cnk_post and the map side of
+cnk_wdma keep their order, and the right-view winners, the left-right check,
+the median and the signatures work as in four-path mode.
+
+Storing the reverse sums themselves would take 264 bytes per pixel, about 37
+GB/s each way at the core's pixel rate, against the 6.8 GB/s that one 128-bit
+AXI port carries per direction. A record of one beat per pixel needs 5.3
+bytes per cycle each way, about a third of the port.
+
+Passes
+~~~~~~
+
+cnk_safe starts the reverse pass with ``o_rev`` high. Every unit latches the
+pass at its ``i_start``. When cnk_wdma reports every record burst answered,
+cnk_safe raises the stop to cnk_rdma (reads not yet issued are dropped, as at
+the end of a job) and waits until both DMA units are idle. One clear cycle
+then returns the datapath to idle, ``o_rev`` falls, and the forward pass
+starts. Because the switch waits for every record write response, no record
+read can overtake a write to the same address. The watchdog, ``S_CYCLES``,
+the ECC counters and the record sums of cnk_rev are not cleared between the
+passes. An event in either pass or during the switch takes the drain of
+Job sequencing.
+
+The reverse scan in each unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+From cnk_rect's output onward every unit works in scan coordinates x' = W -
+1 - x and y' = H - 1 - y and sees the rotated images as ordinary ones. Census,
+SAD, clamping and the P2 pixels are symmetric, so only the right image needs
+new handling.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - reverse pass
+   * - cnk_rdma
+     - Image and mesh rows from the last one down, each burst ascending, beats
+       tagged with the real row. The start address of the last row is built
+       one bit per cycle after the start (at most 12 cycles), so no
+       multiplier is needed. Row credits keep counting rows in fetch order.
+   * - cnk_mesh
+     - Output rows from H - 1 down, node columns fetched from the right and
+       each span walked from its right end. The 16-pixel tail span becomes
+       the first span of a row. One more walker stage, taken in both passes,
+       keeps the span offset off the critical path.
+   * - cnk_rect
+     - Row bounds are mirrored as they enter the window queue, so base, row
+       admission and credits run unchanged on mirrored rows. The sampler
+       receives its window as a range of real rows, and cache slots, banks and
+       the blend work on real rows and real weights. Every unflagged sample
+       equals its forward value.
+   * - cnk_cost
+     - The right features run DMIN + R - 1 columns ahead of the left ones,
+       and every row starts with R + 3 priming entries (a priming bit in the
+       feature entry) that fill the right window with clamped columns.
+   * - cnk_dsi
+     - The right windows shift the other way, so the group multiplexers and
+       cost leaves are unchanged. Priming entries pass through a one-entry
+       stage per lane outside the lane's group slots. Disparities past the
+       scan's right edge are invalid.
+   * - cnk_sgm
+     - Unchanged.
+
+Priming costs about R cycles of a lane per row, 1.7% at 192 levels.
+
+Records in cnk_rev
+~~~~~~~~~~~~~~~~~~
+
+cnk_rev sits between cnk_sgm and cnk_sel with a fixed latency of three cycles
+in every mode and pass. In four-path jobs it only widens the sums to 12 bits.
+
+In the reverse pass its encoder takes a pixel's groups as they arrive. A
+three-stage argmin tree per group also yields the eight bin minimums of the
+group, and a running winner per lane folds the groups together. The raw sums
+wait in a per-lane store until the winner is known, and four more stages cut
+out the two bins around kb, mask kb - 2 to kb + 2, form the fine deltas and
+the nearest bin codes and pack the record in image coordinates. The encoder
+takes one pixel every three cycles with the lanes alternating. Each lane has
+an output queue of 16 records in front of cnk_wdma, and a record leaving it
+returns an issue credit to cnk_dsi, which starts each lane of the pass with
+16 credits.
+
+In the forward pass each lane receives its record stream from cnk_rdma (read
+ID 4 for even rows, 5 for odd rows). A beat cannot be held back, so it goes
+into a one-burst fill queue in front of the lane's record RAM (256 records of
+128 bits behind ``cnk_ecc_ram``). RAM reads take the port first unless the
+fill queue is full. Reads that always won overflowed the queue in the bench
+when a lane's bursts arrived back to back, and a deferred read only delays a
+credit. Read records enter an eight-deep register queue, and each one
+entering it gives cnk_dsi the credit to issue that pixel. The decoder takes
+the head record when the pixel's first group arrives, expands it for the 64
+disparities of each group, saturates at 2047 and adds it to the sum, and pops
+the record after the pixel's last group. cnk_rdma may have issued 16 bursts
+of a lane plus the number of bursts already read out of its RAM.
+
+Two signature blocks take the CRC-32 of each record with its coordinates,
+square it in two stages (three 16-bit products, then their shifted sum) and
+add the square into a 64-bit sum kept as two 32-bit halves, one for the
+records written and one for the records used. The squares are what make the
+sum see a burst of equal records moved to another row.
+
+Record writes in cnk_wdma
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each lane has two 16-record slots (``cnk_wdma_rec``), filled in any order
+within a burst, whose scratch address is formed while they fill. A full slot
+goes out on write ID 1 through the AW and W path, response queue, error
+report and drain of the map bursts, with the lanes taking turns. The slots
+are 8,192 flops. The map assemblers sit idle in the reverse pass and could
+hold them, which is not done. The write side keeps 24 bursts in flight, and
+cnk_rdma keeps 24 reads in flight over its six streams with a round-robin
+arbiter.
+
+Sums and selection
+~~~~~~~~~~~~~~~~~~
+
+The four-path sum is at most 2044 and the expanded reverse sum at most 2047,
+so cnk_sel works on 12-bit sums in every mode: argmin, second cost,
+uniqueness product, right-view windows and the sub-pixel divider. The margin
+without a second cost is 2047 in four-path jobs, which keeps their
+confidence codes, and 4095 in eight-path jobs.
+
+Budget of a 1920x32 eight-path job at 192 levels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles, about
+   * - reverse pass start-up, as the forward one
+     - 4,300
+   * - 16 rows of 1920 pixels per lane at 6 cycles
+     - + 184,320
+   * - window priming, 16 rows per lane
+     - + 3,200
+   * - last record bursts and their responses, clear
+     - + 450
+   * - forward pass, as a four-path job
+     - + 189,200
+   * - total
+     - 381,500, or 6.21 cycles per pixel
+
+The required figure is at most 6.4 cycles per output pixel. A 1920x1280
+frame then takes about 35 ms, below 30 frame pairs per second, while
+1920x1080 reaches 30. Eight-path mode is a quality mode at half the rate, and
+the 30 frame pairs per second of the block are met in four-path mode.
 
 Synthesis and layout
 --------------------
