@@ -85,12 +85,17 @@ Test lists
    * - csr.tests
      - tb_csr
      - register map, both queues, interrupt, error log, stop and idle,
-       descriptor check, abort, watchdog, drain time-out, reset in mid-traffic
+       descriptor check, abort, watchdog, drain time-out, reset in mid-traffic;
+       the scratch rules around each limit, the new registers and status
+       bits, and events in either pass and at the switch of a two-pass job
    * - rdma.tests, wdma.tests
      - tb_rdma, tb_wdma
      - burst shapes, credits, ordering, outstanding counts, every byte at its
        address, error addresses, stop and drain, histogram, a corrected
-       error in the histogram RAM, reset
+       error in the histogram RAM, reset; the reverse row order, both record
+       read streams with random credits, record bursts from both lanes, 24
+       bursts outstanding at 850 cycles of latency, errors on record beats
+       and record bursts
    * - rect.tests
      - tb_rect
      - mesh positions, bounds and rectified pixels bit-exact for identity,
@@ -98,11 +103,17 @@ Test lists
        ECC errors in the line cache and in the mesh node RAM (a double
        error there throws a node far outside the image), clears and a reset
        in mid-job, and 64 clears that meet node pairs in flight before a
-       job that must keep its rate
+       job that must keep its rate; every case again in the reverse pass
+       (``_rev``) against the model's reverse rectification, and window
+       cases (a lowest row that steps back, a span over 64 rows, outside,
+       zoom and barrel meshes) through both passes
    * - dsi.tests
      - tb_dsi
      - cost volume and invalid mask bit-exact, priming at the left edge,
-       slot schedule, credits
+       slot schedule, credits; the reverse pass at every range and at DMIN
+       0 to 3 and at its limit, with images that carry strong texture at
+       both edges, priming counts per row, record credits and both passes in
+       one job
    * - sgm.tests
      - tb_sgm
      - path sums bit-exact with random empty slots and full slots, all
@@ -112,7 +123,8 @@ Test lists
      - winners, codes, uniqueness, confidence and sub-pixel offsets of every
        pixel, and every right-view winner with its order and deadline,
        bit-exact from crafted path sums that hit each corner on purpose
-       (group boundaries, offsets of -8 and +8, ties, narrow rows)
+       (group boundaries, offsets of -8 and +8, ties, narrow rows); 12-bit
+       sums above 2047 and the margin of 4095 in eight-path jobs
    * - post.tests
      - tb_post
      - cnk_sel and cnk_post together: output pixels bit-exact with every
@@ -124,6 +136,13 @@ Test lists
      - the macro tilings of the RAM wrappers on the macro models, at every
        RAM shape of the engine and at one shape per macro, against an array
        model
+   * - rev.tests
+     - tb_rev
+     - records of corner and random sums at 64, 128 and 192 levels, expanded
+       sums and both signature sums against the model's record functions,
+       record bursts started on every phase of the record RAM reads, slow
+       record output, a single and a double bit flip in a record RAM, the
+       four-path pass-through
    * - safe.tests
      - tb_safe
      - ECC counters of every source against the register rules, with up to
@@ -140,7 +159,8 @@ Test lists
        wait against long AWREADY and WREADY stalls; eight read and eight
        write bursts outstanding; every feature alone and all five on
        rendered scenes, each with floors on what the feature
-       does (Feature tests on scenes)
+       does (Feature tests on scenes); the eight-path jobs of Eight-path
+       tests (``top8_``)
    * - err.tests
      - tb_top
      - error responses, watchdog, abort, drain time-out, ECC injection and
@@ -148,7 +168,8 @@ Test lists
        followed by a bit-exact job; watchdog limits one cycle apart, so that
        the clear meets groups of both lanes in different stages of cnk_sgm;
        refused descriptors queued behind a running job; bus errors and
-       aborts at 850 cycles of latency
+       aborts at 850 cycles of latency; the eight-path events of Eight-path
+       tests (``err8_``)
    * - phase.tests
      - tb_top
      - SLVERR, DECERR, watchdog expiry and abort while reads and writes of a
@@ -159,7 +180,8 @@ Test lists
      - tb_top
      - 1920x32 and 1920x64 strips at 192 levels with 200 cycles of latency
        and random backpressure, and 1920x32 with all five features at 64,
-       128 and 192 levels; ``dv/tests/perf.py`` derives the frame rate
+       128 and 192 levels, and an eight-path 1920x32 strip at 192 levels;
+       ``dv/tests/perf.py`` derives the frame rates
    * - accuracy.tests
      - tb_top
      - one 160x32 scene at 64 levels with every feature on, bit-exact, then
@@ -202,6 +224,79 @@ lint nor the elaboration check can see it.
 
 Every failing test that is not yet fixed is named in
 ``dv/tests/known_failures.txt`` and in the known-issues list of the README.
+
+Eight-path tests
+----------------
+
+The eight-path tests compare the map, the histogram, the status word with its
+CRCs and every record in the scratch region with the reference model. The
+model runs the reverse pass in image coordinates (reverse window, reverse
+costs, the four reverse paths, records), and its self-check compares every
+stage of whole eight-path jobs with a separate plain-loop implementation. The
+top bench also checks the traffic rules of the two passes on every eight-path
+job: in the reverse pass image and mesh rows come in decreasing order and no
+record is read, record bursts are written once each on ID 1 and whole, and
+no record read is issued before the last record write response. The memory
+model damages the scratch region between the passes on request, after a
+given number of record write responses, and fails the test if a record read
+arrives first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requirement
+     - tests
+   * - ranges, DMIN at its limit, widths 16, 48 and 1920, heights 1, 2 and odd
+     - ``top8_range64``, ``top8_range128``, ``top8_range192``,
+       ``top8_dmin_limit``, ``top8_width16``, ``top8_width48``,
+       ``top8_width1920``, ``top8_height1``, ``top8_height2``,
+       ``top8_height_odd``
+   * - each feature alone, none and all five
+     - ``top8_feat_none``, ``top8_feat_subpix``, ``top8_feat_unique``,
+       ``top8_feat_lr``, ``top8_feat_median``, ``top8_feat_conf``,
+       ``top8_feat_all``
+   * - four-path and eight-path jobs mixed, queued four deep
+     - ``top8_mixed_queue``, ``top8_scratch_ignored`` (a four-path job whose
+       scratch fields break every rule)
+   * - latency, backpressure and R timing
+     - ``top8_lat850``, ``top8_lat_random``, ``top8_lat0_backpressure``,
+       ``top8_r_timing`` (record bursts delivered back to back at random
+       times); ``rev_beats_*`` in the cnk_rev bench start bursts on every
+       phase of the record RAM reads
+   * - meshes
+     - ``top8_mesh_outside``, ``top8_mesh_stepback`` (the generator stops
+       unless the two passes flag different pixels)
+   * - record damage between the passes, each ending with ``CORRUPT`` and
+       ``REC_MISMATCH``
+     - ``top8_damage_swap_beats``, ``top8_damage_move_burst``,
+       ``top8_damage_flip_one``, ``top8_damage_flip_two``
+   * - events in the reverse pass, at the switch and in the forward pass,
+       one status each, the next job bit-exact and started within 4,000
+       cycles, also at 850 cycles of latency
+     - ``err8_bus`` and ``err8_bus_lat850`` (SLVERR and DECERR on an image
+       read, a record write, the last record burst of the reverse pass, a
+       record read and a map write, with a refused eight-path descriptor
+       between them), ``err8_watchdog`` and ``err8_watchdog_lat850``,
+       ``err8_abort`` and ``err8_abort_lat850`` (aborts in the reverse pass,
+       at the switch, during the last record burst and in the forward pass)
+   * - record buffer ECC
+     - ``err8_ecc_rec_a``, ``err8_ecc_rec_b`` (single and double flips in the
+       record RAM of each lane through a probe bound into the RAM wrapper)
+   * - descriptor checks
+     - ``top8_bad_desc`` (one descriptor per scratch rule) and the 61
+       eight-path cases of ``csr_desc_check``
+   * - reset in mid-traffic in each pass, with the memory model reset, then
+       an APB access in the first cycle after reset
+     - ``top8_reset_reverse``, ``top8_reset_forward``
+   * - rate
+     - ``top_perf_8path_1920x32`` (at most 6.4 cycles per output pixel)
+   * - accuracy of the engine's own map
+     - ``top_accuracy_ci_eight``
+
+The record-damage generator checks with the model that each damage it picks
+changes the record signature. A plain sum of record CRCs could not see a
+burst of equal records moved to the next row, which these tests found, and
+the signature now adds the squares (Design review).
 
 Specification coverage
 ----------------------

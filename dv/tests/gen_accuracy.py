@@ -54,6 +54,7 @@ def write(out, spec, seed, eight_path=False):
     checks = [
         f"status {desc.tag} {result.status.cause}",
         gen_top.start_line(desc),
+        *gen_top.eight_lines(desc),
         f"map {desc.tag} {map_low} {desc.map_stride} {desc.width} {desc.height} 0",
         f"hist {desc.tag} {desc.hist_base} {hist_offset}",
     ]

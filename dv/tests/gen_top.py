@@ -264,27 +264,41 @@ def damage_signature_change(desc, memory, plan):
         offset = address - desc.scratch_base
         y, x = offset // desc.scratch_stride, offset % desc.scratch_stride // RECORD_BYTES
         positions += [(x + index, y) for index in range(size // RECORD_BYTES)]
-    before = sum(model.record_crc(memory.read(record_address(desc, x, y), RECORD_BYTES), x, y)
-                 for x, y in positions)
+    def signature(image):
+        return sum(model.record_term(model.record_crc(
+            image.read(record_address(desc, x, y), RECORD_BYTES), x, y)) for x, y in positions)
+
     damaged = memory.copy()
     apply_damage(damaged, plan)
-    after = sum(model.record_crc(damaged.read(record_address(desc, x, y), RECORD_BYTES), x, y)
-                for x, y in positions)
-    return (after - before) % (1 << 64)
+    return (signature(damaged) - signature(memory)) % (1 << 64)
 
 
 def plan_damage(desc, kind, memory, rng):
     """Memory damage of one kind on the records of desc as memory holds them
     after the reverse pass, as (flip, first, second, bytes, bit). Positions
-    are drawn until the damage changes the record signature.
-
-    A burst of 16 equal records moved to the next row mostly leaves the
-    signature as it was, because over the 16 columns the column bits of the
-    CRC take every value and the sum changes only where the two CRCs differ
-    in a bit that the columns do not reach. Such bursts (the left edge, flat
-    areas) are skipped, and the generator says how many were."""
+    are drawn until the damage changes the record signature, and the
+    generator says how many it skipped. With the squared CRCs of the
+    signature none was skipped on the damage cases of the lists. A plain sum
+    of CRCs missed every burst of 16 equal records moved to the next row."""
     width, height = desc.width, desc.height
     skipped = 0
+    if kind == "move_burst":
+        # A burst of equal records is the case a plain sum of CRCs misses, so
+        # it goes first where the records hold one
+        for y in range(height - 1):
+            for m in range(width // 16):
+                first = record_address(desc, 16 * m, y)
+                second = record_address(desc, 16 * m, y + 1)
+                burst = memory.read(first, RECORD_BURST_BYTES)
+                if (burst == burst[:RECORD_BYTES] * 16
+                        and burst != memory.read(second, RECORD_BURST_BYTES)):
+                    plan = (0, first, second, RECORD_BURST_BYTES, 0)
+                    if damage_signature_change(desc, memory, plan) == 0:
+                        raise SystemExit(f"job {desc.tag}: a moved burst of equal records leaves "
+                                         "the record signature unchanged")
+                    print(f"job {desc.tag}: moves the burst of equal records at row {y}, "
+                          f"burst {m}")
+                    return plan
     for _ in range(200):
         if kind == "swap_beats":
             y = int(rng.integers(0, height))
