@@ -4,7 +4,10 @@ Chinook-SGM is a stereo depth engine in SystemVerilog. It reads a left and a
 right 8-bit luma image of up to 1920x1280 pixels over AXI4, rectifies both
 through per-camera warp meshes, matches them with a census and SAD cost at 64
 disparities per cycle, aggregates the costs along four semi-global paths and
-writes a 16-bit disparity map and a 256-bin histogram back to memory. Jobs are
+writes a 16-bit disparity map and a 256-bin histogram back to memory. A job
+in eight-path mode runs the frame twice: a reverse pass aggregates four more
+paths and stores one 128-bit record per pixel in a scratch region, and the
+forward pass adds each pixel's expanded record to its four-path sum. Jobs are
 queued through APB4 registers, and each job ends with one status entry that
 carries CRC-32 signatures of both rectified images and of the map. The whole
 block runs on one 425 MHz clock on ASAP7.
@@ -14,9 +17,13 @@ block runs on one 425 MHz clock on ASAP7.
                             |  descriptor, start, clear, stop_issue
                             v
  AXI4 AR/R  cnk_rdma --> cnk_mesh L --> cnk_rect L --+
-            4 streams    cnk_mesh R --> cnk_rect R --+--> cnk_cost --> cnk_dsi (64 cost leaves)
-                                                                          |
- AXI4 AW/W/B  cnk_wdma <-- cnk_post <-- cnk_sel <-- cnk_sgm (4 paths) <----+
+            6 streams    cnk_mesh R --> cnk_rect R --+--> cnk_cost --> cnk_dsi (64 cost leaves)
+                 |                                                        |
+                 +--- records (forward pass) ---> cnk_rev <-- cnk_sgm <---+
+                                                     |   (4 paths per pass)
+ AXI4 AW/W/B  cnk_wdma <-- cnk_post <-- cnk_sel <----+
+                 ^                                   |
+                 +--- records (reverse pass) --------+
 ```
 
 The ports and registers are specified in the Chinook-SGM interface
@@ -24,8 +31,8 @@ specification. Chinook-SGM architecture explains the design, Verification
 holds the test plan with its results, and Design review keeps the review of
 the plan with the test that covers each finding. All four are in doc/.
 
-This tree is release 1.0, and its `VERSION` register reads 1.0
-(0x00010000). Measured results are of this tree unless a row says otherwise,
+This tree is release 1.0 with eight-path mode added, and its `VERSION`
+register reads 1.0 (0x00010000). Measured results are of this tree unless a row says otherwise,
 and Known issues lists every miss, waiver and weakness still open. Of the
 layout blocks, the line cache and sampler of one camera (`rect`), the mesh
 expansion (`mesh`) and one group bank of the path buffer (`sgm_bank`) are
@@ -47,6 +54,8 @@ routed. The other blocks and the glue between them are not laid out (Layout).
 | uniqueness test, parabolic sub-pixel fit through a pipelined divider, confidence codes | built |
 | right-view winners along the diagonal, left-right check, 3x3 median | built |
 | every array above 4,096 bits on ASAP7 fakeram or fakeregfile macros, whole-engine synthesis and timing | built (`make synth`) |
+| eight-path mode: reverse pass through every unit, records in a scratch region, 12-bit sums, squared record signature, `REC_MISMATCH` | built, 6.257 cycles per pixel on 1920x32 at 192 levels (`make perf`), about 28 frame pairs per second at 1920x1280, below the 30 of four-path mode |
+| 24 read and 24 write bursts outstanding, record streams on read IDs 4 and 5 and write ID 1 | built |
 | place and route of single blocks at a reduced width | built (`make pnr`). `rect`, `mesh` and one group bank of the path buffer (`sgm_bank`) are routed, and `mesh` misses fast-corner hold by 5.4 ps (see Layout). |
 
 ## Running
@@ -81,24 +90,26 @@ of every check are in Verification.
 
 Performance figures come from jobs with 200 cycles of memory latency and 75%
 random ready on every channel, counted from the first descriptor write to the
-status push. The figures of `make perf`, `make accuracy`, `make timing`,
-`make synth` and `make gls` come from runs of the RTL as it stands, apart from
-two assertions added since in cnk_sgm, inside `ifndef SYNTHESIS`, which
-leave the netlist as it was. The timing method is in
-Chinook-SGM architecture (Synthesis and layout).
+status push. The figures of `make perf`, `make accuracy`, `make test` and
+`make timing` come from runs of the RTL as it stands. The rows of `make synth`
+and `make gls` are of the release 1.0 RTL, before eight-path mode, as their
+rows say. The timing method is in Chinook-SGM architecture (Synthesis and
+layout).
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| cycles per output pixel, 1920x32, 192 levels, integer | at most 3.2 | 3.105 | `make perf` (also `top_perf_1920x32` in `make test`) |
+| cycles per output pixel, 1920x32, 192 levels, integer | at most 3.2 | 3.106 | `make perf` (also `top_perf_1920x32` in `make test`) |
 | cycles per output pixel, 1920x32, all five features, 192 levels | at most 3.2 | 3.123 | `make perf` (also `top_perf_feat_1920x32` in `make test`) |
-| the same at 128 and 64 levels | | 3.121, 3.122 | `make perf` |
+| the same at 128 and 64 levels | | 3.123, 3.122 | `make perf` |
 | cycles per output pixel, 1920x64, 192 levels, integer | | 3.053 | `make perf` |
 | frame pairs per second at 1920x1280, derived from the two strips | 30 with margin | 57.6 | `make perf` |
-| rectifier samples per cycle, near-identity mesh, 1920 wide | | 1.94 and 1.89 (two cameras) | `make test` (`rect_rate_1920`) |
+| cycles per output pixel, eight-path, 1920x32, 192 levels, integer | at most 6.4 | 6.257 | `make perf` (also `top_perf_8path_1920x32` in `make test`) |
+| eight-path frame pairs per second at 1920x1280 and 1920x1080, from the strip rate alone | below 30 at 1920x1280 by decision | 27.6 and 32.8 | `make perf` |
+| rectifier samples per cycle, near-identity mesh, 1920 wide | | 1.94 and 1.90 (two cameras), 1.96 and 1.89 in the reverse pass | `make test` (`rect_rate_1920`, `rect_rate_1920_rev`) |
 | read rate per image stream at 850 cycles of latency | | 2.20 B per cycle | `make test` (`rdma_bandwidth_s1`) |
-| cycles from an error, watchdog expiry, refused descriptor or abort to the start of the next queued job | at most 4,000 | at most 874 seen (91 events in 28 `err_` tests) | `make test` (`err_` tests) |
-| cycles from an error, watchdog expiry or abort to its status | | at most 871 seen | `make test` (`err_` tests) |
-| cycles from an error, watchdog expiry or abort to the last new AR or AW | at most 3 | 3 seen | `make test` (`err_` tests) |
+| cycles from an error, watchdog expiry, refused descriptor or abort to the start of the next queued job | at most 4,000 | at most 1,114 seen (141 events in 37 `err_` and `err8_` tests), 875 in four-path jobs | `make test` (`err_` and `err8_` tests) |
+| cycles from an error, watchdog expiry or abort to its status | | at most 1,111 seen | `make test` (`err_` and `err8_` tests) |
+| cycles from an error, watchdog expiry or abort to the last new AR or AW | at most 3 | at most 3, checked at every event | `make test` (`err_` and `err8_` tests) |
 | worst setup slack, cnk_sgm | 0 or more | +566 ps | `make timing-sgm` |
 | worst setup slack, cnk_dsi | 0 or more | +474 ps | `make timing-dsi` |
 | worst setup slack, cnk_cost | 0 or more | +415 ps | `make timing-cost` |
@@ -106,14 +117,14 @@ Chinook-SGM architecture (Synthesis and layout).
 | worst setup slack, cnk_rect, cnk_mesh | 0 or more | +982 ps, +892 ps | `make timing-rect`, `make timing-mesh` |
 | worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +1201 ps, +861 ps | `make timing-rdma`, `make timing-wdma` |
 | worst setup slack, cnk_csr, cnk_safe | 0 or more | +336 ps, +748 ps | `make timing-csr`, `make timing-safe` |
-| worst setup slack of the whole engine, RAMs on macros | 0 or more | +204 ps | `make synth` |
-| standard cells and area of the whole engine | | 1,139,338 cells, 830,056 um2 | `make synth` |
-| macros | | 274 (199 fakeram7_2048x39, 60 fakeram7_256x32, 12 fakeram7_64x28, 3 fakeregfile_64x64), 689,340 um2 | `make synth` |
-| wall time and peak memory of `make synth` (3 units at once) | | 12 min 2 s, 3.2 GB | `make synth` |
-| whole synthesized netlist (1,139,338 cells, 274 macros) reset from X in Icarus | every control output known after reset | every control port known from the end of reset | `make gls` |
+| worst setup slack of the whole engine, RAMs on macros, release 1.0 RTL | 0 or more | +204 ps | `make synth` |
+| standard cells and area of the whole engine, release 1.0 RTL | | 1,139,338 cells, 830,056 um2 | `make synth` |
+| macros, release 1.0 RTL | | 274 (199 fakeram7_2048x39, 60 fakeram7_256x32, 12 fakeram7_64x28, 3 fakeregfile_64x64), 689,340 um2 | `make synth` |
+| wall time and peak memory of `make synth` (3 units at once), release 1.0 RTL | | 12 min 2 s, 3.2 GB | `make synth` |
+| whole synthesized netlist of release 1.0 (1,139,338 cells, 274 macros) reset from X in Icarus | every control output known after reset | every control port known from the end of reset | `make gls` |
 | the same netlist running one top-level job (16x1) | the job passes | bit-exact in 484 cycles, as on the RTL | `make gls` |
-| every unit netlist reset from X on its own | every control output known after reset | known in all eleven units | `make gls` |
-| Icarus build of the whole netlist, and the whole `make gls` run | | 25 min 58 s and 13.6 GB, 1 h 17 min | `make gls` |
+| every unit netlist of release 1.0 reset from X on its own | every control output known after reset | known in all eleven units | `make gls` |
+| Icarus build of the whole netlist, and the whole `make gls` run, release 1.0 RTL | | 25 min 58 s and 13.6 GB, 1 h 17 min | `make gls` |
 | `make test` | every test passes | 22 passed at the layout width and 389 passed at 1920, 0 failed, no known failure | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 55 rows: 42 killed, 10 equivalent (8 by miter proof, 2 by identical netlist), 2 waived, 1 survivor (row 48, Known issues) | `make mutants` |
 | `make formal` | every proof passes | 13 full proofs pass, among them the path-cost bound of an upper path and of the left path | `make formal` |
@@ -166,7 +177,8 @@ counts are in no block.
 
 `make accuracy` runs the bit-exact model with all five features and the
 recommended settings over 36 synthetic scenes of 640x120 pixels, and one more
-outside the target set. A pixel is bad when its disparity is more than one
+outside the target set, in four-path and in eight-path mode. Each mode is
+compared with a floating-point SGM of the same paths. A pixel is bad when its disparity is more than one
 pixel from the truth. Only non-occluded pixels count, and an invalid one
 counts as bad. Verification (Accuracy) describes the scenes, the metric and
 the floating-point SGM.
@@ -179,8 +191,19 @@ the floating-point SGM.
 | valid share of non-occluded pixels | | 96.97% to 99.99%, 99.34% overall | `make accuracy` |
 | valid pixels within one disparity of the float SGM | at least 99% | 99.97% to 100.00% per scene | `make accuracy` |
 | bad share among valid non-occluded pixels | | 0.00% to 1.59% per scene of the target set, 0.33% over the set | `make accuracy` |
-| wall time, two processes, 37 scenes | | 339 s | `make accuracy` |
+| wall time, two processes, 37 scenes, four-path mode alone | | 339 s | `make accuracy` |
 | both figures on the engine's own map, 160x32 at 64 levels | at most 4%, at least 99% | 2.49%, 100.00% | `make test` (`top_accuracy_ci`) |
+| eight-path mode: bad pixels per scene, invalid counted as bad | at most 4% | at most 2.70% (`planes_n8_warp_192`), every scene of the target set passes | `make accuracy` |
+| eight-path mode: bad pixels over the target set | | 0.56% | `make accuracy` |
+| eight-path mode: bad pixels, textureless box outside the target set | | 21.33% | `make accuracy` |
+| eight-path mode: valid share of non-occluded pixels | | at least 97.92% per scene, 99.55% overall | `make accuracy` |
+| eight-path mode: valid pixels within one disparity of the eight-path float SGM | at least 99% | 99.94% to 100.00% per scene, 99.99% over the set | `make accuracy` |
+| eight-path mode: wall time, two processes, 37 scenes | | 199 s | `make accuracy` (`--modes eight`) |
+| eight-path mode: both figures on the engine's own map, 160x32 at 64 levels | at most 4%, at least 99% | 1.66%, 99.98% | `make test` (`top_accuracy_ci_eight`) |
+
+The record layout (6-bit fine deltas, 3-bit bin codes, nearest rounding) was
+chosen by `make accuracy` from two splits and two roundings. The comparison
+is in the interface specification (Recommended settings).
 
 ## Known issues
 
@@ -232,14 +255,45 @@ Design, detailed in Chinook-SGM architecture:
 - The histogram's fakeregfile macros are connected with an assumed polarity,
   because their liberty files give none (Memories).
 
+Eight-path mode, detailed in Chinook-SGM architecture (Eight-path mode) and
+Verification (Eight-path tests):
+
+- The eight-path frame rate at 1920x1280 is 27.6 frame pairs per second,
+  below the 30 of four-path mode, by decision (Design review, row 32). It is
+  derived from the 1920x32 strip rate alone, and no full frame has run.
+- cnk_rev and the eight-path changes of every unit are in no `make synth`,
+  `make gls` or layout run. The synthesis and gate-level figures are of the
+  release 1.0 RTL. `make timing` covers every changed unit alone.
+- The check that an eight-path descriptor needs `FEATURES.EIGHT_PATH` cannot
+  be reached, because this build implements every feature.
+- The record signature adds the squares of the record CRCs. A damaged record
+  can still leave it unchanged for rare values, so the damage generator
+  checks with the model that each case it plants changes the signature.
+- The saturation of the expanded reverse sum at 2047 is reached only by
+  damaged or foreign records. It is tested in the cnk_rev bench with random
+  records, not at the top.
+- A double-bit error in a record RAM word marks the job `CORRUPT`, and the
+  record is used with its data bits as read.
+- The record slots of cnk_wdma are 8,192 flops beside map assemblers that sit
+  idle in the reverse pass. A lane holds at most two record bursts at once,
+  which relies on cnk_rev sending a lane's bursts one after another.
+- The priming of the reverse pass is not hidden behind other work. In the
+  dsi bench at 640 wide and 192 levels 3.4% of the slots are empty while both
+  lanes are busy, against 1.7% planned at 1920.
+- The test plan has no cover points of eight-path mode yet (an event in each
+  pass and at the switch, priming at each range, a record mismatch, a full
+  fill queue, a pixel held back for its record).
+
 Verification, detailed in the section of Verification that each item names:
 
 - Of the rule that AWVALID and WVALID wait for a complete burst, only the
   gap-free W burst shows at the ports and is checked. The specification gives
   no bound from an AW to its first W beat, which the engine presents 1 to 3
   cycles later (AXI burst rules).
-- The engine keeps at most 8 write bursts outstanding, exactly the
-  specification's minimum (AXI burst rules).
+- The engine keeps at most 24 read and 24 write bursts outstanding, exactly
+  the specification's minimum. The benches of cnk_rdma and cnk_wdma reach 24
+  at 850 cycles of latency, but no top-level test requires it, and the top
+  tests only print the peaks (AXI burst rules).
 - The abort while idle (`spec_abort_idle`), the abort from two cycles before
   to three after the take of its tag (`spec_abort_take`) and FATAL alone
   enabled (`spec_irq_fatal`) are checked at the top level, but the take cycle
