@@ -19,7 +19,7 @@ for tool in yosys openroad sta; do
   command -v $tool > /dev/null || { echo "synth: $tool not found" >&2; exit 1; }
 done
 
-units="sgm dsi cost post sel rect mesh rdma wdma safe csr"
+units="sgm dsi cost rev post sel rect mesh rdma wdma safe csr"
 macros="2048x39 256x256 64x256 128x64 256x32 256x34 64x21 64x25 64x28"
 regfiles="128x64 64x64 32x46"
 

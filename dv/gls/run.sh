@@ -14,7 +14,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 cells=${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}/platforms/asap7/verilog/stdcell
 python=${PYTHON:-python3}
 
-units="sgm dsi cost post sel rect mesh rdma wdma safe csr"
+units="sgm dsi cost rev post sel rect mesh rdma wdma safe csr"
 xcheck_cycles=64
 max_cycles=20000
 
@@ -26,7 +26,8 @@ unit_controls="csr:o_pready,o_pslverr,o_irq rdma:o_arvalid,o_rready wdma:o_awval
   safe:o_busy,o_clear,o_halted,o_head_pop,o_idle,o_start,o_stat_push,o_stop_issue,o_ecc_event
   mesh:o_bounds_valid,o_pos_valid rect:o_bounds_ready,o_pix_valid,o_pos_ready
   cost:o_left_ready,o_right_ready,o_feat_valid post:o_opix_valid,o_credit
-  sel:o_disp[47],o_rwin[63],o_rwin[31] sgm:o_sgm[794],o_wb[47],o_wb[23] dsi:o_dsi[618],o_feat_ready"
+  sel:o_disp[47],o_rwin[63],o_rwin[31] sgm:o_sgm[794],o_wb[47],o_wb[23] dsi:o_dsi[618],o_feat_ready
+  rev:o_credit,o_rec_valid,o_rec_mismatch"
 large_units="dsi"
 
 fail() {
