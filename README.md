@@ -32,11 +32,12 @@ holds the test plan with its results, and Design review keeps the review of
 the plan with the test that covers each finding. All four are in doc/.
 
 This tree is release 1.0 with eight-path mode added, and its `VERSION`
-register reads 1.0 (0x00010000). Measured results are of this tree unless a row says otherwise,
-and Known issues lists every miss, waiver and weakness still open. Of the
-layout blocks, the line cache and sampler of one camera (`rect`), the mesh
-expansion (`mesh`) and one group bank of the path buffer (`sgm_bank`) are
-routed. The other blocks and the glue between them are not laid out (Layout).
+register reads 1.0 (0x00010000). Measured results are of this tree unless a
+row says otherwise, and Known issues lists every miss, waiver and weakness
+still open. Of the layout blocks, the line cache and sampler of one camera
+(`rect`), the mesh expansion (`mesh`) and one group bank of the path buffer
+(`sgm_bank`) are routed, all with the release 1.0 RTL. The other blocks, the
+glue between them and the eight-path changes are not laid out (Layout).
 
 ## Features
 
@@ -56,7 +57,7 @@ routed. The other blocks and the glue between them are not laid out (Layout).
 | every array above 4,096 bits on ASAP7 fakeram or fakeregfile macros, whole-engine synthesis and timing | built (`make synth`) |
 | eight-path mode: reverse pass through every unit, records in a scratch region, 12-bit sums, squared record signature, `REC_MISMATCH` | built, 6.257 cycles per pixel on 1920x32 at 192 levels (`make perf`), about 28 frame pairs per second at 1920x1280, below the 30 of four-path mode |
 | 24 read and 24 write bursts outstanding, record streams on read IDs 4 and 5 and write ID 1 | built |
-| place and route of single blocks at a reduced width | built (`make pnr`). `rect`, `mesh` and one group bank of the path buffer (`sgm_bank`) are routed, and `mesh` misses fast-corner hold by 5.4 ps (see Layout). |
+| place and route of single blocks at a reduced width | built (`make pnr`). `rect`, `mesh` and one group bank of the path buffer (`sgm_bank`) are routed with the release 1.0 RTL (see Layout). |
 
 ## Running
 
@@ -152,14 +153,16 @@ Chinook-SGM architecture (Synthesis and layout).
 | block | standard cells | macros | core, um2 | utilization | setup WC | hold WC | setup BC | hold BC | router violations | wall time | peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `rect` (cnk_rect) | 39,992 | 40 fakeram7_256x32 | 47,735 | 41.5% | +238.5 ps | +61.7 ps | +705.2 ps | +19.8 ps | 0, no unrouted net | 1 h 36 min on 6 cores | 20.0 GB | `make pnr BLOCK=rect PNR_CORES=6` |
-| `mesh` (cnk_mesh), fails hold BC | 15,480 | 6 fakeram7_64x28 | 4,826 | 56.6% | +583.3 ps | +36.1 ps | +844.6 ps | -5.4 ps | 0, no unrouted net | 39 min | 5.5 GB | `make pnr BLOCK=mesh` |
+| `mesh` (cnk_mesh of release 1.0) | 15,653 | 6 fakeram7_64x28 | 4,826 | 56.8% | +583.7 ps | +50.8 ps | +843.8 ps | +8.4 ps | 0, no unrouted net | 1 h 38 min on 3 cores | 5.0 GB | `make pnr BLOCK=mesh PNR_CORES=3` |
 | `sgm_bank` (one of the three group banks of cnk_sgm_pbuf) | 15,816 | 6 fakeram7_256x256 | 36,280 | 51.6% | +323.6 ps | +81.6 ps | +724.9 ps | +3.0 ps | 0, no unrouted net | 59 min on 8 cores | 13.6 GB | `make pnr BLOCK=sgm_bank PNR_CORES=8` |
 
 The figures are read from the final reports by syn/pnr/check.py, and the
-targets are those of the requirements at 2353 ps. The `rect` row is of the
-RTL and SDC of this release. The `mesh` row is the better of two runs, both
-made before the block got its 20 ps hold repair margin. The `sgm_bank` row
-is its second run, the first with that margin.
+targets are those of the requirements at 2353 ps. The `rect` and `mesh` rows
+are of the RTL and SDC of release 1.0, before eight-path mode, and the `mesh`
+row is its third run, the first with the 20 ps hold repair margin. The
+`sgm_bank` row is its second run, the first with that margin. The eight-path
+changes of cnk_rect and cnk_mesh and the new unit cnk_rev have not been laid
+out.
 
 The whole path buffer of one upper path (`sgm_pbuf`, 20 macros) has not
 been routed. Its fourth run passed global route with setup and hold met, but
@@ -216,9 +219,12 @@ layout):
   row-minimum RAM and event counts are in no block.
 - `sgm_bank` passes fast-corner hold by only 3.0 ps, although its hold
   repair aims at 20 ps, on an input into a macro data pin.
-- `mesh` fails fast-corner hold by 5.4 ps, from an input into a node RAM
-  data pin whose clock arrives late. Its 20 ps hold repair margin was set
-  after its two runs and has not been run.
+- `mesh` passes fast-corner hold by only 8.4 ps with its 20 ps hold repair
+  margin, on the release 1.0 RTL. The eight-path cnk_mesh, which has one more
+  walker stage, has not been laid out.
+- cnk_rev (about 123,000 cells at 1920 in `make timing-rev`) has no layout
+  block. It is above the 40,000 cells past which a block is laid out at
+  reduced size or unit by unit.
 - The router of `rect` peaked at 20.0 GB of the 24 GB machine, so nothing
   large can run beside it, and its fast-corner hold came out at +19.8 ps
   against the 20 ps that its hold repair aims at.
