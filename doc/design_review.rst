@@ -396,7 +396,7 @@ plan and in the specification.
      - ``top8_damage_swap_beats``, ``top8_damage_move_burst``,
        ``top8_damage_flip_one`` and ``top8_damage_flip_two`` (the memory
        model damages the scratch region between the passes, and each job
-       must end with ``CORRUPT`` and ``REC_MISMATCH``)
+       must end with ``CORRUPT`` and ``REC_MISMATCH``); pass
    * - 28
      - A reverse sum rebuilt relative to its own minimum changes comparisons
        across pixels and against a ratio. Sf 300 + Sb 300 against Sf 280 + Sb
@@ -408,7 +408,8 @@ plan and in the specification.
        saturates at 2047.
      - Model tests of the record against the exact reverse sum; the
        eight-path top tests with uniqueness and the left-right check on
-       (``top8_feat_unique``, ``top8_feat_lr``, ``top8_feat_all``), bit-exact
+       (``top8_feat_unique``, ``top8_feat_lr``, ``top8_feat_all``), bit-exact;
+       pass
    * - 29
      - A 16-beat record burst arrives back to back, because cnk_rdma cannot
        hold a beat back, in the cycle in which the decoder must read a
@@ -419,7 +420,10 @@ plan and in the specification.
        take the port first, and a pixel's record moves into a register queue
        before the scheduler may issue the pixel.
      - cnk_rev bench with record bursts timed onto every record read cycle
-       of both lanes; ``top8_r_timing`` (random R timing at the top)
+       of both lanes (``rev_beats_*``); ``top8_r_timing`` (random R timing at
+       the top); pass. The fill queue overflowed in the bench while reads
+       always took the port first, so a read now waits when the queue is
+       full (Chinook-SGM architecture, Eight-path mode).
    * - 30
      - With the sum one bit wider, a four-path pixel with no second cost
        would get a margin of 4095, so at ``CONF_SHIFT`` 9 its code would move
@@ -427,7 +431,8 @@ plan and in the specification.
      - minor
      - The margin without a second cost stays 2047 in four-path jobs and is
        4095 in eight-path jobs.
-     - The four-path confidence tests stay bit-exact; ``top8_feat_conf``
+     - The four-path confidence tests stay bit-exact; ``top8_feat_conf`` and
+       the ``sel_eight_`` cases at ``CONF_SHIFT`` 9 and 10; pass
    * - 31
      - The window flags of the two passes differ for ordinary meshes, not
        only for spans above 64 rows. With lo(10) = 100 and lo(11) = 95 the
@@ -435,7 +440,8 @@ plan and in the specification.
      - minor
      - The specification states both window rules, and the model follows
        them.
-     - ``top8_mesh_stepback`` and the reverse-pass cases of the rect bench
+     - ``top8_mesh_stepback`` and the reverse-pass and window cases of the
+       rect bench; pass
    * - 32
      - An eight-path frame at 1920x1280 takes about 35 ms, so the mode runs
        at about 28 frame pairs per second, below the 30 of the requirements.
@@ -445,7 +451,8 @@ plan and in the specification.
        reaches 30 at 1920x1080. The README states the full-frame rate of
        eight-path mode as below 30.
      - ``top_perf_8path_1920x32`` in ``make perf`` (at most 6.4 cycles per
-       output pixel) and the derived frame rates
+       output pixel) and the derived frame rates; 6.257, 27.6 frame pairs
+       per second at 1920x1280 and 32.8 at 1920x1080
    * - 33
      - The fix of row 27 still misses a burst of 16 equal records that
        trades places with the burst at the same columns of the next row. The
@@ -460,5 +467,6 @@ plan and in the specification.
      - critical
      - The signature adds the 64-bit square of each record's CRC instead of
        the CRC itself. On the same 300 pairs no move is missed.
-     - Model test of the signature on moved uniform bursts;
-       ``top8_damage_move_burst`` with uniform bursts
+     - Model test of the signature on moved bursts of equal records;
+       ``top8_damage_move_burst``, whose generator moves a burst of equal
+       records where the job has one; pass
