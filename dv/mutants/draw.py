@@ -12,7 +12,7 @@ import tempfile
 
 REPO = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(REPO, "dv", "mutants", "mutants.tsv")
-UNITS = ["csr", "rdma", "mesh", "rect", "cost", "dsi", "sgm", "sel", "post", "wdma", "safe"]
+UNITS = ["csr", "rdma", "mesh", "rect", "cost", "dsi", "sgm", "sel", "post", "wdma", "safe", "rev"]
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "outcome", "reason"]
 
 # Fixed operator list, in the order they are tried on a line
