@@ -1059,7 +1059,7 @@ Mutants
 -------
 
 ``make mutants`` checks that the tests can see a fault. The table
-``dv/mutants/mutants.tsv`` holds 55 one-line faults, and each row names the
+``dv/mutants/mutants.tsv`` holds 71 one-line faults, and each row names the
 test that must fail when its fault is present. These are deliberate test bugs,
 and they are only ever applied to a copy of the tree under the build folder.
 
@@ -1092,7 +1092,7 @@ apply to it:
    * - ``swap_ternary``
      - ``c ? a : b`` becomes ``c ? b : a``
 
-The table was drawn three times, and each draw records its seed and scope in
+The table was drawn four times, and each draw records its seed and scope in
 a comment line above its rows:
 
 .. list-table::
@@ -1116,6 +1116,11 @@ a comment line above its rows:
      - lines of ``rtl/mesh`` and ``rtl/wdma/cnk_wdma_hist.sv`` added or changed
        after the first draw
      - 4, 4
+   * - 56 to 71
+     - 5309
+     - lines of the twelve units, cnk_rev among them, added or changed by the
+       eight-path work
+     - 8, 8
 
 The second draw covers what was built after the first one: the rebuilt
 cnk_sel with its uniqueness, sub-pixel and right-winner modules, the post
@@ -1134,8 +1139,16 @@ statement lines of the mesh have not changed since the first draw, whose pool
 held them. It was made with ``draw.py --top-up --seed 1221 --control 4 --data
 4 --units mesh wdma --since <commit of the first draw> --exclude
 rtl/wdma/cnk_wdma.sv --exclude rtl/wdma/cnk_wdma_pkg.sv --exclude
-rtl/wdma/cnk_wdma_row.sv``. The rows of each draw were committed before any
-of them was run.
+rtl/wdma/cnk_wdma_row.sv``.
+
+The fourth draw covers the eight-path mode. cnk_rev joined the units of
+``draw.py`` for it, and the draw took the lines of the twelve units that were
+added or changed after the last commit before the eight-path work. Its pool
+held 242 control and 146 data lines. ``rtl/common`` changed only in
+declarations, which hold no candidate line, so it was not named. The draw was
+made with ``draw.py --top-up --seed 5309 --control 8 --data 8 --units <the
+twelve units> --since <last commit before the eight-path work>``. The rows of
+each draw were committed before any of them was run.
 
 Row 47 was not drawn. No draw reached the recurrence of cnk_sgm_path, so we
 added one fault there outside the draws, with an operator from the list
@@ -1275,6 +1288,20 @@ picked the 256x34 shape, for example, would get no macro at all under row 38.
      - full proof, 2-induction with bitwuzla, invariants on the pixels in the
        input skid, the finished rows and the take stage
      - PASS in 90 s
+   * - 62
+     - cnk_wdma_rec
+     - full proof, 2-induction with bitwuzla, invariant on the address flags
+       of slots never opened since reset
+     - PASS in 13 s
+   * - 66
+     - cnk_rdma, all four streams mutated
+     - full proof, 2-induction with bitwuzla, invariant on the placement and
+       addresses of active streams
+     - PASS in 16 s
+   * - 67
+     - cnk_wdma_rec
+     - full proof, 2-induction with bitwuzla, invariant on ``open_slot_r``
+     - PASS in 26 s
    * - 34, 42
      - cnk_top, ``make synth`` view
      - same elaborated netlist
@@ -1282,7 +1309,8 @@ picked the 256x34 shape, for example, would get no macro at all under row 38.
 
 The times are those of the last ``make mutants`` run, as
 ``dv/mutants/results.tsv`` records them, except those of rows 54 and 49, which
-come from runs of the new rows alone (Survivors). The first elaboration row
+and rows 62, 66 and 67, which come from runs of the new rows alone
+(Survivors). The first elaboration row
 also elaborates the engine without the fault, which the other one reuses.
 
 Row 54 sets the picks of the histogram's decode stage to all ones at reset and
@@ -1567,6 +1595,58 @@ of the loaded machine. Row 50 was killed by the cycle watchdog of
 in place of a short test and for the unmutated run of ``rect_clear_inflight``.
 The whole table has still not been run in one ``make mutants`` since rows 48
 to 55 were added.
+
+The rows of the fourth draw got the fastest test of their unit's bench that
+reaches the line, a reverse-pass case where only the reverse pass runs the
+line, and no row needed a top-level test. They were run alone with ``run.py
+--only 56,...,71 --jobs 3 --build-jobs 2`` on a loaded machine. Eleven were
+killed, and rows 62, 63, 66, 67 and 71 survived.
+
+Row 63 (cnk_rev) no longer clears the record buffer's pointers, fill level
+and granted room at reset, only at the next start. cnk_rdma holds its copy of
+the room at zero until its stream runs, so the stale room is never used, and
+the start reloads the pointers. The fault leaves control state without a
+reset, though, and the random initial state of the benches shows it.
+``rev_corner_g1`` drew a fill level that fits the RAM and passed, while 15 of
+the 17 other rev tests failed ``a_granted_room`` in the cycle after reset. The
+row now names ``rev_corner_g2``, of the same size, and its kill rests on that
+assertion and on the test's simulator seed, not on a difference at the ports.
+
+Rows 62 and 67 (cnk_wdma_rec) and 66 (cnk_rdma_stream) are proved equivalent
+by the reset miters in the table above. Row 62 sets the address flag of both
+record slots at reset. The flag is read only through ``o_pending``, ANDed with
+``pending_r``, and the take that opens a slot clears it, so a flag left from
+the reset is gone before the slot can be pending. Row 67 changes the default
+of the slot index, which stays in place only when no slot is free or open,
+and then no record is taken. The line is a continuous assignment, so the
+proof table names ``open_slot_r``, the register that the index feeds, and its
+invariant says that this register agrees. Row 66 sets the placement count of
+every row stream at reset, so an idle stream shifts its address registers for
+a few cycles. The start that makes the stream active loads all four
+registers, and cnk_rdma reads only an active stream, as for row 27. These
+three miters were not run with a visible fault to show that they are not
+vacuous.
+
+Row 71 (cnk_dsi) sets each lane's priming flag at reset. While reset is
+asserted and in the cycle after it, each lane then shifts its priming entry
+into its right window. The windows and the priming entry are data that is not
+reset, so after that cycle the unit holds a window that the product could also
+hold after a reset, and the flag is clear. A test that passes from any
+initial window content cannot see the fault. ``dsi_rev_r64_dmin0_w16`` and 18
+more tests of the dsi bench (reverse, eight-path, reset, clear and two-job
+cases) passed with it. A reset miter of cnk_dsi would need invariants over
+every window column, and no proof was tried, so the row is marked
+``survivor`` and listed as a known issue in the README.
+
+The whole table was run again after the fourth draw. Two older rows failed
+there. Row 13 (cnk_safe) survived ``csr_abort``, and the proof of row 49 ended
+as UNKNOWN. Both are open and listed under Known issues in the README. The
+miter top of row 49 had no connection for the record ports that cnk_wdma got
+for the eight-path mode, so the two copies read undriven record inputs and
+the induction step failed on the record input skid. The gate writes a map, so
+it now ties ``i_rev`` and the record inputs to zero. The induction step still
+fails, now on ``rec_answered_r``, and invariants for the idle record path have
+not been written.
 
 The last ``make mutants`` run of the whole table, then rows 1 to 47, in the
 clean-clone CI run pinned to two cores (one row at a time, next to a layout

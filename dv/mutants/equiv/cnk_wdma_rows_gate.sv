@@ -2,7 +2,8 @@
 // job, with a width that is a multiple of 16, and each row's pixels in column
 // order with at most two neighbouring rows interleaved, up to the last row. A
 // free input picks the row of each pixel. A new start waits until every pixel
-// has left the input skid.
+// has left the input skid. The map is written in a forward pass, so no record
+// comes in.
 module cnk_wdma_rows_gate
   import cnk_pkg::*;
 #(
@@ -66,6 +67,7 @@ module cnk_wdma_rows_gate
   logic                  pixel_valid;
   logic                  accept;
   cnk_opix_t             pixel;
+  logic      [LANES-1:0] rec_ready;
 
   // Legal descriptor at a start
   always_comb begin
@@ -147,9 +149,13 @@ module cnk_wdma_rows_gate
       .i_start     (start),
       .i_clear     (i_clear),
       .i_stop_issue(i_stop_issue),
+      .i_rev       (1'b0),
       .i_opix_valid(pixel_valid),
       .o_opix_ready(o_opix_ready),
       .i_opix      (pixel),
+      .i_rec_valid ('0),
+      .i_rec       ('0),
+      .o_rec_ready (rec_ready),
       .o_awvalid   (o_awvalid),
       .i_awready   (i_awready),
       .o_awid      (o_awid),

@@ -73,7 +73,7 @@ make pnr BLOCK=rect           # place and route of one block at the layout width
 one Verilator binary that holds every bench, with fixed seeds and random
 initial state. A test that fails
 for a reason under Known issues is named in dv/tests/known_failures.txt and
-does not fail the run. `make mutants` applies the 55 deliberate one-line
+does not fail the run. `make mutants` applies the 71 deliberate one-line
 faults of dv/mutants/mutants.tsv, each to a copy of the tree. The pass rules
 of every check are in Verification.
 
@@ -264,6 +264,16 @@ Verification, detailed in the section of Verification that each item names:
   and a miter proof cannot pass because the grants differ (Survivors).
 - Mutant row 31 is killed only through `a_clear_drops_write`, because no port
   shows its fault (Survivors).
+- Mutant row 71 (cnk_dsi sets the priming flags at reset) survives. It only
+  shifts data that is not reset into the right windows before a job, and no
+  proof was tried (Survivors).
+- Mutant rows 13 and 49 fail the whole-table run since the eight-path work.
+  Row 13 (the reset value of `aborted_r` in cnk_safe) survives `csr_abort`,
+  and the proof of row 49 ends as UNKNOWN on the record path of cnk_wdma
+  (Survivors).
+- Mutant row 63 (cnk_rev keeps its record buffer pointers over a reset) is
+  killed only through `a_granted_room` from the random initial state of
+  `rev_corner_g2`, because cnk_rdma never uses the stale room (Survivors).
 - Mutant row 47 was added outside the draws, because no drawn row touched the
   path recurrence.
 - The P2 index of a pixel is checked from group to group in simulation only
