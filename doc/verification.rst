@@ -1286,8 +1286,9 @@ picked the 256x34 shape, for example, would get no macro at all under row 38.
    * - 49
      - cnk_wdma in ``cnk_wdma_rows_gate``
      - full proof, 2-induction with bitwuzla, invariants on the pixels in the
-       input skid, the finished rows and the take stage
-     - PASS in 90 s
+       input skid, the finished rows, the take stage and the response queue
+       pointers
+     - PASS in 140 s
    * - 62
      - cnk_wdma_rec
      - full proof, 2-induction with bitwuzla, invariant on the address flags
@@ -1308,9 +1309,9 @@ picked the 256x34 shape, for example, would get no macro at all under row 38.
      - same 1030 modules, 20 s and 10 s
 
 The times are those of the last ``make mutants`` run, as
-``dv/mutants/results.tsv`` records them, except those of rows 54 and 49, which
-and rows 62, 66 and 67, which come from runs of the new rows alone
-(Survivors). The first elaboration row
+``dv/mutants/results.tsv`` records them, except those of rows 49, 54, 62, 66
+and 67, which come from runs of those rows alone (Survivors). The first
+elaboration row
 also elaborates the engine without the fault, which the other one reuses.
 
 Row 54 sets the picks of the histogram's decode stage to all ones at reset and
@@ -1537,6 +1538,11 @@ The invariants of ``row49_invariants.txt`` tie the pixels in the input skid
 to the gate's two row cursors and to the count of finished rows
 (``rows_done_r``), and say that a pixel in the take stage either has its
 row's last burst in a handover register or leaves a row of the job undone.
+Two more keep the read and write pointers of the response queue
+(``u_response_addr``) below its 24 entries. The queue grew from 8 to 24
+entries with the eight-path work, so its 5-bit pointers can now hold values
+that name no entry. The induction step may start from such a pointer, and
+the read at the head then gives each copy its own free value.
 The mutated line is a continuous assignment, so the table names the register
 it feeds, ``hist_phase_r``, as unequal, and an invariant asserts that register
 equal in both copies. The proof passes by 2-induction with bitwuzla. A first
@@ -1640,13 +1646,20 @@ every window column, and no proof was tried, so the row is marked
 
 The whole table was run again after the fourth draw. Two older rows failed
 there. Row 13 (cnk_safe) survived ``csr_abort``, and the proof of row 49 ended
-as UNKNOWN. Both are open and listed under Known issues in the README. The
-miter top of row 49 had no connection for the record ports that cnk_wdma got
-for the eight-path mode, so the two copies read undriven record inputs and
-the induction step failed on the record input skid. The gate writes a map, so
-it now ties ``i_rev`` and the record inputs to zero. The induction step still
-fails, now on ``rec_answered_r``, and invariants for the idle record path have
-not been written.
+as UNKNOWN. Row 13 is listed under Known issues in the README. The miter top
+of row 49 had no connection for the record ports that cnk_wdma got for the
+eight-path mode, so the two copies read undriven record inputs and the
+induction step failed on the record input skid. The gate writes a map, so it
+now holds ``i_rev`` low and ties the record inputs to zero. The induction step
+then failed on ``rec_answered_r``. Its counterexample starts with the read
+pointer of the response queue at 31, past the queue's 24 entries, so the
+record flag at the head differed between the copies and one of them counted a
+record response. The record slots played no part. With the two pointer
+invariants described above, row 49 was run alone with ``run.py --only 49
+--jobs 1 --build-jobs 2`` on a loaded eight-core machine and sby reported PASS
+in 140 s. Without them the same run ends as UNKNOWN in 141 s. The check that
+the miter is not vacuous (the gate's widths a multiple of 4) has not been
+repeated since the record path was added.
 
 The last ``make mutants`` run of the whole table, then rows 1 to 47, in the
 clean-clone CI run pinned to two cores (one row at a time, next to a layout

@@ -2,8 +2,8 @@
 // job, with a width that is a multiple of 16, and each row's pixels in column
 // order with at most two neighbouring rows interleaved, up to the last row. A
 // free input picks the row of each pixel. A new start waits until every pixel
-// has left the input skid. The map is written in a forward pass, so no record
-// comes in.
+// has left the input skid. The map is written in a forward pass, so i_rev is
+// held low and no record comes in.
 module cnk_wdma_rows_gate
   import cnk_pkg::*;
 #(
