@@ -327,10 +327,10 @@ Verification, detailed in the section of Verification that each item names:
 - Mutant row 71 (cnk_dsi sets the priming flags at reset) survives. It only
   shifts data that is not reset into the right windows before a job, and no
   proof was tried (Survivors).
-- Mutant rows 13 and 49 fail the whole-table run since the eight-path work.
-  Row 13 (the reset value of `aborted_r` in cnk_safe) survives `csr_abort`,
-  and the proof of row 49 ends as UNKNOWN on the record path of cnk_wdma
-  (Survivors).
+- The miter of row 49 was proved again with two new invariants on the deeper
+  response queue of cnk_wdma, but whether it can still catch a fault (gate
+  widths a multiple of 4) has not been checked again since the record path
+  was added (Equivalence proofs).
 - Mutant row 63 (cnk_rev keeps its record buffer pointers over a reset) is
   killed only through `a_granted_room` from the random initial state of
   `rev_corner_g2`, because cnk_rdma never uses the stale room (Survivors).
