@@ -1741,7 +1741,10 @@ every window column, and no proof was tried, so the row is marked
 
 The whole table was run again after the fourth draw. Two older rows failed
 there. Row 13 (cnk_safe) survived ``csr_abort``, and the proof of row 49 ended
-as UNKNOWN. Row 13 is listed under Known issues in the README. The miter top
+as UNKNOWN. The pass sequencer had moved the line of row 13 by 35 lines, and
+``run.py`` finds a row's old text nearest to its line number, so it mutated
+the reset value of ``aborted_r`` instead of its clear at the job start. The
+table now gives the new line, and ``csr_abort`` kills the row again. The miter top
 of row 49 had no connection for the record ports that cnk_wdma got for the
 eight-path mode, so the two copies read undriven record inputs and the
 induction step failed on the record input skid. The gate writes a map, so it
