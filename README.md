@@ -112,12 +112,13 @@ layout).
 | cycles from an error, watchdog expiry or abort to its status | | at most 1,111 seen | `make test` (`err_` and `err8_` tests) |
 | cycles from an error, watchdog expiry or abort to the last new AR or AW | at most 3 | at most 3, checked at every event | `make test` (`err_` and `err8_` tests) |
 | worst setup slack, cnk_sgm | 0 or more | +566 ps | `make timing-sgm` |
-| worst setup slack, cnk_dsi | 0 or more | +474 ps | `make timing-dsi` |
-| worst setup slack, cnk_cost | 0 or more | +415 ps | `make timing-cost` |
-| worst setup slack, cnk_sel, cnk_post | 0 or more | +366 ps, +476 ps | `make timing-sel`, `make timing-post` |
-| worst setup slack, cnk_rect, cnk_mesh | 0 or more | +982 ps, +892 ps | `make timing-rect`, `make timing-mesh` |
-| worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +1201 ps, +861 ps | `make timing-rdma`, `make timing-wdma` |
-| worst setup slack, cnk_csr, cnk_safe | 0 or more | +336 ps, +748 ps | `make timing-csr`, `make timing-safe` |
+| worst setup slack, cnk_dsi | 0 or more | +446 ps | `make timing-dsi` |
+| worst setup slack, cnk_cost | 0 or more | +374 ps | `make timing-cost` |
+| worst setup slack, cnk_rev (about 123,000 cells) | 0 or more | +693 ps | `make timing-rev` |
+| worst setup slack, cnk_sel, cnk_post | 0 or more | +392 ps, +476 ps | `make timing-sel`, `make timing-post` |
+| worst setup slack, cnk_rect, cnk_mesh | 0 or more | +914 ps, +857 ps | `make timing-rect`, `make timing-mesh` |
+| worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +897 ps, +681 ps | `make timing-rdma`, `make timing-wdma` |
+| worst setup slack, cnk_csr, cnk_safe | 0 or more | +268 ps, +790 ps | `make timing-csr`, `make timing-safe` |
 | worst setup slack of the whole engine, RAMs on macros, release 1.0 RTL | 0 or more | +204 ps | `make synth` |
 | standard cells and area of the whole engine, release 1.0 RTL | | 1,139,338 cells, 830,056 um2 | `make synth` |
 | macros, release 1.0 RTL | | 274 (199 fakeram7_2048x39, 60 fakeram7_256x32, 12 fakeram7_64x28, 3 fakeregfile_64x64), 689,340 um2 | `make synth` |
