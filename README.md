@@ -91,10 +91,10 @@ of every check are in Verification.
 
 Performance figures come from jobs with 200 cycles of memory latency and 75%
 random ready on every channel, counted from the first descriptor write to the
-status push. The figures of `make perf`, `make accuracy`, `make test` and
-`make timing` come from runs of the RTL as it stands. The rows of `make synth`
-and `make gls` are of the release 1.0 RTL, before eight-path mode, as their
-rows say. The timing method is in Chinook-SGM architecture (Synthesis and
+status push. The figures of `make perf`, `make accuracy`, `make test`,
+`make timing` and `make synth` come from runs of the RTL as it stands. The
+rows of `make gls` are of the release 1.0 RTL, before eight-path mode, as
+their rows say. The timing method is in Chinook-SGM architecture (Synthesis and
 layout).
 
 | figure | target | measured | make target |
@@ -119,10 +119,10 @@ layout).
 | worst setup slack, cnk_rect, cnk_mesh | 0 or more | +914 ps, +857 ps | `make timing-rect`, `make timing-mesh` |
 | worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +897 ps, +681 ps | `make timing-rdma`, `make timing-wdma` |
 | worst setup slack, cnk_csr, cnk_safe | 0 or more | +268 ps, +790 ps | `make timing-csr`, `make timing-safe` |
-| worst setup slack of the whole engine, RAMs on macros, release 1.0 RTL | 0 or more | +204 ps | `make synth` |
-| standard cells and area of the whole engine, release 1.0 RTL | | 1,139,338 cells, 830,056 um2 | `make synth` |
-| macros, release 1.0 RTL | | 274 (199 fakeram7_2048x39, 60 fakeram7_256x32, 12 fakeram7_64x28, 3 fakeregfile_64x64), 689,340 um2 | `make synth` |
-| wall time and peak memory of `make synth` (3 units at once), release 1.0 RTL | | 12 min 2 s, 3.2 GB | `make synth` |
+| worst setup slack of the whole engine, RAMs on macros | 0 or more | +186.5 ps (APB address to read data, port to port), +204.3 ps inside the units | `make synth` |
+| standard cells and area of the whole engine | | 1,302,407 cells, 861,006 um2, of which cnk_rev 123,366 cells | `make synth` |
+| macros | | 284 (199 fakeram7_2048x39, 70 fakeram7_256x32, 12 fakeram7_64x28, 3 fakeregfile_64x64), 692,780 um2 | `make synth` |
+| wall time and peak memory of `make synth` (3 units at once, on a machine shared with other runs) | | 42 min 45 s, 3.9 GB | `make synth` |
 | whole synthesized netlist of release 1.0 (1,139,338 cells, 274 macros) reset from X in Icarus | every control output known after reset | every control port known from the end of reset | `make gls` |
 | the same netlist running one top-level job (16x1) | the job passes | bit-exact in 484 cycles, as on the RTL | `make gls` |
 | every unit netlist of release 1.0 reset from X on its own | every control output known after reset | known in all eleven units | `make gls` |
@@ -268,9 +268,9 @@ Verification (Eight-path tests):
 - The eight-path frame rate at 1920x1280 is 27.6 frame pairs per second,
   below the 30 of four-path mode, by decision (Design review, row 32). It is
   derived from the 1920x32 strip rate alone, and no full frame has run.
-- cnk_rev and the eight-path changes of every unit are in no `make synth`,
-  `make gls` or layout run. The synthesis and gate-level figures are of the
-  release 1.0 RTL. `make timing` covers every changed unit alone.
+- cnk_rev and the eight-path changes of every unit are in `make synth` and
+  `make timing`, but in no `make gls` or layout run. The gate-level figures
+  are of the release 1.0 RTL.
 - The check that an eight-path descriptor needs `FEATURES.EIGHT_PATH` cannot
   be reached, because this build implements every feature.
 - The record signature adds the squares of the record CRCs. A damaged record
