@@ -22,6 +22,7 @@ dv/tb/sva/cnk_skid_sva.sv
 dv/tb/sva/cnk_rdma_sva.sv
 dv/tb/sva/cnk_wdma_sva.sv
 dv/tb/sva/cnk_top_sva.sv
+dv/tb/sva/cnk_record_sva.sv
 dv/tb/sva/cnk_post_sva.sv
 dv/tb/sva/cnk_post_lr_sva.sv
 dv/tb/sva/cnk_sgm_sva.sv
