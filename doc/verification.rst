@@ -1664,6 +1664,16 @@ descriptor instead.
      - 8
      - PASS
      - 6 s
+   * - no record read (AR with ID 4 or 5) is presented while a record
+       write (AW with ID 1) waits for its handshake or its response, or while
+       ``o_rev`` is high, and a record write is first presented only while
+       ``o_rev`` is high
+     - ``cnk_record_formal`` (task ``order``): cnk_safe, cnk_rdma and
+       cnk_wdma
+     - prove
+     - 8
+     - PASS
+     - 10 s
    * - each read stream's beats return in the order of its walk, one per R
        beat of its ID with that beat's data, and only for granted rows
      - ``cnk_rdma_order_formal``
@@ -1710,6 +1720,8 @@ descriptor instead.
 
 The times are from one run of ``make formal FORMAL_JOBS=2`` with two proofs
 at once, which took 145 s of wall time on six cores shared with other jobs.
+The time of the record order proof is from a run of ``dv/formal/run.py
+--only record`` on its own, on eight cores shared with other jobs.
 
 Parameters and input contracts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1728,7 +1740,12 @@ is the position of the next beat to leave.
 
 The status harness drives the APB port freely. The descriptor check, the ECC
 counters and the signatures are cut points, so the check result of every slot
-is arbitrary. The stop harness counts these event cycles: the R handshake of
+is arbitrary. The idle, done and error inputs of the sequencer are free too,
+so an eight-path job can switch passes, or end, in any cycle. Its
+conservation count therefore also covers jobs with two passes, and it
+further asserts that no status is pushed between the passes, that the forward
+pass starts only after the reverse pass was done with both DMA units idle,
+and that ``o_rev`` moves only at a start or after a clear. The stop harness counts these event cycles: the R handshake of
 an error beat, the B handshake of an error response, and the cycles in which
 the sequencer sees a watchdog expiry or a matching abort. cnk_csr raises the
 abort in the APB access phase without a register, so the last of these is the
@@ -1744,6 +1761,84 @@ check, the median network and the row array RAMs are cut points there. The
 left-right harness takes a width of 16 to 20 pixels and rows 0 to 7, pixels
 and winners in column order as cnk_sel gives them, and a checked pixel's match
 inside the row.
+
+Record order
+~~~~~~~~~~~~
+
+AXI does not order a read behind a write to the same address, so the engine
+issues no record read of an eight-path job before every record write of that
+job has its response. ``cnk_record_formal`` checks this at the AXI ports. It
+holds the sequencer of cnk_safe with both DMA units and feeds ``o_rev`` back
+to them as cnk_top does, so the reverse pass, the switch with its clear, the
+forward pass and every drain run as in the engine. Its only assumptions are
+the reset in the first cycle and the memory contract of the stop harness,
+widened to the six read IDs and the two write IDs: an R beat comes only for a
+read ID with an open burst, and a B response only for a write ID with an open
+address and after at least one unanswered last W beat. Every READY, RLAST,
+RRESP, BRESP, the descriptor and its check result, STOP, the abort request and
+its tag, the row and record credits, the output pixels and the records are
+free in every cycle. Read and write errors, watchdog expiries (the limit comes
+from the free descriptor), bad descriptors and aborts can therefore end a job
+in either pass or at the switch, and a drain can run out into the halt. The
+descriptor is not bounded, because the proof takes seconds at any size.
+cnk_wdma keeps its record assembly, and the cut points are those of the stop
+harness.
+
+A record write counts as open from the first cycle of its AW until its
+response, and the assertion is on ARVALID, not on the AR handshake, so it
+also covers a record read that is presented and stalled. The helpers state
+that a queued record read belongs to an active record stream of cnk_rdma,
+that an active record stream exists only outside the reverse pass with no
+record burst open, pending or held in the record inputs of cnk_wdma, that no
+record burst is open outside the reverse pass except after a halt, and that
+in the idle state both DMA units and every stream are idle. The read and
+write counts are those of the stop harness.
+
+Task ``reach`` of the same file is a cover run that shows that the
+assertions are not vacuous. It adds assumptions that steer one eight-path job
+of one 16-pixel row through both passes (no events, every READY high, the
+records of lane A in column order) and looks for an AW handshake with ID 1
+and for an AR handshake with ID 4 after a record write response. It skips
+the first 20 steps and is not part of ``make formal``. In one run it reached
+the record write at step 21 after about a minute. The record read after a
+response was still undecided at step 44 after several minutes of solver time
+on a loaded machine, and the run was stopped there, so that cover is open.
+
+Two deliberate test bugs were applied to copies of the RTL outside the make
+targets. A copy of cnk_safe that leaves the switch once the read DMA alone is
+idle makes the induction step fail on ``h_clear_idle``. No bounded run from
+reset was made with this copy. Its order fault needs a record burst beyond
+those that the descriptor asks for, because cnk_wdma reports the reverse pass
+done only after the responses of all of those, and such a trace is long.
+cnk_rev never sends such a burst, so in the engine the switch waits for the
+write responses twice, once through the done flag of cnk_wdma and once
+through its idle flag. A copy of cnk_rdma that also
+enables its record streams in the reverse pass makes a bounded run of depth
+12 from reset, with the helpers removed, find ``a_no_record_read_in_reverse``
+false at step 5.
+
+The concurrent forms are ``a_record_read_after_writes`` and
+``a_record_write_in_reverse`` of ``cnk_record_sva``, bound into cnk_top, and
+``a_no_record_read_in_reverse`` of ``cnk_top_sva``, which was already there.
+They count record writes from the AW handshake to the response and treat a
+waiting record AW as open. They did not fire in eleven eight-path tests
+(``top8_range64``, ``top8_mixed_queue``, ``top8_lat850``,
+``top8_lat_random``, ``top8_reset_reverse``, ``top8_reset_forward``,
+``err8_bus``, ``err8_bus_lat850``, ``err8_abort``, ``err8_abort_lat850`` and
+``err8_watchdog``). They have not been run with the other test lists.
+
+Because of the double wait at the switch, a fault that breaks the order in
+the engine needs two changes. The simulation copy is a deliberate test bug
+in two lines: cnk_wdma counts a record burst as answered when it is launched,
+and cnk_safe leaves the switch once the read DMA alone is idle. Built from
+that copy, ``top8_lat850`` (850 cycles of memory latency) stops at the first
+failing assertion, which is ``a_clear_only_when_idle`` of cnk_wdma at the
+clear between the passes. Run again with ``+verilator+error+limit+100000``,
+it then shows three assertions of cnk_safe on the forward start one cycle
+later, and ``a_record_read_after_writes`` three cycles after the start and
+20 more times, among others. The test itself fails because the reverse pass
+of job 188 ended with 175 of its 192 record bursts answered.
+``a_record_write_in_reverse`` has not been run against a fault.
 
 Path-cost bound
 ~~~~~~~~~~~~~~~
@@ -1893,7 +1988,12 @@ bound as follows.
      - idle only with every burst finished and answered
    * - ``cnk_top_sva``
      - cnk_top
-     - job and status counts, each followed job's tag, no late AR or AW
+     - job and status counts, each followed job's tag, no late AR or AW, no
+       record read in the reverse pass
+   * - ``cnk_record_sva``
+     - cnk_top
+     - no record read while a record write waits for its handshake or its
+       response, record writes start only in the reverse pass
    * - ``cnk_post_sva``, ``cnk_post_lr_sva``
      - cnk_post, cnk_post_lr
      - bank ownership, the left-right wait
@@ -1952,10 +2052,13 @@ That winners reach the left-right check at all, which depends on the credits
 between cnk_post, cnk_sel and cnk_dsi, is not proved. The left-right proof
 only shows that nothing but a missing winner holds the head back. The stop
 proof takes the watchdog and abort events at the sequencer, not at the APB
-port. None of the harnesses covers a reset of one unit alone in mid-traffic,
-because all units in a harness share one reset. The concurrent forms other
-than the left-path link were run with every test list of ``dv/tests`` and none
-of them fired, but they have not been run against a planted fault. The proofs
+port. The record order proof shows when record reads may be issued, not that
+the forward pass reads records that its own reverse pass wrote. That is left
+to the record signature and the top tests. None of the harnesses covers a
+reset of one unit alone in mid-traffic, because all units in a harness share
+one reset. The concurrent forms other than the left-path link and
+``cnk_record_sva`` were run with every test list of ``dv/tests`` and none of
+them fired, but they have not been run against a planted fault. The proofs
 were run against a few faults applied to a copy of the RTL outside the make
 targets (the idle flag of cnk_rdma, the status push of cnk_safe, a late stop,
 the presence test of the left-right check, the beat word of cnk_rdma, the
