@@ -128,8 +128,8 @@ layout).
 | every unit netlist of release 1.0 reset from X on its own | every control output known after reset | known in all eleven units | `make gls` |
 | Icarus build of the whole netlist, and the whole `make gls` run, release 1.0 RTL | | 25 min 58 s and 13.6 GB, 1 h 17 min | `make gls` |
 | `make test` | every test passes | 22 passed at the layout width and 389 passed at 1920, 0 failed, no known failure | `make test` |
-| `make mutants` | every row killed, proved equivalent or waived (at most two) | 55 rows: 42 killed, 10 equivalent (8 by miter proof, 2 by identical netlist), 2 waived, 1 survivor (row 48, Known issues) | `make mutants` |
-| `make formal` | every proof passes | 13 full proofs pass, among them the path-cost bound of an upper path and of the left path | `make formal` |
+| `make mutants` | every row killed, proved equivalent or waived (at most two) | 71 rows: 54 killed, 13 equivalent (11 by miter proof, 2 by identical netlist), 2 waived, 2 survivors (rows 48 and 71, Known issues) | `make mutants` |
+| `make formal` | every proof passes | 14 full proofs pass, among them the path-cost bound of an upper path and of the left path, and the record order of eight-path jobs (no record read while a record write waits for its response) | `make formal` |
 | RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1478 of 1480) | `make coverage` |
 | RTL branches hit, after the exclusions | at least 90% | 99.3% (1639 of 1651) | `make coverage` |
 | test plan cover points hit | every point | 62 of 65, 3 excluded as unreachable | `make coverage` |
