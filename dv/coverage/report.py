@@ -14,7 +14,7 @@ sys.path.insert(0, os.path.join(REPO, "dv"))
 
 import run_tests  # noqa: E402
 
-UNITS = ("common", "csr", "rdma", "mesh", "rect", "cost", "dsi", "sgm", "sel", "post", "wdma",
+UNITS = ("common", "csr", "rdma", "mesh", "rect", "cost", "dsi", "sgm", "rev", "sel", "post", "wdma",
          "safe", "top")
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
