@@ -127,12 +127,12 @@ layout).
 | the same netlist running one top-level job (16x1) | the job passes | bit-exact in 484 cycles, as on the RTL | `make gls` |
 | every unit netlist of release 1.0 reset from X on its own | every control output known after reset | known in all eleven units | `make gls` |
 | Icarus build of the whole netlist, and the whole `make gls` run, release 1.0 RTL | | 25 min 58 s and 13.6 GB, 1 h 17 min | `make gls` |
-| `make test` | every test passes | 22 passed at the layout width and 389 passed at 1920, 0 failed, no known failure | `make test` |
+| `make test` | every test passes | 49 passed at the layout width and 571 passed at 1920, 0 failed, no known failure | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 71 rows: 54 killed, 13 equivalent (11 by miter proof, 2 by identical netlist), 2 waived, 2 survivors (rows 48 and 71, Known issues) | `make mutants` |
 | `make formal` | every proof passes | 14 full proofs pass, among them the path-cost bound of an upper path and of the left path, and the record order of eight-path jobs (no record read while a record write waits for its response) | `make formal` |
-| RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1478 of 1480) | `make coverage` |
-| RTL branches hit, after the exclusions | at least 90% | 99.3% (1639 of 1651) | `make coverage` |
-| test plan cover points hit | every point | 62 of 65, 3 excluded as unreachable | `make coverage` |
+| RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1890 of 1892), cnk_rev 225 of 225 | `make coverage` |
+| RTL branches hit, after the exclusions | at least 90% | 99.3% (2121 of 2136), cnk_rev 115 of 115 | `make coverage` |
+| test plan cover points hit | every point | 65 of 68, 3 excluded as unreachable | `make coverage` |
 | wall time of the CI command in a clean clone with an empty HOME, 8 cores | about 30 minutes, within CI's 120 | 1249 s (mutants 458 s, formal 84 s) | `.ci/run` (`make lint test elab mutants coverage formal`) |
 | the same pinned to 2 cores | within CI's 120 minutes | 3756 s (62.6 min) | `.ci/run` (`make lint test elab mutants coverage formal`) |
 
@@ -340,7 +340,7 @@ Verification, detailed in the section of Verification that each item names:
 - The P2 index of a pixel is checked from group to group in simulation only
   (`a_p2_index_steady` in cnk_sgm), on the register that the table lookup
   reads and not on the lookup itself (What the proofs leave out).
-- Coverage counts the 1,480 lines that Verilator instruments, of about 12,900
+- Coverage counts the 1,892 lines that Verilator instruments, of about 16,000
   lines of RTL (Coverage).
 - CI runs the list on the coverage binary only, so the plain binary of
   `make test`, `make perf` and `make gls` is not built there (Coverage).
