@@ -2845,12 +2845,10 @@ stops when one of them is missing. Installing everything CI uses from the script
 these tools do not meet yet.
 
 The README (Measured results) gives the wall time on 8 and on 2 cores. The
-8-core figure, 1249 s (mutants 458 s, formal 84 s), is of the release tree,
-with nothing else running on the machine. Two earlier runs of nearly the same
-tree, each with a ``make pnr BLOCK=sgm_bank`` beside it, took 1251 s and
-1393 s. An earlier run with nothing else on the machine, before the last
-three top-level tests and the assertions of the P2 index and the left-path
-link, took 1437 s. The 2-core run was pinned to two cores while a layout
+8-core figure, 1351 s (mutants 443 s, formal 63 s), is of the tree with
+eight-path mode, with nothing else running on the machine. The release 1.0
+tree took 1249 s the same way. The 2-core run is of an earlier tree of
+release 1.0 and has not been repeated since eight-path mode. It was pinned to two cores while a layout
 run and other builds used the other six cores, on a tree before 8b97e83 (the C
 flags of the simulation builds) and 43fe5c2 (the formal harnesses), and it has
 not been repeated since. Its steps took:
