@@ -60,7 +60,6 @@ STATUS_HALTED = 0x4
 def status_word(tag, cause, corrupt=0, aborted=0, eight=0):
     status = model.Status(tag, cause, corrupt, aborted)
     if eight:
-        top.require_eight_path()
         status.eight_path = 1
     return status.word
 

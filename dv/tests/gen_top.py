@@ -29,23 +29,12 @@ FEATURE_BITS = {
     "conf_en": model.FEAT_CONF,
 }
 
-# Eight-path mode: FEATURES bit, record size and scratch alignment of the
-# specification, and the memory damage the testbench can do between passes
-EIGHT_PATH_BIT = 1 << 5
-RECORD_BYTES = 16
-RECORD_BURST_BYTES = 256
-SCRATCH_ALIGN = 256
-
-
-def require_eight_path():
-    """Stops the generator when the reference model has no eight-path mode."""
-    missing = [name for name in ("FEAT_EIGHT_PATH", "read_records", "write_records")
-               if not hasattr(model, name)]
-    if not hasattr(model.Desc(), "eight_path"):
-        missing.append("Desc.eight_path")
-    if missing:
-        raise SystemExit("the reference model has no eight-path mode (missing "
-                         + ", ".join(missing) + ")")
+# Eight-path mode: FEATURES bit, record size and scratch alignment from the
+# model, and the memory damage the testbench can do between passes
+EIGHT_PATH_BIT = model.FEAT_EIGHT_PATH
+RECORD_BYTES = model.REC_BYTES
+RECORD_BURST_BYTES = 16 * RECORD_BYTES
+SCRATCH_ALIGN = model.SCRATCH_ALIGN
 
 
 class Allocator:
@@ -172,7 +161,6 @@ def build_desc(job, rng, allocator, memory):
     desc.hist_base = allocator.take(model.HIST_BYTES)
     memory.write(desc.hist_base, rng.integers(0, 256, model.HIST_BYTES, dtype=np.uint8).tobytes())
     if job.fields.get("eight_path"):
-        require_eight_path()
         gap = RECORD_BURST_BYTES * int(rng.integers(0, 2))
         stride = -(-(RECORD_BYTES * job.width) // SCRATCH_ALIGN) * SCRATCH_ALIGN + gap
         size = stride * (job.height - 1) + RECORD_BYTES * job.width
@@ -1192,7 +1180,6 @@ def main():
         return
 
     if args.case == "e8_bad_desc":
-        require_eight_path()
         jobs = bad_eight_jobs()
         rng = np.random.default_rng(args.seed)
         allocator = Allocator(rng)
@@ -1218,7 +1205,6 @@ def main():
 
     eight_case = eight_case_jobs(args.case, args.seed, args.height)
     if eight_case is not None:
-        require_eight_path()
         jobs, pre_jobs, damage, reset_point = eight_case
         descs = write_vectors(args.out, jobs, args.seed, model.FEATURES_ALL, pre_jobs, damage=damage,
                               reset_point=reset_point,
