@@ -156,3 +156,9 @@ cost_UTILIZATION := 55
 dsi_TOP := cnk_dsi
 dsi_LISTS := rtl/common/common.f rtl/dsi/dsi.f
 dsi_UTILIZATION := 55
+
+# Record encoder of cnk_rev
+rev_encode_TOP := cnk_rev_encode
+rev_encode_LISTS := rtl/common/common.f rtl/rev/rev.f
+rev_encode_UTILIZATION := 55
+rev_encode_HOLD_MARGIN := 20
