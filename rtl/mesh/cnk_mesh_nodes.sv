@@ -211,6 +211,25 @@ module cnk_mesh_nodes
   end
 
 `ifndef SYNTHESIS
+  logic [READS-1:0] sva_served_r;
+
+  // Walker granted last
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      sva_served_r <= '0;
+    end else if (|o_req_ready) begin
+      sva_served_r <= o_req_ready;
+    end
+  end
+
+  // The walker served last must wait while another one asks. The rates do not
+  // show a grant to the wrong walker, because every pair keeps its value and
+  // only its cycle moves.
+  a_round_robin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   |o_req_ready && |(i_req_valid & ~sva_served_r)
+                   |-> (o_req_ready & sva_served_r) == '0);
+
   a_write_word_in_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat.valid |-> 32'(i_beat.word) < NODE_WORDS);
 
