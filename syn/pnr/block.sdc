@@ -131,7 +131,10 @@ foreach port [concat $soc_inputs $soc_outputs $local_inputs $local_outputs] {
 # The reset is synchronous and comes from the engine's reset flop, so it is
 # timed like any other input between units. The first timing repair that can
 # touch it runs after placement has buffered its tree, and the floorplan
-# repair only sizes cells.
+# repair only sizes cells. In cnk_wdma the reset also gates o_opix_ready, so
+# that no pixel is taken while the unit is in reset. That path keeps a single
+# cycle, because the ready counts in the first cycle of a reset and in the
+# first cycle after it.
 set unit_inputs {}
 foreach port [all_inputs -no_clocks] {
   if {![dict exists $classed_port_names [get_property $port full_name]]} {
@@ -151,6 +154,55 @@ input_delays $local_inputs $local_share
 output_delays $local_outputs $local_share
 input_delays $soc_inputs $soc_share
 output_delays $soc_outputs $soc_share
+
+# Descriptor fields that hold still for a job
+# cnk_safe loads the descriptor in the same edge that raises i_start and keeps
+# it until the next start, which only comes after the clear that ends the job.
+# A field below therefore changes only into a start cycle or an idle one, and
+# in those cycles the outputs it reaches are held idle by a run flag that the
+# clear or the reset left low. Its paths into those outputs get two cycles,
+# which keeps them timed in the floorplan without the doubled port budget. The
+# assertions a_desc_stable and a_idle_outside_job of each module check both
+# rules in simulation.
+set held_paths [dict create]
+
+# The height clamps the census rows of a read and ends the lane's walk. A read
+# only leaves while the lane is active.
+dict set held_paths cnk_cost_lane {{i_height} {o_left_read o_right_read}}
+
+# The height stops the pixel ready below the last row. The ready is only
+# raised while the buffer runs. The row limit into the same ready is no
+# descriptor field. It grows during the job and its path stays single-cycle.
+dict set held_paths cnk_cost_linebuf {{i_height} {o_pix_ready}}
+
+# The height and the median switch pick the window row and bank of a read,
+# and a read only leaves while the emitter runs. The bank is only used with a
+# read.
+dict set held_paths cnk_post_emit {{i_height i_median_en} {o_read o_read_bank}}
+
+# The height ends the lane's rows. A pixel leaves the buffer with its credit,
+# and a bank is claimed, only while the lane runs.
+dict set held_paths cnk_post_fill {{i_height} {o_credit o_claim}}
+
+proc named_ports {names} {
+  set ports {}
+  foreach name $names {
+    set matched [get_ports -quiet $name]
+    if {[llength $matched] == 0} {
+      error "block.sdc: no port $name in $::env(DESIGN_NAME)"
+    }
+    lappend ports {*}$matched
+  }
+  return $ports
+}
+
+if {[dict exists $held_paths $::env(DESIGN_NAME)]} {
+  lassign [dict get $held_paths $::env(DESIGN_NAME)] held_inputs held_outputs
+  set held_from [named_ports $held_inputs]
+  set held_to [named_ports $held_outputs]
+  set_multicycle_path -setup 2 -from $held_from -to $held_to
+  set_multicycle_path -hold 1 -from $held_from -to $held_to
+}
 
 set_input_transition 40.0 [all_inputs -no_clocks]
 set_load 2.0 [all_outputs]
