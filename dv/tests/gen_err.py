@@ -49,6 +49,13 @@ ERROR_WRITES = 2
 # uncorrectable record buffer error may have set or clear
 REC_MISMATCH_BIT = 1 << 14
 
+# Watchdog limits around the end of the reference's reverse pass, and the
+# waits from the start to an abort, of the switch case. Copies of the same
+# job end their reverse pass up to about six cycles apart, so both sweeps are
+# wider than the two cycles of the switch and run twice.
+SWITCH_WATCHDOG_DELTAS = tuple(range(-8, 3)) * 2
+SWITCH_ABORT_WAITS = tuple(range(924, 938)) * 2
+
 # Interrupt and status bits
 IRQ_DONE_ERROR = 0x3
 IRQ_ERROR = 0x2
@@ -805,6 +812,57 @@ def case_eight_abort(plan):
     plan.status(wrong, model.CAUSE_OK, check_crc=True)
 
 
+def case_eight_switch(plan):
+    """Watchdog expiries and aborts aimed at the switch between the passes.
+    A reference job gives the length of its reverse pass, and copies of it
+    take watchdog limits from eight cycles before that end to two after it.
+    Further copies are aborted a fixed number of cycles after their start,
+    in a sweep around the switch of the reference. Every copy runs alone and
+    must end with its event in whichever pass it lands. The coverage build
+    counts the copies that meet the switch."""
+    reference = plan.job(0x40, 32, 4, groups=1, eight_path=1)
+    plan.push(reference)
+    plan.started(reference, model.CAUSE_OK, "ok")
+    plan.status(reference, model.CAUSE_OK, check_crc=True)
+    tag = reference.tag + 1
+    for delta in SWITCH_WATCHDOG_DELTAS:
+        desc = plan.clone(reference, tag)
+        for address, value in sorted(model.desc_registers(desc).items()):
+            if address != 0x094:
+                plan.script.append(f"w {address:03x} {value:08x}")
+        plan.script.append(f"w_switch 094 {reference.tag:x} {delta}")
+        plan.script.append("w 0a0 00000001")
+        plan.started(desc, model.CAUSE_WATCHDOG)
+        plan.status(desc, model.CAUSE_WATCHDOG)
+        tag += 1
+    for wait in SWITCH_ABORT_WAITS:
+        desc = plan.clone(reference, tag)
+        plan.push(desc)
+        plan.script += ["wait_start", f"wait {wait:x}", f"w 01c {tag:08x}"]
+        plan.started(desc, model.CAUSE_ABORT)
+        plan.status(desc, model.CAUSE_ABORT, aborted=1)
+        tag += 1
+
+
+def case_eight_switch_read(plan):
+    """SLVERR and DECERR at the switch. Both meshes map output row y to
+    source row 61 + 2y, so no pixel needs source rows 0 to 60. The reverse
+    pass reads them last, as the line cache window reaches them, and with a
+    long read latency their data comes back after the last record response.
+    A failing beat in source row 0 is then seen while the sequencer waits at
+    the switch for the reads."""
+    width, height = 16, 80
+    mesh = model.zoom_mesh(width, height, 2.0, centre_row=-61.0)
+    for index, resp in enumerate((RESP_SLVERR, RESP_DECERR)):
+        desc = plan.job(0x50 + index, width, height, groups=1, dmin=index, eight_path=1)
+        plan.memory.place_mesh(desc.lmesh_base, desc.lmesh_stride, mesh)
+        plan.memory.place_mesh(desc.rmesh_base, desc.rmesh_stride, mesh)
+        address = plan.read_error(desc, "left", resp, row=0)
+        plan.push(desc)
+        plan.started(desc, CAUSE_OF_RESP[resp])
+        plan.status(desc, CAUSE_OF_RESP[resp], address)
+
+
 def case_eight_ecc(plan, lane):
     """One flipped bit in a record buffer word is corrected and counted under
     source 9, two flipped bits mark the job corrupt."""
@@ -1257,7 +1315,8 @@ def main():
         case_mid_row(plan, argument)
     elif case == "eight":
         {"bus": case_eight_bus, "watchdog": case_eight_watchdog, "abort": case_eight_abort,
-         "ecc_a": lambda plan: case_eight_ecc(plan, "a"),
+         "switch": case_eight_switch,
+         "switch_read": case_eight_switch_read, "ecc_a": lambda plan: case_eight_ecc(plan, "a"),
          "ecc_b": lambda plan: case_eight_ecc(plan, "b")}[argument](plan)
     elif case == "phase":
         {"bus": case_phase_bus, "bus_queued": lambda plan: case_phase_bus(plan, queued=True),
