@@ -404,6 +404,256 @@ module cnk_cover_ecc
 
 endmodule
 
+// Events of an eight-path job by pass. The switch is the sequencer's wait for
+// both DMA units after the reverse pass, and the clear cycle that follows it.
+module cnk_cover_pass
+  import cnk_pkg::*;
+(
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_reverse,
+    input logic       i_switch,
+    input logic       i_switch_reads,
+    input logic       i_forward,
+    input logic       i_first_event,
+    input cnk_cause_e i_fault_cause,
+    input logic       i_bad_desc,
+    input logic       i_rec_mismatch
+);
+
+  logic slverr;
+  logic decerr;
+  logic watchdog;
+  logic abort;
+
+  assign slverr = i_first_event && i_fault_cause == CAUSE_SLVERR;
+  assign decerr = i_first_event && i_fault_cause == CAUSE_DECERR;
+  assign watchdog = i_first_event && i_fault_cause == CAUSE_WATCHDOG;
+  assign abort = i_first_event && i_fault_cause == CAUSE_ABORT;
+
+  c_slverr_reverse :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) slverr && i_reverse);
+  c_decerr_reverse :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) decerr && i_reverse);
+  c_watchdog_reverse :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) watchdog && i_reverse);
+  c_abort_reverse :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) abort && i_reverse);
+
+  // Reads of the reverse pass still out when its last record is answered
+  c_switch_waits_for_reads :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_switch_reads);
+
+  c_slverr_switch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) slverr && i_switch);
+  c_decerr_switch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) decerr && i_switch);
+  c_watchdog_switch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) watchdog && i_switch);
+  c_abort_switch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) abort && i_switch);
+
+  c_slverr_forward :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) slverr && i_forward);
+  c_decerr_forward :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) decerr && i_forward);
+  c_watchdog_forward :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) watchdog && i_forward);
+  c_abort_forward :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) abort && i_forward);
+
+  // An impossible descriptor is refused as it is taken, before either pass
+  c_bad_desc_eight :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_bad_desc);
+
+  c_rec_mismatch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_mismatch);
+
+endmodule
+
+// Priming entries of the reverse pass at one range
+module cnk_cover_priming_range
+  import cnk_pkg::*;
+#(
+    parameter int unsigned GROUPS = 1
+) (
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_clear,
+    input logic               i_rev,
+    input logic [GROUP_W-1:0] i_groups,
+    input logic               i_priming
+);
+
+  c_priming :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                  i_rev && i_priming && i_groups == GROUP_W'(GROUPS));
+
+endmodule
+
+module cnk_cover_priming
+  import cnk_pkg::*;
+(
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_clear,
+    input logic               i_rev,
+    input logic [GROUP_W-1:0] i_groups,
+    input logic [  LANES-1:0] i_priming_write
+);
+
+  for (genvar groups = 1; groups <= MAX_GROUPS; groups++) begin : g_range
+    cnk_cover_priming_range #(
+        .GROUPS(groups)
+    ) u_range (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_clear  (i_clear),
+        .i_rev    (i_rev),
+        .i_groups (i_groups),
+        .i_priming(|i_priming_write)
+    );
+  end
+
+endmodule
+
+// Forward-pass pixel of one lane held back by its record credit alone. LANE
+// is not read, it only gives each lane a point of its own.
+module cnk_cover_rec_credit_lane #(
+    parameter int unsigned LANE = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+    input logic i_held
+);
+
+  c_held_for_record :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_held);
+
+endmodule
+
+module cnk_cover_rec_credit
+  import cnk_pkg::*;
+(
+    input logic                                               i_clk,
+    input logic                                               i_rst_n,
+    input logic                                               i_clear,
+    input logic                                               i_forward,
+    input logic                                               i_running,
+    input logic                                               i_phase_zero,
+    input logic                                               i_slot_lane,
+    input logic      [LANES-1:0]                              i_feat_valid,
+    input cnk_feat_t [LANES-1:0]                              i_feat,
+    input logic      [LANES-1:0]                              i_priming_held,
+    input logic      [LANES-1:0]                              i_row_ready,
+    input logic      [LANES-1:0][          POST_CREDIT_W-1:0] i_post_credit,
+    input logic      [LANES-1:0][$clog2(REV_CREDITS + 1)-1:0] i_rec_credit
+);
+
+  logic [LANES-1:0] held;
+
+  // Every other issue condition holds in the lane's own slot
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      held[lane] = i_forward && i_running && i_phase_zero && (i_slot_lane == lane[0])
+          && i_feat_valid[lane] && !i_feat[lane].priming && !i_priming_held[lane]
+          && i_row_ready[lane] && (i_post_credit[lane] != '0) && (i_rec_credit[lane] == '0);
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    cnk_cover_rec_credit_lane #(
+        .LANE(lane)
+    ) u_lane (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(i_clear),
+        .i_held (held[lane])
+    );
+  end
+
+endmodule
+
+// Record buffer of one lane full in the forward pass, LANE as above
+module cnk_cover_rec_room_lane #(
+    parameter int unsigned LANE = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+    input logic i_full
+);
+
+  c_buffer_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_full);
+
+endmodule
+
+module cnk_cover_rec_room
+  import cnk_pkg::*;
+(
+    input logic                                          i_clk,
+    input logic                                          i_rst_n,
+    input cnk_desc_t                                     i_desc,
+    input logic                                          i_start,
+    input logic                                          i_clear,
+    input logic                                          i_rev,
+    input logic                                          i_stop_issue,
+    input logic                                          i_arvalid,
+    input logic                                          i_arready,
+    input logic      [AXI_ID_W-1:0]                      i_arid,
+    input logic      [   LANES-1:0][REC_BURST_CNT_W-1:0] i_rec_allowed
+);
+
+  localparam int unsigned BURST_SHIFT = $clog2(MAX_BURST_BEATS);
+
+  logic                                  forward_r;
+  logic [LANES-1:0][REC_BURST_CNT_W-1:0] requested_r;
+  logic [LANES-1:0][REC_BURST_CNT_W-1:0] lane_bursts;
+  logic [LANES-1:0]                      full;
+
+  // The grant is a running count of bursts, so the buffer is full when the
+  // record reads seen on AR have used all of it. AR lags the stream's own
+  // issue, so this never reports a full buffer that still has room.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      forward_r   <= 1'b0;
+      requested_r <= '0;
+    end else if (i_start) begin
+      forward_r   <= i_desc.eight_path && !i_rev;
+      requested_r <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (i_arvalid && i_arready && i_arid == RID_REC_A + AXI_ID_W'(lane)) begin
+          requested_r[lane] <= requested_r[lane] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lane_bursts[lane] = REC_BURST_CNT_W'((32'(i_desc.height) + 1 - lane) >> 1)
+          * REC_BURST_CNT_W'(32'(i_desc.width) >> BURST_SHIFT);
+      full[lane] = forward_r && !i_stop_issue && (requested_r[lane] < lane_bursts[lane])
+          && (requested_r[lane] == i_rec_allowed[lane]);
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    cnk_cover_rec_room_lane #(
+        .LANE(lane)
+    ) u_lane (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(i_clear),
+        .i_full (full[lane])
+    );
+  end
+
+endmodule
+
 // Bindings
 bind cnk_top cnk_cover_top u_cover_top (
     .i_clk        (i_clk),
@@ -483,6 +733,58 @@ bind cnk_safe cnk_cover_ecc u_cover_ecc (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_ecc  (i_ecc)
+);
+
+bind cnk_safe cnk_cover_pass u_cover_pass (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_reverse     (state_r == ST_RUN && rev_r),
+    .i_switch      (state_r == ST_SWITCH || state_r == ST_TURN),
+    .i_switch_reads(state_r == ST_SWITCH && !i_rd_idle),
+    .i_forward     (state_r == ST_RUN && !rev_r && desc_r.eight_path),
+    .i_first_event (fault && !cause_set_r),
+    .i_fault_cause (fault_cause),
+    .i_bad_desc    (refuse && state_r != ST_HALT && i_head_desc.eight_path),
+    .i_rec_mismatch(o_stat_push && o_stat_entry.rec_mismatch)
+);
+
+bind cnk_dsi cnk_cover_priming u_cover_priming (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_clear        (i_clear),
+    .i_rev          (i_rev),
+    .i_groups       (i_desc.groups),
+    .i_priming_write(priming_write)
+);
+
+bind cnk_dsi_sched cnk_cover_rec_credit u_cover_rec_credit (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_clear       (i_clear),
+    .i_forward     (i_eight && !i_rev),
+    .i_running     (running_r),
+    .i_phase_zero  (phase_r == '0),
+    .i_slot_lane   (slot_lane_r),
+    .i_feat_valid  (i_feat_valid),
+    .i_feat        (i_feat),
+    .i_priming_held(i_priming_held),
+    .i_row_ready   (row_ready),
+    .i_post_credit (credit_r),
+    .i_rec_credit  (rec_credit_r)
+);
+
+bind cnk_top cnk_cover_rec_room u_cover_rec_room (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_desc       (desc),
+    .i_start      (start),
+    .i_clear      (clear),
+    .i_rev        (rev),
+    .i_stop_issue (stop_issue),
+    .i_arvalid    (o_axi_arvalid),
+    .i_arready    (i_axi_arready),
+    .i_arid       (o_axi_arid),
+    .i_rec_allowed(rec_allowed)
 );
 
 `endif
