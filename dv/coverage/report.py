@@ -23,9 +23,16 @@ BRANCH_TARGET = 90.0
 # line or branch points
 STRUCTURAL_UNITS = ("top",)
 
-# Cover points that must be hit by one named test, not just somewhere
+# Cover points that must be hit by one named test, not just somewhere. The
+# register bench reaches the switch points with a stand-in datapath, so the
+# engine's own hits are counted in the two tests aimed at the switch.
 POINT_TESTS = {
     "c_lr_wait_row_end_both_lanes": "top_feat_lr_stall_row_end",
+    "c_switch_waits_for_reads": "err8_switch_read",
+    "c_slverr_switch": "err8_switch_read",
+    "c_decerr_switch": "err8_switch_read",
+    "c_watchdog_switch": "err8_switch",
+    "c_abort_switch": "err8_switch",
 }
 
 # Cover points counted only in the runs of one bench. The register bench
