@@ -5,6 +5,7 @@ module tb_top;
   localparam int unsigned MEM_BYTES = 2 ** 24;
   localparam int unsigned EXPECT_BYTES = 2 ** 22;
   localparam int unsigned READ_IDS = 6;
+  localparam int unsigned WRITE_IDS = 2;
   localparam int unsigned IMAGE_IDS = 4;
   localparam int unsigned REC_BURST_BYTES = REC_W / 8 * MAX_BURST_BEATS;
   localparam int unsigned REC_BEAT_BYTES = REC_W / 8;
@@ -406,6 +407,22 @@ module tb_top;
   int w_beat_in_burst;
   logic rst_q;
   int rec_reads_open;
+
+  // Outstanding bursts per ID and their peaks over the whole test. The mix is
+  // the count of each ID in the cycle the total first reached its peak. A wait
+  // is a cycle with AxVALID high and AxREADY low on the engine's side.
+  int writes_open[WRITE_IDS];
+  int read_peak;
+  int read_peak_with_records;
+  int write_peak;
+  longint read_peak_cycle;
+  longint write_peak_cycle;
+  int read_peak_by_id[READ_IDS];
+  int write_peak_by_id[WRITE_IDS];
+  int read_mix_at_peak[READ_IDS];
+  int write_mix_at_peak[WRITE_IDS];
+  longint ar_waits;
+  longint aw_waits;
 
   assign mem_awvalid = awvalid & ~hold_aw;
   assign awready = mem_awready & ~hold_aw;
@@ -980,6 +997,7 @@ module tb_top;
     end
     if (!rst_n) begin
       for (int id = 0; id < READ_IDS; id++) reads_open[id] = 0;
+      for (int id = 0; id < WRITE_IDS; id++) writes_open[id] = 0;
       rev_q           = 1'b0;
       aw_count        = 0;
       wlast_count     = 0;
@@ -1013,6 +1031,7 @@ module tb_top;
         write_bursts_total++;
         check_write_address();
         aw_count++;
+        if (int'(awid) < WRITE_IDS) writes_open[awid]++;
       end
       if (wvalid && wready) begin
         if (wstrb !== '1) fail($sformatf("W beat with strobe %h", wstrb));
@@ -1032,11 +1051,63 @@ module tb_top;
         if (b_count >= aw_count || b_count >= wlast_count)
           fail("write response with no write burst outstanding");
         b_count++;
+        if (int'(bid) < WRITE_IDS && writes_open[bid] > 0) writes_open[bid]--;
         if (running != null) running.last_b = cycle;
         if (running != null && bresp != AXI_RESP_OKAY && running.error_cycle < 0)
           running.error_cycle = cycle;
       end
+      track_outstanding();
     end
+  endfunction
+
+  // Peaks of outstanding bursts, after this cycle's handshakes
+  function automatic void track_outstanding();
+    int reads;
+    int writes;
+    reads  = 0;
+    writes = 0;
+    if (arvalid && !arready) ar_waits++;
+    if (awvalid && !awready) aw_waits++;
+    for (int id = 0; id < READ_IDS; id++) begin
+      reads += reads_open[id];
+      if (reads_open[id] > read_peak_by_id[id]) read_peak_by_id[id] = reads_open[id];
+    end
+    for (int id = 0; id < WRITE_IDS; id++) begin
+      writes += writes_open[id];
+      if (writes_open[id] > write_peak_by_id[id]) write_peak_by_id[id] = writes_open[id];
+    end
+    if (reads_open[RID_REC_A] + reads_open[RID_REC_B] > 0 && reads > read_peak_with_records)
+      read_peak_with_records = reads;
+    if (reads > read_peak) begin
+      read_peak = reads;
+      read_peak_cycle = cycle;
+      read_mix_at_peak = reads_open;
+    end
+    if (writes > write_peak) begin
+      write_peak = writes;
+      write_peak_cycle = cycle;
+      write_mix_at_peak = writes_open;
+    end
+  endfunction
+
+  function automatic string id_counts(input int counts[]);
+    string text;
+    text = $sformatf("0:%0d", counts[0]);
+    for (int id = 1; id < counts.size(); id++) text = {text, $sformatf(",%0d:%0d", id, counts[id])};
+    return text;
+  endfunction
+
+  // One line per side, with the per-ID peaks that show which stream sets the
+  // total. The read line adds the peak over the cycles with a record read
+  // outstanding, which is the forward pass of an eight-path job.
+  function automatic void report_outstanding();
+    $write("OUTSTANDING reads peak=%0d at_cycle=%0d mix_at_peak=%s", read_peak, read_peak_cycle,
+           id_counts(read_mix_at_peak));
+    $display(" peak_by_id=%s with_record_reads=%0d ar_waits=%0d", id_counts(read_peak_by_id),
+             read_peak_with_records, ar_waits);
+    $display("OUTSTANDING writes peak=%0d at_cycle=%0d mix_at_peak=%s peak_by_id=%s aw_waits=%0d",
+             write_peak, write_peak_cycle, id_counts(write_mix_at_peak), id_counts(write_peak_by_id
+             ), aw_waits);
   endfunction
 
   // Held VALID keeps its payload
@@ -3325,6 +3396,7 @@ module tb_top;
            damage_plans.size()
            ));
 
+    report_outstanding();
     burst_problem = u_burst_monitor.report();
     if (burst_problem != "") fail(burst_problem);
 
@@ -3376,6 +3448,17 @@ module tb_top;
       restarts_stopped = 0;
       restarts_full = 0;
       restarts_halted = 0;
+      read_peak = 0;
+      read_peak_with_records = 0;
+      write_peak = 0;
+      read_peak_cycle = -1;
+      write_peak_cycle = -1;
+      read_peak_by_id = '{default: 0};
+      write_peak_by_id = '{default: 0};
+      read_mix_at_peak = '{default: 0};
+      write_mix_at_peak = '{default: 0};
+      ar_waits = 0;
+      aw_waits = 0;
       direct_pprot = 3'b000;
       rst_n = 1'b0;
       rst_q = 1'b1;
