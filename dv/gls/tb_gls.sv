@@ -542,13 +542,13 @@ module tb_gls;
       for (int row = 0; row < rows; row++) begin
         for (int index = 0; index < row_bytes; index += 2) begin
           if ({mem[base+row*stride+index+1], mem[base+row*stride+index]} !==
-              {expect_mem[offset+row*row_bytes+index+1], expect_mem[offset+row*row_bytes+index]}) begin
+              {expect_mem[offset+row*stride+index+1], expect_mem[offset+row*stride+index]}) begin
             mismatches++;
             if (mismatches <= 4) begin
               fail($sformatf("%0s of job %0d, row %0d, byte %0d: %h, expected %h", kind, tag, row, index,
                              {mem[base+row*stride+index+1], mem[base+row*stride+index]},
-                             {expect_mem[offset+row*row_bytes+index+1],
-                              expect_mem[offset+row*row_bytes+index]}));
+                             {expect_mem[offset+row*stride+index+1],
+                              expect_mem[offset+row*stride+index]}));
             end
           end
         end
