@@ -113,9 +113,14 @@ fits() {
 
 status=0
 
-# Test vectors of the job from the reference model
-"$python" "$root/dv/tests/gen_top.py" --case gls --seed 1 --out "$out/vectors" > "$out/vectors.log" \
-  || fail "the generator failed, see $out/vectors.log"
+# Test vectors of the two jobs from the reference model: the smallest
+# four-path job and the smallest eight-path one
+jobs_list="vectors:gls:16x1_at_64_levels vectors_eight:gls_eight:16x2_at_64_levels,_eight-path"
+for entry in $jobs_list; do
+  IFS=: read -r folder case name <<< "$entry"
+  "$python" "$root/dv/tests/gen_top.py" --case "$case" --seed 1 --out "$out/$folder" > "$out/$folder.log" \
+    || fail "the generator failed, see $out/$folder.log"
+done
 
 # The bench and the vectors on the RTL, in Verilator
 rtl_files=$(
@@ -137,8 +142,11 @@ if fits "the RTL build" "$small_kb" && (
     -CFLAGS -O1 --Mdir "$out/rtl" -o Vtb_gls $rtl_files "$root/dv/gls/tb_gls.sv"
 ) > "$out/rtl_build.log" 2>&1; then
   report_time "RTL build in Verilator" "$out/rtl_build.time"
-  "$out/rtl/Vtb_gls" +vectors="$out/vectors" +max_cycles=$max_cycles > "$out/rtl_job.log" 2>&1 || true
-  verdict "job 16x1 at 64 levels on the RTL in Verilator" "$out/rtl_job.log" || status=1
+  for entry in $jobs_list; do
+    IFS=: read -r folder case name <<< "$entry"
+    "$out/rtl/Vtb_gls" +vectors="$out/$folder" +max_cycles=$max_cycles > "$out/rtl_$folder.log" 2>&1 || true
+    verdict "job ${name//_/ } on the RTL in Verilator" "$out/rtl_$folder.log" || status=1
+  done
 else
   echo "gls: RTL build in Verilator FAILED, see $out/rtl_build.log"
   status=1
@@ -217,20 +225,24 @@ set +f
 
 # One job on the whole netlist, in Icarus. Verilator is not used on the
 # netlists, because it simulates the flop model of the cells with a race.
-if [ $whole -eq 0 ]; then
-  echo "gls: job 16x1 at 64 levels FAILED, not run without the Icarus build of the whole netlist"
-  status=1
-elif fits "the job" "$mem_kb"; then
-  (
-    ulimit -v "$mem_kb"
-    /usr/bin/time -v -o "$out/job.time" \
-      vvp -n "$out/tb_gls.vvp" +vectors="$out/vectors" +max_cycles=$max_cycles
-  ) > "$out/job.log" 2>&1 || true
-  report_time "job in Icarus" "$out/job.time"
-  verdict "job 16x1 at 64 levels in Icarus" "$out/job.log" || status=1
-else
-  status=1
-fi
+for entry in $jobs_list; do
+  IFS=: read -r folder case name <<< "$entry"
+  name=${name//_/ }
+  if [ $whole -eq 0 ]; then
+    echo "gls: job $name FAILED, not run without the Icarus build of the whole netlist"
+    status=1
+  elif fits "the job $name" "$mem_kb"; then
+    (
+      ulimit -v "$mem_kb"
+      /usr/bin/time -v -o "$out/job_$folder.time" \
+        vvp -n "$out/tb_gls.vvp" +vectors="$out/$folder" +max_cycles=$max_cycles
+    ) > "$out/job_$folder.log" 2>&1 || true
+    report_time "job $name in Icarus" "$out/job_$folder.time"
+    verdict "job $name in Icarus" "$out/job_$folder.log" || status=1
+  else
+    status=1
+  fi
+done
 
 [ $status -eq 0 ] && echo "gls: passed" || echo "gls: FAILED"
 exit $status

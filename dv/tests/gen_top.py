@@ -1196,11 +1196,16 @@ def main():
         write_bad_vectors(args.out, descs, regions, memory)
         return
 
-    if args.case == "gls":
-        # The smallest job the specification allows, for the gate-level bench
-        job = Job(90, 16, 1, groups=1)
+    if args.case in ("gls", "gls_eight"):
+        # The smallest job the specification allows for the gate-level bench,
+        # and the smallest eight-path job, whose two passes cross a row pair
+        if args.case == "gls":
+            job = Job(90, 16, 1, groups=1)
+        else:
+            job = eight(91, 16, 2, groups=1)
         write_vectors(args.out, [job], args.seed, model.FEATURES_ALL, apb_script=True)
-        print(f"job {job.tag}: {job.width}x{job.height}, dmin {job.dmin}, {job.groups} groups")
+        print(f"job {job.tag}: {job.width}x{job.height}, dmin {job.dmin}, {job.groups} groups, "
+              f"{'eight' if job.fields.get('eight_path') else 'four'}-path")
         return
 
     eight_case = eight_case_jobs(args.case, args.seed, args.height)
