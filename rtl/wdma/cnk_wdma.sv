@@ -1,8 +1,9 @@
 // Write DMA for the map, the histogram and the records of the reverse pass.
 // Output pixels pass a skid buffer and are steered to the assembler that owns
 // their row, and each complete burst joins one queue in completion order.
-// Records are gathered per lane into whole 16-beat bursts, which are launched
-// with the two lanes taking turns. A burst is launched only when the AW
+// Record bursts stay in the record RAMs of cnk_rev until they are complete and
+// offered here. We take them with the two lanes taking turns and stream their
+// beats from the lane's head FIFO. A burst is launched only when the AW
 // register and the W sender are both free, so its address and first data beat
 // are raised together and every launched burst is finished even after a stop.
 // The histogram bursts follow once every map burst has been launched.
@@ -28,10 +29,14 @@ module cnk_wdma
     output logic      o_opix_ready,
     input  cnk_opix_t i_opix,
 
-    // Records of the reverse pass, one port per lane
-    input  logic     [LANES-1:0] i_rec_valid,
-    input  cnk_rec_t [LANES-1:0] i_rec,
-    output logic     [LANES-1:0] o_rec_ready,
+    // Complete record bursts of the reverse pass, one port per lane
+    input  logic     [LANES-1:0]            i_burst_valid,
+    input  cnk_row_t [LANES-1:0]            i_burst_row,
+    input  cnk_col_t [LANES-1:0]            i_burst_col,
+    output logic     [LANES-1:0]            o_burst_take,
+    input  logic     [LANES-1:0]            i_beat_valid,
+    input  logic     [LANES-1:0][REC_W-1:0] i_beat,
+    output logic     [LANES-1:0]            o_beat_pop,
 
     // AXI4 write address
     output logic                  o_awvalid,
@@ -76,120 +81,118 @@ module cnk_wdma
     $error("cnk_wdma needs OUTSTANDING >= 8");
   end
 
-  logic                                                                          active_r;
-  logic            [          BEAT_ADDR_W-1:0]                                   map_base_r;
-  logic            [          BEAT_ADDR_W-1:0]                                   map_stride_r;
-  logic            [          BEAT_ADDR_W-1:0]                                   scratch_base_r;
-  logic            [          BEAT_ADDR_W-1:0]                                   scratch_stride_r;
+  logic                                                         active_r;
+  logic            [          BEAT_ADDR_W-1:0]                  map_base_r;
+  logic            [          BEAT_ADDR_W-1:0]                  map_stride_r;
+  logic            [          BEAT_ADDR_W-1:0]                  scratch_base_r;
+  logic            [          BEAT_ADDR_W-1:0]                  scratch_stride_r;
 
   // Input skid
-  logic                                                                          pix_valid;
-  logic                                                                          pix_ready;
-  cnk_opix_t                                                                     pix;
-  logic            [    $bits(cnk_opix_t)-1:0]                                   pix_bits;
-  logic                                                                          input_valid;
-  logic                                                                          input_ready;
+  logic                                                         pix_valid;
+  logic                                                         pix_ready;
+  cnk_opix_t                                                    pix;
+  logic            [    $bits(cnk_opix_t)-1:0]                  pix_bits;
+  logic                                                         input_valid;
+  logic                                                         input_ready;
 
   // Steering
-  logic            [           ASSEMBLERS-1:0]                                   row_busy;
-  cnk_row_t        [           ASSEMBLERS-1:0]                                   row_number;
-  logic            [           ASSEMBLERS-1:0]                                   row_ready;
-  logic            [           ASSEMBLERS-1:0]                                   row_owned;
-  logic            [           ASSEMBLERS-1:0]                                   row_push;
-  logic            [          ASSEMBLER_W-1:0]                                   target;
-  logic                                                                          target_usable;
-  logic                                                                          pix_fire;
-  cnk_rowcnt_t                                                                   rows_done_r;
+  logic            [           ASSEMBLERS-1:0]                  row_busy;
+  cnk_row_t        [           ASSEMBLERS-1:0]                  row_number;
+  logic            [           ASSEMBLERS-1:0]                  row_ready;
+  logic            [           ASSEMBLERS-1:0]                  row_owned;
+  logic            [           ASSEMBLERS-1:0]                  row_push;
+  logic            [          ASSEMBLER_W-1:0]                  target;
+  logic                                                         target_usable;
+  logic                                                         pix_fire;
+  cnk_rowcnt_t                                                  rows_done_r;
 
   // Bursts from the assemblers
-  logic            [           ASSEMBLERS-1:0]                                   burst_valid;
-  logic            [           ASSEMBLERS-1:0]                                   burst_half;
-  logic            [           ASSEMBLERS-1:0][BURST_LEN_W-1:0]                  burst_len;
-  logic            [           ASSEMBLERS-1:0][BEAT_ADDR_W-1:0]                  burst_addr;
-  logic            [           ASSEMBLERS-1:0][ AXI_DATA_W-1:0]                  row_read_data;
-  logic            [           ASSEMBLERS-1:0]                                   row_release;
-  cnk_wdma_burst_t                                                               ready_in;
-  logic            [              READY_W-1:0]                                   ready_head_bits;
-  cnk_wdma_burst_t                                                               ready_head;
-  logic                                                                          ready_full;
-  logic                                                                          ready_empty;
-  logic            [$clog2(READY_DEPTH+1)-1:0]                                   ready_count;
+  logic            [           ASSEMBLERS-1:0]                  burst_valid;
+  logic            [           ASSEMBLERS-1:0]                  burst_half;
+  logic            [           ASSEMBLERS-1:0][BURST_LEN_W-1:0] burst_len;
+  logic            [           ASSEMBLERS-1:0][BEAT_ADDR_W-1:0] burst_addr;
+  logic            [           ASSEMBLERS-1:0][ AXI_DATA_W-1:0] row_read_data;
+  logic            [           ASSEMBLERS-1:0]                  row_release;
+  cnk_wdma_burst_t                                              ready_in;
+  logic            [              READY_W-1:0]                  ready_head_bits;
+  cnk_wdma_burst_t                                              ready_head;
+  logic                                                         ready_full;
+  logic                                                         ready_empty;
+  logic            [$clog2(READY_DEPTH+1)-1:0]                  ready_count;
 
   // Histogram
-  logic                                                                          hist_count;
-  logic                                                                          hist_busy;
-  logic                                                                          hist_beat_valid;
-  logic            [           AXI_DATA_W-1:0]                                   hist_beat_data;
-  logic                                                                          hist_take;
-  logic                                                                          hist_phase_r;
-  logic            [          HIST_LEFT_W-1:0]                                   hist_left_r;
-  logic            [          BEAT_ADDR_W-1:0]                                   hist_addr_r;
-  logic            [        BURST_BEATS_W-1:0]                                   hist_to_boundary;
-  logic            [        BURST_BEATS_W-1:0]                                   hist_beats;
-  logic                                                                          map_flushed;
+  logic                                                         hist_count;
+  logic                                                         hist_busy;
+  logic                                                         hist_beat_valid;
+  logic            [           AXI_DATA_W-1:0]                  hist_beat_data;
+  logic                                                         hist_take;
+  logic                                                         hist_phase_r;
+  logic            [          HIST_LEFT_W-1:0]                  hist_left_r;
+  logic            [          BEAT_ADDR_W-1:0]                  hist_addr_r;
+  logic            [        BURST_BEATS_W-1:0]                  hist_to_boundary;
+  logic            [        BURST_BEATS_W-1:0]                  hist_beats;
+  logic                                                         map_flushed;
 
-  // Record assembly
-  logic                                                                          rec_enable;
-  logic            [                LANES-1:0][  REC_SLOTS-1:0]                  rec_pending;
-  logic            [                LANES-1:0][  REC_SLOTS-1:0][BEAT_ADDR_W-1:0] rec_addr;
-  logic            [                LANES-1:0][ AXI_DATA_W-1:0]                  rec_read_data;
-  logic            [                LANES-1:0]                                   rec_lane_pending;
-  logic                                                                          rec_turn_r;
-  logic                                                                          rec_lane;
-  logic            [           REC_SLOT_W-1:0]                                   rec_slot;
-  logic            [                LANES-1:0]                                   rec_launch;
-  logic            [                LANES-1:0]                                   rec_release;
-  logic            [         REC_BURSTS_W-1:0]                                   rec_bursts_r;
-  logic            [         REC_BURSTS_W-1:0]                                   rec_answered_r;
+  // Record bursts
+  logic                                                         rec_enable;
+  logic            [                LANES-1:0]                  rec_lane_pending;
+  logic            [                LANES-1:0][BEAT_ADDR_W-1:0] rec_addr;
+  logic                                                         rec_turn_r;
+  logic                                                         rec_lane;
+  logic            [                LANES-1:0]                  rec_launch;
+  logic            [                LANES-1:0]                  rec_sending;
+  logic            [                LANES-1:0]                  rec_pop;
+  logic            [         REC_BURSTS_W-1:0]                  rec_bursts_r;
+  logic            [         REC_BURSTS_W-1:0]                  rec_answered_r;
 
   // Launch
-  logic                                                                          aw_free;
-  logic                                                                          w_free;
-  logic                                                                          launch_ok;
-  logic                                                                          launch_map;
-  logic                                                                          launch_hist;
-  logic                                                                          launch_rec;
-  logic                                                                          launch;
-  logic            [          BEAT_ADDR_W-1:0]                                   launch_addr;
-  logic            [          BURST_LEN_W-1:0]                                   launch_len;
-  logic            [          ASSEMBLER_W-1:0]                                   launch_assembler;
-  logic                                                                          launch_half;
+  logic                                                         aw_free;
+  logic                                                         w_free;
+  logic                                                         launch_ok;
+  logic                                                         launch_map;
+  logic                                                         launch_hist;
+  logic                                                         launch_rec;
+  logic                                                         launch;
+  logic            [          BEAT_ADDR_W-1:0]                  launch_addr;
+  logic            [          BURST_LEN_W-1:0]                  launch_len;
+  logic            [          ASSEMBLER_W-1:0]                  launch_assembler;
+  logic                                                         launch_half;
 
   // AW register
-  logic                                                                          awvalid_r;
-  logic                                                                          aw_rec_r;
-  logic            [          BEAT_ADDR_W-1:0]                                   aw_beat_addr_r;
-  logic            [          BURST_LEN_W-1:0]                                   awlen_r;
+  logic                                                         awvalid_r;
+  logic                                                         aw_rec_r;
+  logic            [          BEAT_ADDR_W-1:0]                  aw_beat_addr_r;
+  logic            [          BURST_LEN_W-1:0]                  awlen_r;
 
   // W sender
-  logic                                                                          w_busy_r;
-  logic                                                                          w_hist_r;
-  logic                                                                          w_rec_r;
-  logic            [          ASSEMBLER_W-1:0]                                   w_assembler_r;
-  logic                                                                          w_half_r;
-  logic            [          BURST_LEN_W-1:0]                                   w_beat_r;
-  logic            [          BURST_LEN_W-1:0]                                   w_len_r;
-  logic                                                                          w_load;
-  logic                                                                          w_load_last;
-  logic                                                                          wvalid_r;
-  logic                                                                          wlast_r;
-  logic            [           AXI_DATA_W-1:0]                                   wdata_r;
+  logic                                                         w_busy_r;
+  logic                                                         w_hist_r;
+  logic                                                         w_rec_r;
+  logic            [          ASSEMBLER_W-1:0]                  w_assembler_r;
+  logic                                                         w_half_r;
+  logic            [          BURST_LEN_W-1:0]                  w_beat_r;
+  logic            [          BURST_LEN_W-1:0]                  w_len_r;
+  logic                                                         w_load;
+  logic                                                         w_load_last;
+  logic                                                         wvalid_r;
+  logic                                                         wlast_r;
+  logic            [           AXI_DATA_W-1:0]                  wdata_r;
 
   // Responses
-  logic                                                                          bready_r;
-  logic                                                                          b_fire;
-  logic            [        OUTSTANDING_W-1:0]                                   outstanding_r;
-  logic            [        OUTSTANDING_W-1:0]                                   outstanding_nxt;
-  logic            [           RESPONSE_W-1:0]                                   b_head_bits;
-  logic            [          BEAT_ADDR_W-1:0]                                   b_addr_head;
-  logic                                                                          b_rec_head;
-  logic                                                                          b_addr_full;
-  logic                                                                          b_addr_empty;
-  logic            [        OUTSTANDING_W-1:0]                                   b_addr_count;
-  logic                                                                          err_valid_r;
-  logic            [                      1:0]                                   err_resp_r;
-  cnk_addr_t                                                                     err_addr_r;
-  logic                                                                          done_r;
+  logic                                                         bready_r;
+  logic                                                         b_fire;
+  logic            [        OUTSTANDING_W-1:0]                  outstanding_r;
+  logic            [        OUTSTANDING_W-1:0]                  outstanding_nxt;
+  logic            [           RESPONSE_W-1:0]                  b_head_bits;
+  logic            [          BEAT_ADDR_W-1:0]                  b_addr_head;
+  logic                                                         b_rec_head;
+  logic                                                         b_addr_full;
+  logic                                                         b_addr_empty;
+  logic            [        OUTSTANDING_W-1:0]                  b_addr_count;
+  logic                                                         err_valid_r;
+  logic            [                      1:0]                  err_resp_r;
+  cnk_addr_t                                                    err_addr_r;
+  logic                                                         done_r;
 
   // Job window
   always_ff @(posedge i_clk) begin
@@ -318,13 +321,13 @@ module cnk_wdma
 
   assign ready_head = cnk_wdma_burst_t'(ready_head_bits);
 
-  // Record assembly, one per lane
+  // Record bursts, one offer per lane
   assign rec_enable = active_r && i_rev;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_rec
     assign rec_launch[lane] = launch_rec && (rec_lane == lane[0]);
-    assign rec_release[lane] = w_load_last && w_rec_r && (w_assembler_r == ASSEMBLER_W'(lane));
-    assign rec_lane_pending[lane] = |rec_pending[lane];
+    assign rec_sending[lane] = w_busy_r && w_rec_r && (w_assembler_r == ASSEMBLER_W'(lane));
+    assign rec_pop[lane] = w_load && rec_sending[lane];
 
     cnk_wdma_rec u_rec (
         .i_clk           (i_clk),
@@ -333,26 +336,20 @@ module cnk_wdma
         .i_enable        (rec_enable),
         .i_scratch_base  (scratch_base_r),
         .i_scratch_stride(scratch_stride_r),
-        .i_rec_valid     (i_rec_valid[lane]),
-        .o_rec_ready     (o_rec_ready[lane]),
-        .i_rec           (i_rec[lane]),
-        .o_pending       (rec_pending[lane]),
+        .i_burst_valid   (i_burst_valid[lane]),
+        .i_burst_row     (i_burst_row[lane]),
+        .i_burst_col     (i_burst_col[lane]),
+        .o_pending       (rec_lane_pending[lane]),
         .o_addr          (rec_addr[lane]),
-        .i_launch        (rec_launch[lane]),
-        .i_launch_slot   (rec_slot),
-        .i_release       (rec_release[lane]),
-        .i_release_slot  (w_half_r),
-        .i_read_slot     (w_half_r),
-        .i_read_beat     (w_beat_r),
-        .o_read_data     (rec_read_data[lane])
+        .i_launch        (rec_launch[lane])
     );
   end
 
+  assign o_burst_take = rec_launch & {LANES{i_rst_n}};
+  assign o_beat_pop = rec_pop & {LANES{i_rst_n}};
+
   // Lanes take turns, the lane that did not launch last goes first
-  always_comb begin
-    rec_lane = rec_lane_pending[rec_turn_r] ? rec_turn_r : !rec_turn_r;
-    rec_slot = rec_pending[rec_lane][0] ? REC_SLOT_W'(0) : REC_SLOT_W'(1);
-  end
+  assign rec_lane = rec_lane_pending[rec_turn_r] ? rec_turn_r : !rec_turn_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || i_start) begin
@@ -418,7 +415,7 @@ module cnk_wdma
       launch_addr = ready_head.beat_addr;
       launch_len  = ready_head.len;
     end else if (launch_rec) begin
-      launch_addr = rec_addr[rec_lane][rec_slot];
+      launch_addr = rec_addr[rec_lane];
       launch_len  = REC_LEN;
     end else begin
       launch_addr = hist_addr_r;
@@ -452,9 +449,9 @@ module cnk_wdma
   assign o_awsize = AXI_SIZE_16B;
   assign o_awburst = AXI_BURST_INCR;
 
-  // Record bursts name their lane and slot in the assembler and half fields
+  // Record bursts name their lane in the assembler field
   assign launch_assembler = launch_rec ? rec_lane : ready_head.assembler;
-  assign launch_half = launch_rec ? rec_slot : ready_head.half;
+  assign launch_half = launch_rec ? 1'b0 : ready_head.half;
 
   // W sender, histogram beats come from the queue in beat order
   assign w_load = w_busy_r && (!wvalid_r || i_wready) && (!w_hist_r || hist_beat_valid);
@@ -501,7 +498,7 @@ module cnk_wdma
       if (w_hist_r) begin
         wdata_r <= hist_beat_data;
       end else if (w_rec_r) begin
-        wdata_r <= rec_read_data[w_assembler_r];
+        wdata_r <= i_beat[w_assembler_r];
       end else begin
         wdata_r <= row_read_data[w_assembler_r];
       end
@@ -642,6 +639,31 @@ module cnk_wdma
   a_record_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    rec_answered_r <= rec_bursts_r || !i_rev);
+
+  // A lane offers no burst while its taken burst still has beats to send, and
+  // has the next beat ready in every one of those cycles, so W has no gaps
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_rec_check
+    a_no_offer_while_sending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     rec_sending[lane] |-> !i_burst_valid[lane]);
+
+    a_beat_ready_while_sending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     rec_sending[lane] |-> i_beat_valid[lane]);
+
+    a_take_after_last_pop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     rec_launch[lane] |-> !rec_sending[lane]);
+  end
+
+  a_pop_only_record_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (|o_beat_pop) |-> w_load && w_rec_r && $onehot(
+      o_beat_pop
+  ));
+
+  c_both_lanes_offer :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (&rec_lane_pending) && launch_rec);
 
   // A new row may arrive while the assemblers still hold finished rows, and it
   // then waits for one of them to drain

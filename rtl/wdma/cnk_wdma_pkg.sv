@@ -18,10 +18,6 @@ package cnk_wdma_pkg;
   localparam int unsigned DISP_INT_LSB = 4;
   localparam int unsigned CODE_INVALID_BIT = 15;
 
-  // Record assembly, two 16-record bursts per lane
-  localparam int unsigned REC_SLOTS = 2;
-  localparam int unsigned REC_SLOT_W = 1;
-
   // Histogram
   localparam int unsigned HIST_BIN_W = 32;
   localparam int unsigned HIST_INDEX_W = 8;
