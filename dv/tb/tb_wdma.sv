@@ -10,8 +10,11 @@ module tb_wdma;
   localparam int unsigned REC_BYTES = REC_W / 8;
   localparam int unsigned REC_BURST_RECORDS = 16;
   localparam int unsigned REC_BURST_BYTES = REC_BURST_RECORDS * REC_BYTES;
-  localparam int unsigned REC_SLOTS = 2;
-  localparam int unsigned REC_READY_GRACE = 4;
+  // An offer of a lane whose turn it is must be taken within this many cycles
+  // once the write channels are free, and an offer that waits longer than
+  // REC_WAIT_CYCLES counts as held back by the write side
+  localparam int unsigned REC_TAKE_LIMIT = 8;
+  localparam int unsigned REC_WAIT_CYCLES = 20;
 
   typedef struct {
     int unsigned width;
@@ -35,10 +38,19 @@ module tb_wdma;
     bit rev;
     longint unsigned scratch_base;
     longint unsigned scratch_stride;
-    int unsigned rec_valid_pct;
+    int unsigned rec_delay_max;
     int unsigned rec_shuffle_pct;
+    int unsigned rec_noise_pct;
     bit expect_rec_stall;
+    bit expect_both_lanes;
+    bit expect_w_stall;
   } job_cfg_t;
+
+  typedef struct {
+    int unsigned lane;
+    int unsigned row;
+    int unsigned col;
+  } rec_burst_t;
 
   typedef struct {
     longint unsigned addr;
@@ -149,22 +161,40 @@ module tb_wdma;
   longint unsigned first_pixel_cycle;
   longint unsigned last_pixel_cycle;
 
-  // Records of the reverse pass, offered per lane in reverse scan order
+  // Record side of cnk_rev: complete bursts offered per lane in the order
+  // they complete, and the beats of a taken burst from the lane's head FIFO
   logic rev;
-  logic [LANES-1:0] rec_valid;
-  logic [LANES-1:0] rec_ready;
-  cnk_rec_t [LANES-1:0] rec;
+  logic [LANES-1:0] burst_valid;
+  cnk_row_t [LANES-1:0] burst_row;
+  cnk_col_t [LANES-1:0] burst_col;
+  logic [LANES-1:0] burst_take;
+  logic [LANES-1:0] beat_valid;
+  logic [LANES-1:0][REC_W-1:0] beat;
+  logic [LANES-1:0] beat_pop;
   logic [REC_W-1:0] rec_data[];
-  int unsigned rec_order[LANES][$];
-  int unsigned rec_sent;
+  rec_burst_t rec_order[LANES][$];
+  rec_burst_t rec_offer[LANES];
+  int unsigned rec_delay[LANES];
+  int unsigned rec_beats_left[LANES];
+  rec_burst_t rec_sending[LANES];
+  int unsigned rec_offer_age[LANES];
+  int unsigned rec_free_cycles[LANES];
   burst_t rec_bursts[$];
-  int unsigned rec_burst_records[longint unsigned];
   bit rec_burst_launched[longint unsigned];
-  longint unsigned rec_aw_order[$];
-  int unsigned rec_w_unmatched;
-  int unsigned rec_open[LANES];
-  int unsigned rec_low_cycles[LANES];
-  int unsigned rec_stall_cycles;
+  rec_burst_t rec_aw_due[$];
+  rec_burst_t rec_w_due[$];
+  int unsigned rec_w_beat;
+  bit rec_w_open;
+  int unsigned rec_taken;
+  int unsigned rec_answered;
+  int unsigned rec_popped;
+  int unsigned rec_waits;
+  int unsigned rec_both_cycles;
+  int unsigned rec_both_takes;
+  int unsigned rec_w_stall_cycles;
+  int unsigned rec_offers_cleared;
+  int last_take_lane;
+  bit rec_stopped;
 
   // Map rows completed on the W channel
   localparam int unsigned PIXELS_PER_BEAT = cnk_wdma_pkg::PIXELS_PER_BEAT;
@@ -177,39 +207,43 @@ module tb_wdma;
   cnk_wdma #(
       .OUTSTANDING(WRITE_LIMIT)
   ) u_dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_desc      (desc),
-      .i_start     (start),
-      .i_clear     (clear),
-      .i_stop_issue(stop_issue),
-      .i_rev       (rev),
-      .i_opix_valid(opix_valid),
-      .o_opix_ready(opix_ready),
-      .i_opix      (opix),
-      .i_rec_valid (rec_valid),
-      .i_rec       (rec),
-      .o_rec_ready (rec_ready),
-      .o_awvalid   (awvalid),
-      .i_awready   (awready),
-      .o_awid      (awid),
-      .o_awaddr    (awaddr),
-      .o_awlen     (awlen),
-      .o_awsize    (awsize),
-      .o_awburst   (awburst),
-      .o_wvalid    (wvalid),
-      .i_wready    (wready),
-      .o_wdata     (wdata),
-      .o_wstrb     (wstrb),
-      .o_wlast     (wlast),
-      .i_bvalid    (bvalid),
-      .o_bready    (bready),
-      .i_bid       (bid),
-      .i_bresp     (bresp),
-      .o_idle      (idle),
-      .o_done      (done),
-      .o_err       (err),
-      .o_ecc       (ecc)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_desc       (desc),
+      .i_start      (start),
+      .i_clear      (clear),
+      .i_stop_issue (stop_issue),
+      .i_rev        (rev),
+      .i_opix_valid (opix_valid),
+      .o_opix_ready (opix_ready),
+      .i_opix       (opix),
+      .i_burst_valid(burst_valid),
+      .i_burst_row  (burst_row),
+      .i_burst_col  (burst_col),
+      .o_burst_take (burst_take),
+      .i_beat_valid (beat_valid),
+      .i_beat       (beat),
+      .o_beat_pop   (beat_pop),
+      .o_awvalid    (awvalid),
+      .i_awready    (awready),
+      .o_awid       (awid),
+      .o_awaddr     (awaddr),
+      .o_awlen      (awlen),
+      .o_awsize     (awsize),
+      .o_awburst    (awburst),
+      .o_wvalid     (wvalid),
+      .i_wready     (wready),
+      .o_wdata      (wdata),
+      .o_wstrb      (wstrb),
+      .o_wlast      (wlast),
+      .i_bvalid     (bvalid),
+      .o_bready     (bready),
+      .i_bid        (bid),
+      .i_bresp      (bresp),
+      .o_idle       (idle),
+      .o_done       (done),
+      .o_err        (err),
+      .o_ecc        (ecc)
   );
 
   cnk_axi_mem #(
@@ -305,8 +339,9 @@ module tb_wdma;
     return int'((addr - cfg.scratch_base) / cfg.scratch_stride);
   endfunction
 
-  // Records of a reverse pass: each lane takes its scan rows bottom up, each
-  // row right to left, and some bursts in a random order of their 16 records
+  // Record bursts of a reverse pass: each lane completes its scan rows bottom
+  // up, each row right to left, and some neighbouring bursts of a lane
+  // complete in swapped order
   function automatic void plan_records();
     int unsigned bursts_per_row;
     bursts_per_row = cfg.width / REC_BURST_RECORDS;
@@ -317,27 +352,24 @@ module tb_wdma;
     for (int unsigned lane = 0; lane < LANES; lane++) rec_order[lane].delete();
     for (int unsigned scan_row = 0; scan_row < cfg.height; scan_row++) begin
       int unsigned row;
-      row = cfg.height - 1 - scan_row;
+      int unsigned lane;
+      row  = cfg.height - 1 - scan_row;
+      lane = scan_row % LANES;
       for (int burst = int'(bursts_per_row) - 1; burst >= 0; burst--) begin
-        int unsigned cols[REC_BURST_RECORDS];
-        for (int unsigned k = 0; k < REC_BURST_RECORDS; k++) begin
-          cols[k] = 32'(burst) * REC_BURST_RECORDS + REC_BURST_RECORDS - 1 - k;
-        end
-        if (random_range(1, 100) <= cfg.rec_shuffle_pct) begin
-          for (int unsigned k = REC_BURST_RECORDS - 1; k > 0; k--) begin
-            int unsigned other;
-            int unsigned keep;
-            other = random_range(0, k);
-            keep = cols[k];
-            cols[k] = cols[other];
-            cols[other] = keep;
-          end
-        end
-        for (int unsigned k = 0; k < REC_BURST_RECORDS; k++) begin
-          rec_order[scan_row%LANES].push_back(row * cfg.width + cols[k]);
-        end
+        rec_order[lane].push_back('{lane: lane, row: row, col: 32'(burst) * REC_BURST_RECORDS});
         rec_bursts.push_back('{addr: rec_addr(row, 32'(burst) * REC_BURST_RECORDS),
                              beats: REC_BURST_RECORDS});
+      end
+    end
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned index = 0; index + 1 < rec_order[lane].size(); index++) begin
+        if (random_range(1, 100) <= cfg.rec_shuffle_pct) begin
+          rec_burst_t keep;
+          keep = rec_order[lane][index];
+          rec_order[lane][index] = rec_order[lane][index+1];
+          rec_order[lane][index+1] = keep;
+          index++;
+        end
       end
     end
   endfunction
@@ -482,9 +514,12 @@ module tb_wdma;
     cfg.rev = 1'b0;
     cfg.scratch_base = 64'h000C_0000;
     cfg.scratch_stride = 64'(16 * width);
-    cfg.rec_valid_pct = 100;
+    cfg.rec_delay_max = 0;
     cfg.rec_shuffle_pct = 0;
+    cfg.rec_noise_pct = 50;
     cfg.expect_rec_stall = 1'b0;
+    cfg.expect_both_lanes = 1'b0;
+    cfg.expect_w_stall = 1'b0;
     error_base = 0;
     error_size = 0;
     error_resp = AXI_RESP_OKAY;
@@ -565,6 +600,7 @@ module tb_wdma;
       "rec_basic": begin
         default_cfg(64, 8);
         cfg.rev = 1'b1;
+        cfg.rec_delay_max = 10;
       end
       "rec_shuffled": begin
         default_cfg(256, 16);
@@ -574,7 +610,7 @@ module tb_wdma;
         cfg.rec_shuffle_pct = 100;
         cfg.wr_lat_max = 60;
         cfg.ready_pct = 30;
-        cfg.rec_valid_pct = 70;
+        cfg.rec_delay_max = 30;
         cfg.expect_rec_stall = 1'b1;
       end
       "rec_outstanding": begin
@@ -592,7 +628,7 @@ module tb_wdma;
         cfg.rec_shuffle_pct = 50;
         cfg.wr_lat_max = 850;
         cfg.ready_pct = 70;
-        cfg.rec_valid_pct = 60;
+        cfg.rec_delay_max = 60;
       end
       "rec_slverr", "rec_decerr": begin
         default_cfg(256, 8);
@@ -610,16 +646,36 @@ module tb_wdma;
         cfg.rec_shuffle_pct = 20;
         cfg.wr_lat_max = 200;
         cfg.ready_pct = 70;
-        cfg.rec_valid_pct = 80;
+        cfg.rec_delay_max = 20;
       end
-      "rec_stop", "rec_reset": begin
+      "rec_stop", "rec_reset", "rec_abort", "rec_clear": begin
         default_cfg(1920, 8);
         cfg.rev = 1'b1;
         cfg.rec_shuffle_pct = 20;
         cfg.wr_lat_min = 100;
         cfg.wr_lat_max = 850;
         cfg.ready_pct = 60;
-        cfg.rec_valid_pct = 80;
+        cfg.rec_delay_max = 20;
+        if (test_name == "rec_abort") cfg.ready_pct = 30;
+      end
+      "rec_both_lanes": begin
+        // Responses slow enough that both lanes wait at the outstanding limit
+        default_cfg(256, 16);
+        cfg.rev = 1'b1;
+        cfg.wr_lat_min = 500;
+        cfg.wr_lat_max = 600;
+        cfg.min_outstanding = WR_OUTSTANDING;
+        cfg.expect_both_lanes = 1'b1;
+      end
+      "rec_w_backpressure": begin
+        default_cfg(512, 8);
+        cfg.rev = 1'b1;
+        cfg.rec_shuffle_pct = 30;
+        cfg.wr_lat_max = 100;
+        cfg.ready_pct = 25;
+        cfg.rec_delay_max = 40;
+        cfg.rec_noise_pct = 100;
+        cfg.expect_w_stall = 1'b1;
       end
       "stop", "reset": begin
         default_cfg(1920, 8);
@@ -698,63 +754,135 @@ module tb_wdma;
     end
   end
 
-  // Record producer, each lane on its own and in its own order
+  // Record side of cnk_rev. A lane offers its next complete burst after a
+  // random delay, once its taken burst has no beats left. The beats of a
+  // taken burst are valid from the cycle after the take until the last pop,
+  // and the lane's head FIFO shows other words at random at any other time.
   always @(posedge clk) begin
     if (selected) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         if (!rst_n || !producing || !cfg.rev) begin
-          rec_valid[lane] <= 1'b0;
-          if (!rst_n && rec_ready[lane]) fail($sformatf("o_rec_ready[%0d] during reset", lane));
+          if (!rst_n && (burst_take[lane] || beat_pop[lane])) begin
+            fail($sformatf(
+                 "take %0d or pop %0d of lane %0d during reset",
+                 burst_take[lane],
+                 beat_pop[lane],
+                 lane
+                 ));
+          end else if (rst_n && (burst_take[lane] || beat_pop[lane])) begin
+            fail($sformatf(
+                 "take %0d or pop %0d of lane %0d outside a reverse pass",
+                 burst_take[lane],
+                 beat_pop[lane],
+                 lane
+                 ));
+          end
+          burst_valid[lane] <= 1'b0;
+          beat_valid[lane]  <= 1'b0;
+          rec_beats_left[lane] = 0;
+          rec_offer_age[lane]  = 0;
         end else begin
-          if (rec_valid[lane] && rec_ready[lane]) begin
-            longint unsigned burst_addr;
-            burst_addr = rec_addr(int'(rec[lane].row), int'(rec[lane].col) & ~15);
-            if (rec_burst_records[burst_addr] == 0) rec_open[lane]++;
-            rec_burst_records[burst_addr]++;
-            void'(rec_order[lane].pop_front());
-            rec_sent++;
+          // Pops belong to the taken burst, which has beats left
+          if (beat_pop[lane]) begin
+            if (rec_beats_left[lane] == 0) begin
+              fail($sformatf("lane %0d popped with no taken burst left to send", lane));
+            end else begin
+              rec_beats_left[lane]--;
+              rec_popped++;
+            end
           end
 
-          // No room is the only reason to hold a record back
-          if (rec_valid[lane] && !rec_ready[lane] && !stop_issue) begin
-            rec_stall_cycles++;
-            rec_low_cycles[lane]++;
-            if (rec_low_cycles[lane] > REC_READY_GRACE && rec_open[lane] < REC_SLOTS) begin
+          if (burst_take[lane]) begin
+            if (!burst_valid[lane]) begin
+              fail($sformatf("lane %0d taken without an offer", lane));
+            end else begin
+              if (stop_issue || rec_stopped) fail($sformatf("lane %0d taken after stop", lane));
+              if (burst_valid[LANES-1-lane]) begin
+                rec_both_takes++;
+                if (last_take_lane == int'(lane) &&
+                    rec_offer_age[LANES-1-lane] > REC_TAKE_LIMIT) begin
+                  fail($sformatf(
+                       "lane %0d taken twice while lane %0d had waited %0d cycles",
+                       lane,
+                       LANES - 1 - lane,
+                       rec_offer_age[LANES-1-lane]
+                       ));
+                end
+              end
+              if (rec_offer_age[lane] > REC_WAIT_CYCLES) rec_waits++;
+              last_take_lane = int'(lane);
+              rec_sending[lane] = rec_offer[lane];
+              rec_beats_left[lane] = REC_BURST_RECORDS;
+              rec_aw_due.push_back(rec_offer[lane]);
+              rec_w_due.push_back(rec_offer[lane]);
+              rec_taken++;
+              rec_offer_age[lane] = 0;
+              rec_delay[lane] = random_range(0, cfg.rec_delay_max);
+            end
+          end
+
+          // A clear drops the offer and ends the pass
+          if (clear) begin
+            if (burst_valid[lane] && !burst_take[lane]) rec_offers_cleared++;
+            rec_order[lane].delete();
+            if (rec_beats_left[lane] != 0) begin
+              fail($sformatf("clear with %0d beats of lane %0d unsent", rec_beats_left[lane], lane
+                   ));
+            end
+            burst_valid[lane] <= 1'b0;
+            rec_offer_age[lane] = 0;
+          end else if (burst_valid[lane] && !burst_take[lane]) begin
+            rec_offer_age[lane]++;
+          end else if (rec_beats_left[lane] == 0 && rec_order[lane].size() != 0) begin
+            if (rec_delay[lane] != 0) begin
+              rec_delay[lane]--;
+              burst_valid[lane] <= 1'b0;
+            end else begin
+              rec_offer[lane] = rec_order[lane].pop_front();
+              burst_valid[lane] <= 1'b1;
+              burst_row[lane]   <= cnk_row_t'(rec_offer[lane].row);
+              burst_col[lane]   <= cnk_col_t'(rec_offer[lane].col);
+              rec_offer_age[lane] = 1;
+            end
+          end else begin
+            burst_valid[lane] <= 1'b0;
+          end
+
+          if (rec_beats_left[lane] != 0) begin
+            int unsigned col;
+            col = rec_sending[lane].col + REC_BURST_RECORDS - rec_beats_left[lane];
+            beat_valid[lane] <= 1'b1;
+            beat[lane] <= rec_data[rec_sending[lane].row*cfg.width+col];
+          end else begin
+            beat_valid[lane] <= random_range(1, 100) <= cfg.rec_noise_pct;
+            beat[lane] <= {bench_random(), bench_random(), bench_random(), bench_random()};
+          end
+
+          // An offer of a lane is taken soon once the write side is free
+          if (burst_valid[lane] && !burst_take[lane] && !stop_issue && !rec_stopped && !clear &&
+              !awvalid && !wvalid && rec_taken - rec_answered < WRITE_LIMIT) begin
+            rec_free_cycles[lane]++;
+            if (rec_free_cycles[lane] > REC_TAKE_LIMIT) begin
               fail($sformatf(
-                   "o_rec_ready[%0d] low for %0d cycles with %0d bursts held",
+                   "lane %0d offer not taken in %0d cycles with the write channels free",
                    lane,
-                   rec_low_cycles[lane],
-                   rec_open[lane]
+                   rec_free_cycles[lane]
                    ));
             end
           end else begin
-            rec_low_cycles[lane] = 0;
-          end
-
-          if (!rec_valid[lane] || rec_ready[lane]) begin
-            if (rec_order[lane].size() != 0 && random_range(1, 100) <= cfg.rec_valid_pct) begin
-              int unsigned index;
-              index = rec_order[lane][0];
-              rec_valid[lane] <= 1'b1;
-              rec[lane].row   <= cnk_row_t'(index / cfg.width);
-              rec[lane].col   <= cnk_col_t'(index % cfg.width);
-              rec[lane].data  <= rec_data[index];
-            end else begin
-              rec_valid[lane] <= 1'b0;
-              rec[lane] <= '{
-                  row: cnk_row_t'(bench_random()),
-                  col: cnk_col_t'(bench_random()),
-                  data: {4{bench_random()}}
-              };
-            end
+            rec_free_cycles[lane] = 0;
           end
         end
       end
+      if (rst_n && producing && cfg.rev && (&burst_valid)) rec_both_cycles++;
+      if (stop_issue) rec_stopped = 1'b1;
     end
   end
 
-  // Record bursts on AW, each one exactly once at its scratch address, and
-  // held bursts of each lane until the W channel has taken their last beat
+  // Record bursts at the AXI ports: each AW is the scratch address of the
+  // oldest taken burst whose AW has not been seen, exactly once, and each W
+  // burst carries the records of the oldest taken burst whose data has not
+  // been seen, in column order and without gaps
   always @(posedge clk) begin
     if (selected && rst_n && producing) begin
       if (awvalid && awready) begin
@@ -765,34 +893,69 @@ module tb_wdma;
         if (cfg.rev) begin
           longint unsigned addr;
           addr = longint'(awaddr);
-          if (addr < cfg.scratch_base || (addr - cfg.scratch_base) % 256 != 0 || rec_row_of(
-                  addr
-              ) >= cfg.height || addr - rec_addr(
-                  rec_row_of(addr), 0
-              ) >= cfg.width * REC_BYTES) begin
-            fail($sformatf("record AW 0x%08x is no burst of the scratch region", awaddr));
-          end else if (rec_burst_launched.exists(addr)) begin
+          if (rec_aw_due.size() == 0) begin
+            fail($sformatf("record AW 0x%08x with no burst taken", awaddr));
+          end else begin
+            rec_burst_t due;
+            due = rec_aw_due.pop_front();
+            if (addr != rec_addr(due.row, due.col)) begin
+              fail($sformatf(
+                   "record AW 0x%08x, the burst taken from lane %0d is row %0d column %0d at 0x%08x",
+                   awaddr,
+                   due.lane,
+                   due.row,
+                   due.col,
+                   rec_addr(
+                       due.row, due.col
+                   )
+                   ));
+            end
+          end
+          if (rec_burst_launched.exists(addr)) begin
             fail($sformatf("record burst 0x%08x written twice", awaddr));
-          end else if (rec_burst_records[addr] != REC_BURST_RECORDS) begin
-            fail($sformatf(
-                 "record burst 0x%08x on AW with %0d of its records given",
-                 awaddr,
-                 rec_burst_records[addr]
-                 ));
           end
           if (awlen != AXI_LEN_W'(REC_BURST_RECORDS - 1)) begin
             fail($sformatf("record AW 0x%08x with awlen %0d", awaddr, awlen));
           end
           rec_burst_launched[addr] = 1'b1;
-          rec_aw_order.push_back(addr);
         end
       end
-      if (cfg.rev && wvalid && wready && wlast) rec_w_unmatched++;
-      while (rec_w_unmatched != 0 && rec_aw_order.size() != 0) begin
-        longint unsigned addr;
-        addr = rec_aw_order.pop_front();
-        rec_w_unmatched--;
-        rec_open[rec_lane(rec_row_of(addr))]--;
+
+      if (cfg.rev) begin
+        if (rec_w_open && !wvalid) fail("gap in the W beats of a record burst");
+        if (wvalid && !wready) rec_w_stall_cycles++;
+        if (wvalid) rec_w_open = 1'b1;
+        if (wvalid && wready) begin
+          if (rec_w_due.size() == 0) begin
+            fail("record W beat with no burst taken");
+          end else begin
+            rec_burst_t  due;
+            int unsigned index;
+            due   = rec_w_due[0];
+            index = due.row * cfg.width + due.col + rec_w_beat;
+            if (wdata != rec_data[index]) begin
+              fail($sformatf(
+                   "record W beat %0d of row %0d column %0d (lane %0d) is %032x, expected %032x",
+                   rec_w_beat,
+                   due.row,
+                   due.col,
+                   due.lane,
+                   wdata,
+                   rec_data[index]
+                   ));
+            end
+            if (wlast != (rec_w_beat == REC_BURST_RECORDS - 1)) begin
+              fail($sformatf("record W beat %0d with wlast %0d", rec_w_beat, wlast));
+            end
+            rec_w_beat++;
+            if (wlast) begin
+              void'(rec_w_due.pop_front());
+              rec_w_beat = 0;
+              rec_w_open = 1'b0;
+            end
+          end
+        end
+        if (bvalid && bready && bid == WID_REC) rec_answered++;
       end
     end
   end
@@ -895,15 +1058,26 @@ module tb_wdma;
     for (int unsigned row = 0; row < MAX_ROWS; row++) row_beats_written[row] = 0;
     rows_written = 0;
     held_row_starts = 0;
-    rec_sent = 0;
-    rec_burst_records.delete();
     rec_burst_launched.delete();
-    rec_aw_order.delete();
-    rec_w_unmatched  = 0;
-    rec_stall_cycles = 0;
+    rec_aw_due.delete();
+    rec_w_due.delete();
+    rec_w_beat = 0;
+    rec_w_open = 1'b0;
+    rec_taken = 0;
+    rec_answered = 0;
+    rec_popped = 0;
+    rec_waits = 0;
+    rec_both_cycles = 0;
+    rec_both_takes = 0;
+    rec_w_stall_cycles = 0;
+    rec_offers_cleared = 0;
+    last_take_lane = -1;
+    rec_stopped = 1'b0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      rec_open[lane] = 0;
-      rec_low_cycles[lane] = 0;
+      rec_delay[lane] = random_range(0, cfg.rec_delay_max);
+      rec_beats_left[lane] = 0;
+      rec_offer_age[lane] = 0;
+      rec_free_cycles[lane] = 0;
     end
     rev = cfg.rev;
     u_mem.clear_errors();
@@ -982,14 +1156,33 @@ module tb_wdma;
     check_ecc_events();
     producing = 1'b0;
     if (cfg.rev) begin
-      if (rec_sent != cfg.width * cfg.height) begin
-        fail($sformatf("done after %0d of %0d records", rec_sent, cfg.width * cfg.height));
+      if (rec_taken != rec_bursts.size() || rec_popped != rec_taken * REC_BURST_RECORDS) begin
+        fail($sformatf(
+             "done after %0d of %0d record bursts taken and %0d beats popped",
+             rec_taken,
+             rec_bursts.size(),
+             rec_popped
+             ));
       end
-      if (cfg.expect_rec_stall && rec_stall_cycles == 0) begin
-        fail("no record was held back for lack of room");
+      if (rec_aw_due.size() != 0 || rec_w_due.size() != 0) begin
+        fail($sformatf(
+             "done with %0d record AW and %0d record W bursts not seen",
+             rec_aw_due.size(),
+             rec_w_due.size()
+             ));
       end
-      $display("wdma test=%s: %0d records, %0d cycles with a record held back", test_name,
-               rec_sent, rec_stall_cycles);
+      if (cfg.expect_rec_stall && rec_waits == 0) begin
+        fail($sformatf("no offer waited over %0d cycles for the write side", REC_WAIT_CYCLES));
+      end
+      if (cfg.expect_both_lanes && rec_both_takes == 0) begin
+        fail("no burst was taken while both lanes offered");
+      end
+      if (cfg.expect_w_stall && rec_w_stall_cycles == 0) begin
+        fail("WREADY never held a record beat back");
+      end
+      $display(
+          "wdma test=%s: %0d record bursts, %0d waited, %0d cycles and %0d takes with both lanes offering, %0d W stall cycles",
+          test_name, rec_taken, rec_waits, rec_both_cycles, rec_both_takes, rec_w_stall_cycles);
     end else if (rows_finished != cfg.height) begin
       fail($sformatf("done after %0d of %0d rows", rows_finished, cfg.height));
     end
@@ -1064,22 +1257,54 @@ module tb_wdma;
     end
   endfunction
 
-  // Stops or resets the running job at a random point under traffic
+  // Stops or resets the running job at a random point under traffic. The
+  // record abort test stops while a taken burst still has beats to send.
   task automatic interrupt_job(input bit by_reset);
     int unsigned delay;
-    delay = random_range(1000, 12000);
-    repeat (delay) @(posedge clk);
+    if (test_name == "rec_abort") begin
+      int unsigned takes;
+      takes = random_range(3, 40);
+      while (rec_taken < takes && !failed) @(posedge clk);
+      repeat (random_range(0, 8)) @(posedge clk);
+      delay = int'(cycle);
+      if (rec_beats_left[0] == 0 && rec_beats_left[1] == 0) begin
+        fail("no taken burst had beats left when the stop came");
+      end
+    end else begin
+      delay = random_range(1000, 12000);
+      repeat (delay) @(posedge clk);
+    end
     if (by_reset) begin
+      // The producers stop in the first cycle of the reset, which they see
       rst_n <= 1'b0;
+      @(posedge clk);
       producing = 1'b0;
-      repeat (random_range(1, 5)) @(posedge clk);
+      repeat (random_range(0, 4)) @(posedge clk);
       rst_n <= 1'b1;
       $display("wdma test=%s: reset after %0d cycles", test_name, delay);
     end else begin
+      int unsigned taken_at_stop;
+      taken_at_stop = rec_taken;
       stop_issue <= 1'b1;
       @(posedge clk);
       while (!idle && !failed) @(posedge clk);
-      producing = 1'b0;
+      // A reverse pass keeps offering its bursts until the clear
+      if (!cfg.rev) producing = 1'b0;
+      if (cfg.rev) begin
+        if (rec_aw_due.size() != 0 || rec_w_due.size() != 0 ||
+            rec_popped != rec_taken * REC_BURST_RECORDS || rec_taken != taken_at_stop ||
+            u_mem.write_bursts != rec_taken) begin
+          fail($sformatf(
+               "drained with %0d taken, %0d at the stop, %0d popped, %0d written, %0d AW and %0d W due",
+               rec_taken,
+               taken_at_stop,
+               rec_popped,
+               u_mem.write_bursts,
+               rec_aw_due.size(),
+               rec_w_due.size()
+               ));
+        end
+      end
       if (u_mem.writes_outstanding() != 0) begin
         fail($sformatf("idle with %0d writes outstanding in memory", u_mem.writes_outstanding()));
       end
@@ -1101,7 +1326,23 @@ module tb_wdma;
       $display("wdma test=%s: stopped after %0d cycles, drained at cycle %0d, %0d bursts",
                test_name, delay, cycle, u_mem.write_bursts);
       stop_issue <= 1'b0;
+      if (test_name == "rec_clear") begin
+        int unsigned wait_cycles;
+        wait_cycles = 0;
+        while (burst_valid == '0 && wait_cycles < 200) begin
+          @(posedge clk);
+          wait_cycles++;
+        end
+      end
+      // The record producer sees the clear in the cycle this task returns in,
+      // so it is stopped one cycle later
       pulse_clear();
+      @(posedge clk);
+      producing = 1'b0;
+      if (test_name == "rec_clear") begin
+        if (rec_offers_cleared == 0) fail("no burst was offered at the clear");
+        $display("wdma test=%s: %0d offers dropped by the clear", test_name, rec_offers_cleared);
+      end
     end
   endtask
 
@@ -1240,8 +1481,11 @@ module tb_wdma;
     opix_valid = 1'b0;
     opix = '0;
     rev = 1'b0;
-    rec_valid = '0;
-    rec = '0;
+    burst_valid = '0;
+    burst_row = '0;
+    burst_col = '0;
+    beat_valid = '0;
+    beat = '0;
     bench_drive = 1'b0;
     bench_awvalid = 1'b0;
     bench_wvalid = 1'b0;
@@ -1257,16 +1501,23 @@ module tb_wdma;
     if (test_name == "mem_checks") begin
       run_mem_checks();
     end else if (test_name == "stop" || test_name == "reset" || test_name == "rec_stop" ||
-                 test_name == "rec_reset") begin
+                 test_name == "rec_reset" || test_name == "rec_abort" ||
+                 test_name == "rec_clear") begin
       start_job();
       interrupt_job(test_name == "reset" || test_name == "rec_reset");
-      // A second, smaller job over the same map starts at once
+      // A second, smaller job over the same map starts at once. After a record
+      // abort or clear it is a reverse pass again, at another scratch base.
       for (int unsigned addr = 0; addr < MEM_BYTES; addr++) begin
         u_mem.mem[addr] = background(64'(addr));
       end
       default_cfg(640, 6);
       cfg.wr_lat_max = 100;
       cfg.ready_pct  = 70;
+      if (test_name == "rec_abort" || test_name == "rec_clear") begin
+        cfg.rev = 1'b1;
+        cfg.scratch_base = 64'h0010_0000;
+        cfg.rec_delay_max = 10;
+      end
       start_job();
       finish_job();
     end else if (test_name == "rec_then_map") begin
