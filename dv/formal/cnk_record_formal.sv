@@ -30,8 +30,11 @@ module cnk_record_formal
     input logic        [     LANES-1:0][REC_BURST_CNT_W-1:0] i_rec_allowed,
     input logic                                              i_opix_valid,
     input cnk_opix_t                                         i_opix,
-    input logic        [     LANES-1:0]                      i_rec_valid,
-    input cnk_rec_t    [     LANES-1:0]                      i_rec,
+    input logic        [     LANES-1:0]                      i_burst_valid,
+    input cnk_row_t    [     LANES-1:0]                      i_burst_row,
+    input cnk_col_t    [     LANES-1:0]                      i_burst_col,
+    input logic        [     LANES-1:0]                      i_beat_valid,
+    input logic        [     LANES-1:0][          REC_W-1:0] i_beat,
     input logic                                              i_awready,
     input logic                                              i_wready,
     input logic                                              i_bvalid,
@@ -171,7 +174,8 @@ module cnk_record_formal
 
   // Write DMA
   logic                          opix_ready;
-  logic         [     LANES-1:0] rec_ready;
+  logic         [     LANES-1:0] burst_take;
+  logic         [     LANES-1:0] beat_pop;
   logic                          awvalid;
   logic         [  AXI_ID_W-1:0] awid;
   logic         [AXI_ADDR_W-1:0] awaddr;
@@ -188,39 +192,43 @@ module cnk_record_formal
   cnk_wdma #(
       .OUTSTANDING(OUTSTANDING)
   ) u_wdma (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_desc      (desc),
-      .i_start     (start),
-      .i_clear     (clear),
-      .i_stop_issue(stop_issue),
-      .i_rev       (rev),
-      .i_opix_valid(i_opix_valid),
-      .o_opix_ready(opix_ready),
-      .i_opix      (i_opix),
-      .i_rec_valid (i_rec_valid),
-      .i_rec       (i_rec),
-      .o_rec_ready (rec_ready),
-      .o_awvalid   (awvalid),
-      .i_awready   (i_awready),
-      .o_awid      (awid),
-      .o_awaddr    (awaddr),
-      .o_awlen     (awlen),
-      .o_awsize    (awsize),
-      .o_awburst   (awburst),
-      .o_wvalid    (wvalid),
-      .i_wready    (i_wready),
-      .o_wdata     (wdata),
-      .o_wstrb     (wstrb),
-      .o_wlast     (wlast),
-      .i_bvalid    (i_bvalid),
-      .o_bready    (bready),
-      .i_bid       (i_bid),
-      .i_bresp     (i_bresp),
-      .o_idle      (wr_idle),
-      .o_done      (map_done),
-      .o_err       (wr_err),
-      .o_ecc       (hist_ecc)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_desc       (desc),
+      .i_start      (start),
+      .i_clear      (clear),
+      .i_stop_issue (stop_issue),
+      .i_rev        (rev),
+      .i_opix_valid (i_opix_valid),
+      .o_opix_ready (opix_ready),
+      .i_opix       (i_opix),
+      .i_burst_valid(i_burst_valid),
+      .i_burst_row  (i_burst_row),
+      .i_burst_col  (i_burst_col),
+      .o_burst_take (burst_take),
+      .i_beat_valid (i_beat_valid),
+      .i_beat       (i_beat),
+      .o_beat_pop   (beat_pop),
+      .o_awvalid    (awvalid),
+      .i_awready    (i_awready),
+      .o_awid       (awid),
+      .o_awaddr     (awaddr),
+      .o_awlen      (awlen),
+      .o_awsize     (awsize),
+      .o_awburst    (awburst),
+      .o_wvalid     (wvalid),
+      .i_wready     (i_wready),
+      .o_wdata      (wdata),
+      .o_wstrb      (wstrb),
+      .o_wlast      (wlast),
+      .i_bvalid     (i_bvalid),
+      .o_bready     (bready),
+      .i_bid        (i_bid),
+      .i_bresp      (i_bresp),
+      .o_idle       (wr_idle),
+      .o_done       (map_done),
+      .o_err        (wr_err),
+      .o_ecc        (hist_ecc)
   );
 
   // Reset in the first cycle, free afterwards
@@ -320,16 +328,16 @@ module cnk_record_formal
   end
 
   // The cover task runs one eight-path job of one 16-pixel row without
-  // events or stalls, with the records of lane A in column order, to keep
-  // the search short
+  // events or stalls, whose only record burst is offered on lane A until it
+  // is taken, to keep the search short
 `ifdef RECORD_REACH
-  logic [3:0] record_count_r;
+  logic record_taken_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      record_count_r <= '0;
-    end else if (i_rec_valid[0] && rec_ready[0]) begin
-      record_count_r <= record_count_r + 4'd1;
+      record_taken_r <= 1'b0;
+    end else if (burst_take[0]) begin
+      record_taken_r <= 1'b1;
     end
   end
 
@@ -341,8 +349,9 @@ module cnk_record_formal
     assume (!i_stop && !i_abort_req && i_stat_room);
     assume (i_arready && i_awready && i_wready);
     assume (i_rresp == AXI_RESP_OKAY && i_bresp == AXI_RESP_OKAY);
-    assume (i_rec_valid == 2'b01 && i_rec[0].row == '0);
-    assume (i_rec[0].col == cnk_col_t'(record_count_r));
+    assume (i_burst_valid == {1'b0, !record_taken_r && rev});
+    assume (i_burst_row[0] == '0 && i_burst_col[0] == '0);
+    assume (i_beat_valid == 2'b01);
   end
 `endif
 
@@ -362,11 +371,10 @@ module cnk_record_formal
   };
   assign records_empty = !(u_wdma.awvalid_r && u_wdma.aw_rec_r) && address_open_r[1] == '0
       && !(u_wdma.w_busy_r && u_wdma.w_rec_r)
-      && u_wdma.g_rec[0].u_rec.pending_r == '0 && u_wdma.g_rec[1].u_rec.pending_r == '0
-      && !u_wdma.g_rec[0].u_rec.u_input.out_valid_r
-      && !u_wdma.g_rec[0].u_rec.u_input.skid_valid_r
-      && !u_wdma.g_rec[1].u_rec.u_input.out_valid_r
-      && !u_wdma.g_rec[1].u_rec.u_input.skid_valid_r;
+      && !u_wdma.g_rec[0].u_rec.held_r && !u_wdma.g_rec[0].u_rec.product_valid_r
+      && !u_wdma.g_rec[0].u_rec.addr_valid_r
+      && !u_wdma.g_rec[1].u_rec.held_r && !u_wdma.g_rec[1].u_rec.product_valid_r
+      && !u_wdma.g_rec[1].u_rec.addr_valid_r;
   assign ar_out_id = u_rdma.u_ar.out_data_r[u_rdma.AR_W-1-:3];
   assign ar_skid_id = u_rdma.u_ar.skid_data_r[u_rdma.AR_W-1-:3];
 

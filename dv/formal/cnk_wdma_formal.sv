@@ -1,33 +1,37 @@
 // Proof harness of cnk_wdma: every launched write burst has its W beats and
 // its response before the unit reports idle. The row assemblers, the record
-// assemblers and the histogram are cut points, so their outputs are free.
+// offers and the histogram are cut points, so their outputs are free.
 module cnk_wdma_formal
   import cnk_pkg::*;
 #(
     parameter int unsigned OUTSTANDING = 8
 ) (
-    input logic                     i_clk,
-    input logic                     i_rst_n,
-    input cnk_desc_t                i_desc,
-    input logic                     i_start,
-    input logic                     i_clear,
-    input logic                     i_stop_issue,
-    input logic                     i_rev,
-    input logic                     i_opix_valid,
-    input cnk_opix_t                i_opix,
-    input logic      [   LANES-1:0] i_rec_valid,
-    input cnk_rec_t  [   LANES-1:0] i_rec,
-    input logic                     i_awready,
-    input logic                     i_wready,
-    input logic                     i_bvalid,
-    input logic      [AXI_ID_W-1:0] i_bid,
-    input logic      [         1:0] i_bresp
+    input logic                                i_clk,
+    input logic                                i_rst_n,
+    input cnk_desc_t                           i_desc,
+    input logic                                i_start,
+    input logic                                i_clear,
+    input logic                                i_stop_issue,
+    input logic                                i_rev,
+    input logic                                i_opix_valid,
+    input cnk_opix_t                           i_opix,
+    input logic      [   LANES-1:0]            i_burst_valid,
+    input cnk_row_t  [   LANES-1:0]            i_burst_row,
+    input cnk_col_t  [   LANES-1:0]            i_burst_col,
+    input logic      [   LANES-1:0]            i_beat_valid,
+    input logic      [   LANES-1:0][REC_W-1:0] i_beat,
+    input logic                                i_awready,
+    input logic                                i_wready,
+    input logic                                i_bvalid,
+    input logic      [AXI_ID_W-1:0]            i_bid,
+    input logic      [         1:0]            i_bresp
 );
 
   localparam int unsigned COUNT_W = $clog2(OUTSTANDING + 1);
 
   logic                          opix_ready;
-  logic         [     LANES-1:0] rec_ready;
+  logic         [     LANES-1:0] burst_take;
+  logic         [     LANES-1:0] beat_pop;
   logic                          awvalid;
   logic         [  AXI_ID_W-1:0] awid;
   logic         [AXI_ADDR_W-1:0] awaddr;
@@ -46,38 +50,42 @@ module cnk_wdma_formal
   cnk_wdma #(
       .OUTSTANDING(OUTSTANDING)
   ) u_dut (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_desc      (i_desc),
-      .i_start     (i_start),
-      .i_clear     (i_clear),
-      .i_stop_issue(i_stop_issue),
-      .i_rev       (i_rev),
-      .i_opix_valid(i_opix_valid),
-      .o_opix_ready(opix_ready),
-      .i_opix      (i_opix),
-      .i_rec_valid (i_rec_valid),
-      .i_rec       (i_rec),
-      .o_rec_ready (rec_ready),
-      .o_awvalid   (awvalid),
-      .i_awready   (i_awready),
-      .o_awid      (awid),
-      .o_awaddr    (awaddr),
-      .o_awlen     (awlen),
-      .o_awsize    (awsize),
-      .o_awburst   (awburst),
-      .o_wvalid    (wvalid),
-      .i_wready    (i_wready),
-      .o_wdata     (wdata),
-      .o_wstrb     (wstrb),
-      .o_wlast     (wlast),
-      .i_bvalid    (i_bvalid),
-      .o_bready    (bready),
-      .i_bid       (i_bid),
-      .i_bresp     (i_bresp),
-      .o_idle      (idle),
-      .o_done      (done),
-      .o_err       (err)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_desc       (i_desc),
+      .i_start      (i_start),
+      .i_clear      (i_clear),
+      .i_stop_issue (i_stop_issue),
+      .i_rev        (i_rev),
+      .i_opix_valid (i_opix_valid),
+      .o_opix_ready (opix_ready),
+      .i_opix       (i_opix),
+      .i_burst_valid(i_burst_valid),
+      .i_burst_row  (i_burst_row),
+      .i_burst_col  (i_burst_col),
+      .o_burst_take (burst_take),
+      .i_beat_valid (i_beat_valid),
+      .i_beat       (i_beat),
+      .o_beat_pop   (beat_pop),
+      .o_awvalid    (awvalid),
+      .i_awready    (i_awready),
+      .o_awid       (awid),
+      .o_awaddr     (awaddr),
+      .o_awlen      (awlen),
+      .o_awsize     (awsize),
+      .o_awburst    (awburst),
+      .o_wvalid     (wvalid),
+      .i_wready     (i_wready),
+      .o_wdata      (wdata),
+      .o_wstrb      (wstrb),
+      .o_wlast      (wlast),
+      .i_bvalid     (i_bvalid),
+      .o_bready     (bready),
+      .i_bid        (i_bid),
+      .i_bresp      (i_bresp),
+      .o_idle       (idle),
+      .o_done       (done),
+      .o_err        (err)
   );
 
   // Reset in the first cycle, free afterwards

@@ -3,7 +3,7 @@
 // order with at most two neighbouring rows interleaved, up to the last row. A
 // free input picks the row of each pixel. A new start waits until every pixel
 // has left the input skid. The map is written in a forward pass, so i_rev is
-// held low and no record comes in.
+// held low and no record burst is offered.
 module cnk_wdma_rows_gate
   import cnk_pkg::*;
 #(
@@ -67,7 +67,8 @@ module cnk_wdma_rows_gate
   logic                  pixel_valid;
   logic                  accept;
   cnk_opix_t             pixel;
-  logic      [LANES-1:0] rec_ready;
+  logic      [LANES-1:0] burst_take;
+  logic      [LANES-1:0] beat_pop;
 
   // Legal descriptor at a start
   always_comb begin
@@ -153,9 +154,13 @@ module cnk_wdma_rows_gate
       .i_opix_valid(pixel_valid),
       .o_opix_ready(o_opix_ready),
       .i_opix      (pixel),
-      .i_rec_valid ('0),
-      .i_rec       ('0),
-      .o_rec_ready (rec_ready),
+      .i_burst_valid('0),
+      .i_burst_row  ('0),
+      .i_burst_col  ('0),
+      .o_burst_take (burst_take),
+      .i_beat_valid ('0),
+      .i_beat       ('0),
+      .o_beat_pop   (beat_pop),
       .o_awvalid   (o_awvalid),
       .i_awready   (i_awready),
       .o_awid      (o_awid),
