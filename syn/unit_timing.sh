@@ -72,6 +72,13 @@ export UNIT_RAM_LIBS="$root/syn/cnk_ram_1p_bb.lib $root/syn/cnk_ram_2p_bb.lib"
 export UNIT_SDC=$root/syn/unit.sdc
 export TMPDIR=${TMPDIR:-/tmp}
 
+# Units whose report also gets cells per submodule
+hier_stat=""
+case $unit in
+  rev) hier_stat=1 ;;
+esac
+export UNIT_HIER_STAT=$hier_stat
+
 yosys -q -l "$out/synth.log" -c syn/unit_synth.tcl
 sta -no_init -no_splash -exit syn/unit_sta.tcl > "$out/sta.log" 2>&1
 
@@ -84,4 +91,25 @@ if grep -q -i "^error" "$out/sta.log"; then
   exit 1
 fi
 grep -q "^wns_ps" "$out/sta_summary.txt" || { echo "unit_timing: no slack figure" >&2; exit 1; }
+
+# Cells of the unit and of each of its direct submodules, from the design
+# hierarchy table of Yosys, where the indent of a name gives its depth
+if [ -n "$hier_stat" ]; then
+  [ -s "$out/synth_hier_stat.txt" ] || { echo "unit_timing: synth_hier_stat.txt missing" >&2; exit 1; }
+  awk '/=== design hierarchy ===/ { table = 1; next }
+       table && /Count including submodules/ { rows = 1; next }
+       rows && /^ *\|/ { next }
+       rows && NF == 0 { exit }
+       rows && NF == 3 {
+         rest = substr($0, index($0, " " $2 " ") + length($2) + 2)
+         depth = length(rest) - length($3)
+         if (depth == 0) {
+           name = $3
+           sub(/\$[^.]*\./, " ", name)
+           printf "cells %s %s\n", name, $1
+         }
+       }' "$out/synth_hier_stat.txt" > "$out/synth_hier_cells.txt"
+  [ -s "$out/synth_hier_cells.txt" ] || { echo "unit_timing: no cells per submodule" >&2; exit 1; }
+  cat "$out/synth_hier_cells.txt"
+fi
 cat "$out/sta_summary.txt"
