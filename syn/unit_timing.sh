@@ -92,24 +92,38 @@ if grep -q -i "^error" "$out/sta.log"; then
 fi
 grep -q "^wns_ps" "$out/sta_summary.txt" || { echo "unit_timing: no slack figure" >&2; exit 1; }
 
-# Cells of the unit and of each of its direct submodules, from the design
-# hierarchy table of Yosys, where the indent of a name gives its depth
+# Cells of the unit and of each of its direct submodules. The names come from
+# the design hierarchy table of Yosys, where the indent of a name gives its
+# depth, and the totals are summed here from the local count of every module
+# below the instance, because the table's own totals leave out submodules.
 if [ -n "$hier_stat" ]; then
   [ -s "$out/synth_hier_stat.txt" ] || { echo "unit_timing: synth_hier_stat.txt missing" >&2; exit 1; }
-  awk '/=== design hierarchy ===/ { table = 1; next }
+  awk 'function path_of(name) { return index(name, "$") ? substr(name, index(name, "$") + 1) : name }
+       /^=== design hierarchy ===/ { section = ""; table = 1; next }
+       /^=== .* ===$/ { section = $2; next }
+       section != "" && NF == 3 && $3 == "cells" && !(section in local) { local[section] = $1 }
        table && /Count including submodules/ { rows = 1; next }
        rows && /^ *\|/ { next }
-       rows && NF == 0 { exit }
+       rows && NF == 0 { rows = 0; table = 0; next }
        rows && NF == 3 {
          rest = substr($0, index($0, " " $2 " ") + length($2) + 2)
-         depth = length(rest) - length($3)
-         if (depth == 0) {
-           name = $3
-           sub(/\$[^.]*\./, " ", name)
-           printf "cells %s %s\n", name, $1
+         if (length(rest) == length($3)) order[++count] = $3
+       }
+       END {
+         if (count == 0) exit 1
+         for (row = 1; row <= count; row++) {
+           base = path_of(order[row])
+           total = 0
+           for (name in local) {
+             path = path_of(name)
+             if (row == 1 || path == base || index(path, base ".") == 1) total += local[name]
+           }
+           label = order[row]
+           sub(/\$[^.]*\./, " ", label)
+           printf "cells %s %d\n", label, total
          }
-       }' "$out/synth_hier_stat.txt" > "$out/synth_hier_cells.txt"
-  [ -s "$out/synth_hier_cells.txt" ] || { echo "unit_timing: no cells per submodule" >&2; exit 1; }
+       }' "$out/synth_hier_stat.txt" > "$out/synth_hier_cells.txt" \
+    || { echo "unit_timing: no cells per submodule" >&2; exit 1; }
   cat "$out/synth_hier_cells.txt"
 fi
 cat "$out/sta_summary.txt"
