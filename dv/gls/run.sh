@@ -27,7 +27,7 @@ unit_controls="csr:o_pready,o_pslverr,o_irq rdma:o_arvalid,o_rready wdma:o_awval
   mesh:o_bounds_valid,o_pos_valid rect:o_bounds_ready,o_pix_valid,o_pos_ready
   cost:o_left_ready,o_right_ready,o_feat_valid post:o_opix_valid,o_credit
   sel:o_disp[47],o_rwin[63],o_rwin[31] sgm:o_sgm[794],o_wb[47],o_wb[23] dsi:o_dsi[618],o_feat_ready
-  rev:o_credit,o_rec_valid,o_rec_mismatch"
+  rev:o_credit,o_burst_valid,o_beat_valid,o_rec_mismatch"
 large_units="dsi"
 
 fail() {

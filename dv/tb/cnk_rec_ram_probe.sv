@@ -1,17 +1,19 @@
 // Flips planned bits in a record buffer RAM of the engine under tb_top. It is
-// bound into every cnk_ecc_ram and stays idle outside the two record buffers,
-// so the testbench needs no path into cnk_rev.
+// bound into every cnk_ecc_ram_2p and stays idle outside the two record
+// buffers, so the testbench needs no path into cnk_rev.
 module cnk_rec_ram_probe #(
     parameter int unsigned ADDR_W = 8
 ) (
     input logic              i_clk,
-    input logic              i_req,
+    input logic              i_re,
+    input logic [ADDR_W-1:0] i_raddr,
     input logic              i_we,
-    input logic [ADDR_W-1:0] i_addr
+    input logic [ADDR_W-1:0] i_waddr
 );
   import cnk_rec_ram_probe_pkg::*;
 
   localparam string LANE_PATH = "u_top.u_dut.u_rev.g_lane[";
+  localparam string RAM_PATH = "u_buf.u_rec_ram.u";
 
   int lane;
 
@@ -24,8 +26,8 @@ module cnk_rec_ram_probe #(
       if (path.substr(
               index, index + LANE_PATH.len() - 1
           ) == LANE_PATH && path.substr(
-              index + LANE_PATH.len() + 3, index + LANE_PATH.len() + 13
-          ) == "u_rec_ram.u") begin
+              index + LANE_PATH.len() + 3, index + LANE_PATH.len() + 2 + RAM_PATH.len()
+          ) == RAM_PATH) begin
         lane = int'(path.getc(index + LANE_PATH.len())) - int'("0");
       end
     end
@@ -33,35 +35,35 @@ module cnk_rec_ram_probe #(
     else lane = -1;
   end
 
-  // Writes until the planned one, then reads of its word
+  // Writes until the planned one, then reads of its word. A write and a read
+  // of the same word never meet in one cycle.
   /* verilator lint_off BLKSEQ */
   always @(posedge i_clk) begin
-    if (lane >= 0 && i_req) begin
+    if (lane >= 0) begin
       case (state[lane])
         PROBE_ARMED: begin
           if (i_we) begin
             writes[lane]++;
             if (writes[lane] > skip[lane]) begin
-              addr[lane]  = int'(i_addr);
+              addr[lane]  = int'(i_waddr);
               state[lane] = PROBE_PENDING;
             end
           end
         end
         PROBE_SET: begin
-          if (int'(i_addr) == addr[lane]) begin
-            if (i_we) begin
-              lost[lane]++;
-              state[lane] = PROBE_PENDING;
-            end else begin
-              reads[lane]++;
-              state[lane] = PROBE_READ;
-            end
+          if (i_we && int'(i_waddr) == addr[lane]) begin
+            lost[lane]++;
+            state[lane] = PROBE_PENDING;
+          end else if (i_re && int'(i_raddr) == addr[lane]) begin
+            reads[lane]++;
+            state[lane] = PROBE_READ;
           end
         end
         PROBE_READ: begin
-          if (int'(i_addr) == addr[lane]) begin
-            if (i_we) state[lane] = PROBE_DONE;
-            else reads[lane]++;
+          if (i_we && int'(i_waddr) == addr[lane]) begin
+            state[lane] = PROBE_DONE;
+          end else if (i_re && int'(i_raddr) == addr[lane]) begin
+            reads[lane]++;
           end
         end
         default: ;
@@ -83,11 +85,12 @@ module cnk_rec_ram_probe #(
 
 endmodule
 
-bind cnk_ecc_ram cnk_rec_ram_probe #(
+bind cnk_ecc_ram_2p cnk_rec_ram_probe #(
     .ADDR_W($clog2(DEPTH))
 ) u_rec_ram_probe (
-    .i_clk (i_clk),
-    .i_req (ram_req),
-    .i_we  (i_we),
-    .i_addr(i_addr)
+    .i_clk  (i_clk),
+    .i_re   (ram_re),
+    .i_raddr(i_raddr),
+    .i_we   (ram_we),
+    .i_waddr(i_waddr)
 );

@@ -19,14 +19,22 @@ package cnk_rev_pkg;
   localparam int unsigned INDEX_W = $clog2(GROUP_DISP);
 
   // Record buffer of one lane
-  localparam int unsigned FILL_DEPTH = MAX_BURST_BEATS;
   localparam int unsigned RAM_RECORDS = 256;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_RECORDS);
-  localparam int unsigned RAM_BURSTS = RAM_RECORDS / MAX_BURST_BEATS;
   localparam int unsigned RAM_GRANULE_W = 32;
-  localparam int unsigned REG_DEPTH = 8;
-  localparam int unsigned REG_COUNT_W = $clog2(REG_DEPTH + 1);
+  localparam int unsigned REC_GRANULES = REC_W / RAM_GRANULE_W;
   localparam int unsigned READ_LATENCY = 2;
+  localparam int unsigned BURST_RECORDS = MAX_BURST_BEATS;
+  localparam int unsigned BEAT_INDEX_W = $clog2(BURST_RECORDS);
+  localparam int unsigned RAM_BURSTS = RAM_RECORDS / BURST_RECORDS;
+  localparam int unsigned SLOT_W = $clog2(RAM_BURSTS);
+  localparam int unsigned OPEN_BURSTS = 2;
+  localparam int unsigned HEAD_DEPTH = 4;
+  localparam int unsigned HEAD_COUNT_W = $clog2(HEAD_DEPTH + 1);
+  localparam int unsigned CREDIT_COUNT_W = $clog2(REV_CREDITS + 1);
+
+  // Cycles from a record RAM write until its read could have reached the head
+  localparam int unsigned LAND_DELAY = 2;
 
   // Signature arithmetic
   localparam int unsigned CRC_W = 32;

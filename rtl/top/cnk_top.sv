@@ -148,9 +148,13 @@ module cnk_top
   cnk_sgm_out_t                                    sgm;
   cnk_tsum_out_t                                   tsum;
   logic         [      LANES-1:0]                  rev_credit;
-  logic         [      LANES-1:0]                  rec_valid;
-  logic         [      LANES-1:0]                  rec_ready;
-  cnk_rec_t     [      LANES-1:0]                  rec;
+  logic         [      LANES-1:0]                  burst_valid;
+  cnk_row_t     [      LANES-1:0]                  burst_row;
+  cnk_col_t     [      LANES-1:0]                  burst_col;
+  logic         [      LANES-1:0]                  burst_take;
+  logic         [      LANES-1:0]                  beat_valid;
+  logic         [      LANES-1:0][      REC_W-1:0] beat;
+  logic         [      LANES-1:0]                  beat_pop;
   logic                                            rec_mismatch;
   cnk_disp_t                                       disp;
   cnk_rwin_t    [      LANES-1:0]                  rwin;
@@ -413,9 +417,13 @@ module cnk_top
       .i_sgm         (sgm),
       .o_sum         (tsum),
       .o_credit      (rev_credit),
-      .o_rec_valid   (rec_valid),
-      .i_rec_ready   (rec_ready),
-      .o_rec         (rec),
+      .o_burst_valid (burst_valid),
+      .o_burst_row   (burst_row),
+      .o_burst_col   (burst_col),
+      .i_burst_take  (burst_take),
+      .o_beat_valid  (beat_valid),
+      .o_beat        (beat),
+      .i_beat_pop    (beat_pop),
       .i_rec_beat    (rec_beat),
       .o_rec_allowed (rec_allowed),
       .o_rec_mismatch(rec_mismatch),
@@ -460,9 +468,13 @@ module cnk_top
       .i_opix_valid(opix_valid),
       .o_opix_ready(opix_ready),
       .i_opix      (opix),
-      .i_rec_valid (rec_valid),
-      .i_rec       (rec),
-      .o_rec_ready (rec_ready),
+      .i_burst_valid(burst_valid),
+      .i_burst_row  (burst_row),
+      .i_burst_col  (burst_col),
+      .o_burst_take (burst_take),
+      .i_beat_valid (beat_valid),
+      .i_beat       (beat),
+      .o_beat_pop   (beat_pop),
       .o_awvalid   (o_axi_awvalid),
       .i_awready   (i_axi_awready),
       .o_awid      (o_axi_awid),
