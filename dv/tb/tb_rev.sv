@@ -20,6 +20,7 @@ module tb_rev;
   localparam int unsigned RAM_RECORDS = 256;
   localparam int unsigned GRANULE_CODE_W = 39;
   localparam int unsigned GRANULE_DATA_W = 32;
+  localparam int unsigned BURSTS_PER_LANE_MAX = MAX_PIXELS / BURST;
 
   typedef enum int unsigned {
     PASS_IDLE,
@@ -27,6 +28,13 @@ module tb_rev;
     PASS_FORWARD,
     PASS_FOUR
   } pass_e;
+
+  // A record burst of the reverse pass as the lane's pixels were issued
+  typedef struct {
+    int unsigned row;
+    int unsigned col;
+    int unsigned issued;
+  } burst_t;
 
   typedef enum int unsigned {
     BEATS_RANDOM,
@@ -45,7 +53,11 @@ module tb_rev;
 
   // Bench knobs
   int unsigned gap_pct;
-  int unsigned ready_pct;
+  int unsigned pop_pct;
+  int unsigned take_pct;
+  int unsigned stall;
+  int unsigned abort_beats;
+  int unsigned need_hold;
   int unsigned pipe;
   int unsigned max_latency;
   int unsigned flip;
@@ -80,9 +92,13 @@ module tb_rev;
   cnk_sgm_out_t sgm;
   cnk_tsum_out_t tsum;
   logic [LANES-1:0] credit;
-  logic [LANES-1:0] rec_valid;
-  logic [LANES-1:0] rec_ready;
-  cnk_rec_t [LANES-1:0] rec;
+  logic [LANES-1:0] burst_valid;
+  cnk_row_t [LANES-1:0] burst_row;
+  cnk_col_t [LANES-1:0] burst_col;
+  logic [LANES-1:0] burst_take;
+  logic [LANES-1:0] beat_valid;
+  logic [LANES-1:0][REC_W-1:0] beat;
+  logic [LANES-1:0] beat_pop;
   cnk_beat_t [LANES-1:0] rec_beat;
   logic [LANES-1:0][REC_BURST_CNT_W-1:0] rec_allowed;
   logic rec_mismatch;
@@ -114,9 +130,21 @@ module tb_rev;
   bit expect_valid[RING];
   cnk_sgm_out_t expect_in[RING];
 
-  // Records of the reverse pass, per lane in issue order
-  int unsigned record_queue[LANES][$];
+  // Record bursts of the reverse pass, per lane in issue order, and the
+  // burst taken by the model of cnk_wdma
+  burst_t expected_bursts[LANES][$];
   int unsigned records_out;
+  int unsigned beats_left[LANES];
+  int unsigned beat_next[LANES];
+  burst_t taken[LANES];
+  bit offer_held[LANES];
+  cnk_row_t offer_row[LANES];
+  cnk_col_t offer_col[LANES];
+  int unsigned bursts_taken[LANES];
+  int unsigned held_cycles[LANES];
+  bit aborted;
+  bit abort_placed;
+  int unsigned quiet;
 
   // Record beats of the forward pass
   int unsigned bursts_total[LANES];
@@ -153,9 +181,13 @@ module tb_rev;
       .i_sgm         (sgm),
       .o_sum         (tsum),
       .o_credit      (credit),
-      .o_rec_valid   (rec_valid),
-      .i_rec_ready   (rec_ready),
-      .o_rec         (rec),
+      .o_burst_valid (burst_valid),
+      .o_burst_row   (burst_row),
+      .o_burst_col   (burst_col),
+      .i_burst_take  (burst_take),
+      .o_beat_valid  (beat_valid),
+      .o_beat        (beat),
+      .i_beat_pop    (beat_pop),
       .i_rec_beat    (rec_beat),
       .o_rec_allowed (rec_allowed),
       .o_rec_mismatch(rec_mismatch),
@@ -225,7 +257,7 @@ module tb_rev;
           credits[slot_lane]--;
         end
         if (pass == PASS_REVERSE) begin
-          record_queue[slot_lane].push_back(image_pixel(slot_row, slot_col));
+          note_issue(slot_lane, image_pixel(slot_row, slot_col));
         end
         if (next_col[slot_lane] + 1 == width) begin
           next_col[slot_lane] = 0;
@@ -340,46 +372,127 @@ module tb_rev;
     end
   endtask
 
-  // Records of the reverse pass, per lane in the order the lane issued them
-  task automatic check_records();
+  // Bursts of a lane in the order its pixels were issued, which the reverse
+  // scan makes the order in which they complete
+  function automatic void note_issue(input int unsigned lane, input int unsigned pixel);
+    int unsigned row;
+    int unsigned col;
+    int unsigned last;
+    row  = pixel / width;
+    col  = pixel % width - (pixel % width) % BURST;
+    last = expected_bursts[lane].size();
+    if (last == 0 || expected_bursts[lane][last-1].row != row
+        || expected_bursts[lane][last-1].col != col) begin
+      expected_bursts[lane].push_back('{row: row, col: col, issued: 1});
+    end else begin
+      expected_bursts[lane][last-1].issued++;
+    end
+  endfunction
+
+  // Burst ports as cnk_wdma sees them: an offer held until taken, beats valid
+  // in every cycle of a taken burst, and every record against the model's
+  task automatic check_bursts();
     int unsigned pixel;
+    bit pop;
+    bit take;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      bit ready;
-      ready = random_range(1, 100) <= ready_pct;
-      rec_ready[lane] <= ready;
-      if (!rec_valid[lane] || !ready) begin
+      pop  = 1'b0;
+      take = 1'b0;
+      if (pass != PASS_REVERSE) begin
+        if (burst_valid[lane] || beat_valid[lane] || burst_row[lane] != '0
+            || burst_col[lane] != '0 || beat[lane] != '0) begin
+          fail($sformatf("burst or beat ports of lane %0d outside the reverse pass", lane), 0, 1);
+          return;
+        end
         continue;
       end
-      if (pass != PASS_REVERSE) begin
-        fail($sformatf("o_rec_valid[%0d] outside the reverse pass", lane), 0, 1);
+      if (offer_held[lane] && (!burst_valid[lane] || burst_row[lane] != offer_row[lane]
+                               || burst_col[lane] != offer_col[lane])) begin
+        fail($sformatf("o_burst_valid[%0d] with row and column held until the take", lane), 1,
+             burst_valid[lane]);
         return;
       end
-      if (record_queue[lane].size() == 0) begin
-        fail($sformatf("o_rec[%0d] with no pixel of the lane waiting", lane), 0, 1);
+      if (beats_left[lane] != 0 && burst_valid[lane]) begin
+        fail($sformatf("o_burst_valid[%0d] with beats of the taken burst left", lane), 0, 1);
         return;
       end
-      pixel = record_queue[lane].pop_front();
-      if (32'(rec[lane].row) != pixel / width || 32'(rec[lane].col) != pixel % width) begin
-        fail($sformatf("o_rec[%0d] position (row x width + col)", lane), pixel,
-             32'(rec[lane].row) * width + 32'(rec[lane].col));
+      if (beats_left[lane] != 0 && !beat_valid[lane]) begin
+        fail($sformatf("o_beat_valid[%0d] in a taken burst, beat %0d", lane, beat_next[lane]), 1,
+             0);
         return;
       end
-      if (rec[lane].data !== rec_mem[pixel]) begin
-        $display("tb_rev: record x %0d y %0d expected %032x got %032x", pixel % width,
-                 pixel / width, rec_mem[pixel], rec[lane].data);
-        fail($sformatf("o_rec[%0d].data x %0d y %0d", lane, pixel % width, pixel / width), 0, 1);
-        return;
+
+      // Pops, at random or at full rate
+      if (beats_left[lane] != 0 && random_range(1, 100) <= pop_pct) begin
+        pop   = 1'b1;
+        pixel = taken[lane].row * width + taken[lane].col + beat_next[lane];
+        if (beat[lane] !== rec_mem[pixel]) begin
+          $display("tb_rev: record x %0d y %0d expected %032x got %032x", pixel % width,
+                   pixel / width, rec_mem[pixel], beat[lane]);
+          fail($sformatf("o_beat[%0d] x %0d y %0d", lane, pixel % width, pixel / width), 0, 1);
+          return;
+        end
+        beat_next[lane]++;
+        beats_left[lane]--;
+        records_out++;
+        if (abort_beats != 0 && job == 0 && records_out >= abort_beats
+            && beats_left[lane] > BURST / 2) begin
+          aborted = 1'b1;
+        end
       end
-      records_out++;
+
+      // Takes, none while the lane is stalled
+      if (burst_valid[lane] && beats_left[lane] == 0 && cycle - pass_start >= stall && random_range(
+              1, 100
+          ) <= take_pct) begin
+        take = 1'b1;
+        if (expected_bursts[lane].size() == 0) begin
+          fail($sformatf("o_burst_valid[%0d] with no burst of the lane issued", lane), 0, 1);
+          return;
+        end
+        taken[lane] = expected_bursts[lane].pop_front();
+        if (32'(burst_row[lane]) != taken[lane].row || 32'(burst_col[lane]) != taken[lane].col) begin
+          fail($sformatf("o_burst_row/col[%0d] (row x width + col)", lane),
+               taken[lane].row * width + taken[lane].col,
+               32'(burst_row[lane]) * width + 32'(burst_col[lane]));
+          return;
+        end
+        if (taken[lane].issued != BURST) begin
+          fail($sformatf("records of the burst offered on lane %0d that were issued", lane), BURST,
+               taken[lane].issued);
+          return;
+        end
+        beats_left[lane] = BURST;
+        beat_next[lane]  = 0;
+        bursts_taken[lane]++;
+      end
+      offer_held[lane] = burst_valid[lane] && !take;
+      offer_row[lane]  = burst_row[lane];
+      offer_col[lane]  = burst_col[lane];
+      burst_take[lane] <= take;
+      beat_pop[lane]   <= pop;
+    end
+  endtask
+
+  // Cycles in which a lane's reverse credits are held back for room
+  task automatic watch_hold();
+    if (pass != PASS_REVERSE) begin
+      return;
+    end
+    if (u_dut.g_lane[0].u_buf.owed_r != '0 && !u_dut.g_lane[0].u_buf.reverse_give) begin
+      held_cycles[0]++;
+    end
+    if (u_dut.g_lane[1].u_buf.owed_r != '0 && !u_dut.g_lane[1].u_buf.reverse_give) begin
+      held_cycles[1]++;
     end
   endtask
 
   // A record RAM read in the cycle a beat arrives
   function automatic bit ram_reading(input int unsigned lane);
     if (lane == 0) begin
-      return u_dut.g_lane[0].u_rec_ram.i_req && !u_dut.g_lane[0].u_rec_ram.i_we;
+      return u_dut.g_lane[0].u_buf.u_rec_ram.i_re;
     end
-    return u_dut.g_lane[1].u_rec_ram.i_req && !u_dut.g_lane[1].u_rec_ram.i_we;
+    return u_dut.g_lane[1].u_buf.u_rec_ram.i_re;
   endfunction
 
   // Record beats as cnk_rdma gives them: bursts issued only within the grant,
@@ -468,37 +581,34 @@ module tb_rev;
       corr_seen += ecc.corr;
       uncorr_seen += ecc.uncorr;
     end else if (ecc != '0) begin
-      fail("o_ecc outside the forward pass", 0, 1);
+      fail("o_ecc with no bit flipped", 0, 1);
     end
   endtask
 
   // Bit flips in the stored word of one record, once it is written
   task automatic watch_flip();
-    logic req;
     logic we;
     if (flip == 0 || pass != PASS_FORWARD || flip_done) begin
       return;
     end
     if (flip_armed) begin
       if (flip_lane == 0) begin
-        u_dut.g_lane[0].u_rec_ram.u_ram.flip_bit(flip_addr, flip_bit_first);
-        if (flip == 2) u_dut.g_lane[0].u_rec_ram.u_ram.flip_bit(flip_addr, flip_bit_second);
+        u_dut.g_lane[0].u_buf.u_rec_ram.u_ram.flip_bit(flip_addr, flip_bit_first);
+        if (flip == 2) u_dut.g_lane[0].u_buf.u_rec_ram.u_ram.flip_bit(flip_addr, flip_bit_second);
       end else begin
-        u_dut.g_lane[1].u_rec_ram.u_ram.flip_bit(flip_addr, flip_bit_first);
-        if (flip == 2) u_dut.g_lane[1].u_rec_ram.u_ram.flip_bit(flip_addr, flip_bit_second);
+        u_dut.g_lane[1].u_buf.u_rec_ram.u_ram.flip_bit(flip_addr, flip_bit_first);
+        if (flip == 2) u_dut.g_lane[1].u_buf.u_rec_ram.u_ram.flip_bit(flip_addr, flip_bit_second);
       end
       flip_armed = 1'b0;
       flip_done  = 1'b1;
       return;
     end
     if (flip_lane == 0) begin
-      req = u_dut.g_lane[0].u_rec_ram.i_req;
-      we  = u_dut.g_lane[0].u_rec_ram.i_we;
+      we = u_dut.g_lane[0].u_buf.u_rec_ram.i_we;
     end else begin
-      req = u_dut.g_lane[1].u_rec_ram.i_req;
-      we  = u_dut.g_lane[1].u_rec_ram.i_we;
+      we = u_dut.g_lane[1].u_buf.u_rec_ram.i_we;
     end
-    if (req && we) begin
+    if (we) begin
       if (ram_writes == flip_record) begin
         flip_armed = 1'b1;
       end
@@ -516,7 +626,8 @@ module tb_rev;
           check_sum();
         end
         check_credits();
-        check_records();
+        check_bursts();
+        watch_hold();
         watch_flip();
         drive_beats();
         if (feeding) begin
@@ -525,8 +636,14 @@ module tb_rev;
         drive_input();
       end else begin
         drive_idle();
-        rec_ready <= '0;
-        rec_beat  <= '0;
+        burst_take <= '0;
+        beat_pop   <= '0;
+        rec_beat   <= '0;
+        if (quiet != 0) begin
+          quiet = quiet - 1;
+        end else if (rst_n && !failed && (burst_valid != '0 || beat_valid != '0 || credit != '0)) begin
+          fail("burst, beat or credit ports between passes", 0, 1);
+        end
       end
     end
   end
@@ -600,12 +717,17 @@ module tb_rev;
     ram_writes = 0;
     flip_armed = 1'b0;
     flip_done = 1'b0;
-    max_credit = (next == PASS_REVERSE) ? REV_CREDITS : 1 << 30;
+    max_credit = REV_CREDITS;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       next_row[lane] = lane;
       next_col[lane] = 0;
       credits[lane]  = (next == PASS_REVERSE) ? REV_CREDITS : 0;
-      record_queue[lane].delete();
+      expected_bursts[lane].delete();
+      beats_left[lane] = 0;
+      beat_next[lane] = 0;
+      offer_held[lane] = 1'b0;
+      bursts_taken[lane] = 0;
+      held_cycles[lane] = 0;
       pending_due[lane].delete();
       bursts_total[lane] = ((height + 1 - lane) / LANES) * (width / BURST);
       bursts_issued[lane] = 0;
@@ -630,12 +752,16 @@ module tb_rev;
   // Waits for every pixel of the pass, then drains
   task automatic finish_pass();
     longint limit;
-    limit = cycle + 4000 + longint'(pixels) * LANE_CYCLES * 20 + longint'(max_latency) * pixels / 8;
-    while (!failed && cycle < limit && (pass == PASS_REVERSE ? records_out < pixels :
-                                        pixels_checked < pixels)) begin
+    limit = cycle + 4000 + longint'(pixels) * LANE_CYCLES * 20 + longint'(max_latency) * pixels / 8
+        + longint'(stall);
+    while (!failed && !aborted && cycle < limit && (pass == PASS_REVERSE ? records_out < pixels :
+                                                    pixels_checked < pixels)) begin
       @(negedge clk);
     end
     feeding = 1'b0;
+    if (aborted) begin
+      return;
+    end
     if (!failed && cycle >= limit) begin
       fail("watchdog, pixels through the pass", pixels,
            pass == PASS_REVERSE ? records_out : pixels_checked);
@@ -648,10 +774,11 @@ module tb_rev;
 
   task automatic clear_unit();
     clear <= 1'b1;
+    quiet = 2;
+    pass  = PASS_IDLE;
     @(negedge clk);
     clear <= 1'b0;
     rev   <= 1'b0;
-    pass = PASS_IDLE;
     repeat (4) @(negedge clk);
   endtask
 
@@ -661,6 +788,18 @@ module tb_rev;
       $display("tb_rev: %s expected %016x got %016x", name, expected, got);
       fail(name, 0, 1);
     end
+  endtask
+
+  // A clear in the middle of a taken burst ends the job, and the next one
+  // must run as if nothing had happened
+  task automatic abort_job();
+    $display(
+        "tb_rev job %0d: cleared in the reverse pass after %0d records, %0d beats of a burst left",
+        job, records_out, beats_left[LANE_A] + beats_left[LANE_B]);
+    clear_unit();
+    aborted = 1'b0;
+    abort_beats = 0;
+    abort_placed = 1'b1;
   endtask
 
   task automatic run_job();
@@ -677,10 +816,25 @@ module tb_rev;
     // Reverse pass
     start_pass(PASS_REVERSE);
     finish_pass();
+    if (aborted) begin
+      abort_job();
+      return;
+    end
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (!failed && expected_bursts[lane].size() != 0) begin
+        fail($sformatf("bursts of lane %0d never offered", lane), 0, expected_bursts[lane].size());
+      end
+    end
+    if (!failed && need_hold != 0 && (held_cycles[LANE_A] == 0 || held_cycles[LANE_B] == 0)) begin
+      fail("cycles with reverse credits held back on both lanes (lane A x 65536 + lane B)", 1,
+           held_cycles[LANE_A] * 65536 + held_cycles[LANE_B]);
+    end
     check_signature("write signature after the reverse pass", signature_mem[0], u_dut.write_sum);
     if (!failed) begin
-      $display("tb_rev job %0d: reverse pass, %0d records, %0d cycles", job, records_out,
-               cycle - pass_start);
+      $display(
+          "tb_rev job %0d: reverse pass, %0d records in %0d/%0d bursts, %0d cycles, credits held %0d/%0d cycles",
+          job, records_out, bursts_taken[LANE_A], bursts_taken[LANE_B], cycle - pass_start,
+          held_cycles[LANE_A], held_cycles[LANE_B]);
     end
     clear_unit();
 
@@ -736,7 +890,11 @@ module tb_rev;
     pass = PASS_IDLE;
     desc = '0;
     sgm = '0;
-    rec_ready = '0;
+    burst_take = '0;
+    beat_pop = '0;
+    aborted = 1'b0;
+    abort_placed = 1'b0;
+    quiet = 0;
     rec_beat = '0;
     records_out = 0;
     pixels_checked = 0;
@@ -752,7 +910,11 @@ module tb_rev;
       if (!$value$plusargs("test=%s", test_name)) test_name = vectors;
       if (!$value$plusargs("seed=%d", seed)) seed = 1;
       if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 20;
-      if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
+      if (!$value$plusargs("ready=%d", pop_pct)) pop_pct = 70;
+      if (!$value$plusargs("take=%d", take_pct)) take_pct = 50;
+      if (!$value$plusargs("stall=%d", stall)) stall = 0;
+      if (!$value$plusargs("abort_beats=%d", abort_beats)) abort_beats = 0;
+      if (!$value$plusargs("need_hold=%d", need_hold)) need_hold = 0;
       if (!$value$plusargs("pipe=%d", pipe)) pipe = 18;
       if (!$value$plusargs("latency=%d", max_latency)) max_latency = 200;
       if (!$value$plusargs("flip=%d", flip)) flip = 0;
@@ -770,7 +932,8 @@ module tb_rev;
         end
       endcase
       if (gap_pct > 90) gap_pct = 90;
-      if (ready_pct < 5) ready_pct = 5;
+      if (pop_pct < 5) pop_pct = 5;
+      if (take_pct < 5) take_pct = 5;
       if (pipe > MAX_PIPE) pipe = MAX_PIPE;
       if (max_latency < 1) max_latency = 1;
       if (flip > 2 || flip_lane >= LANES) begin
@@ -793,6 +956,9 @@ module tb_rev;
       repeat (2) @(negedge clk);
       for (job = 0; job < jobs && !failed; job++) begin
         run_job();
+      end
+      if (!failed && abort_beats != 0 && !abort_placed) begin
+        fail("clear in a taken burst placed", 1, 0);
       end
       if (!failed) begin
         $display("TEST PASSED config=%s seed=%0d jobs=%0d", test_name, seed, jobs);
