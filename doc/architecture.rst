@@ -78,12 +78,12 @@ cnk_cost       rectified-row buffers of both images, census, SAD columns and P2 
 cnk_dsi        slot scheduler, left window and right shift window per lane, 64 cost     window flops
                leaves
 cnk_sgm        four aggregation paths, path buffer, row minimum, path sums              path buffer and row minimum, SECDED
-cnk_rev        record encoder of the reverse pass, record buffers, decoder and 12-bit   two record RAMs of 256 x 128 bits, SECDED,
-               sum of the forward pass, record signatures                               queues in flops
+cnk_rev        record encoder of the reverse pass, record buffers, decoder and 12-bit   two two-port record RAMs of 256 x 128 bits,
+               sum of the forward pass, record signatures                               SECDED, a four-record head queue per lane
 cnk_sel        argmin, then sub-pixel, uniqueness and right-view winners                cost vectors, winner windows
 cnk_post       per-lane buffers and credits, left-right check, median, codes, packing   4 disparity rows, SECDED
-cnk_wdma       map bursts per row, record bursts per lane, histogram counted by         burst buffers, record slots, histogram RAM,
-               read-modify-write, 24 bursts outstanding                                 SECDED
+cnk_wdma       map bursts per row, record bursts per lane, histogram counted by         burst buffers, histogram RAM, SECDED
+               read-modify-write, 24 bursts outstanding
 ============== ======================================================================== ============================================
 
 Unit interfaces
@@ -134,9 +134,9 @@ cnk_rdma, cnk_wdma to cnk_safe     ``o_idle``, ``o_err``, ``o_done``    ``o_idle
                                                                         clear.
 records of eight-path jobs         ``cnk_beat_t`` and a burst allowance See Records in cnk_rev.
                                    per lane between cnk_rdma and
-                                   cnk_rev, ``cnk_rec_t`` per lane to
-                                   cnk_wdma with valid/ready, an issue
-                                   credit per lane to cnk_dsi
+                                   cnk_rev, complete bursts per lane
+                                   to cnk_wdma, an issue credit per
+                                   lane to cnk_dsi
 ================================== ==================================== ============================================================================
 
 cnk_sel drains a finished row's right-view winners to cnk_post between the
@@ -224,21 +224,21 @@ have no write mask, and no RAM user writes part of a word, because every
 write goes through the encoder of the whole word.
 
 The table lists every array above 4,096 bits at full size, with the share of
-the macro bits that hold a code bit. In all the engine holds 284 macros
+the macro bits that hold a code bit. In all the engine holds 286 macros
 (``make synth``).
 
-========================================== ============ ================ ================= ================ ====
-array                                      words x bits ECC word         macro             count            use
-========================================== ============ ================ ================= ================ ====
-rect line cache, 4 banks per camera        1920 x 156   four (39,32)     fakeram7_2048x39  4 per bank, 32   94%
-cost line buffers, 10 row slots per image  240 x 80     one (80,72)      fakeram7_256x32   3 per slot, 60   78%
-sgm path buffer, 3 banks per upper path    1920 x 702   eighteen (39,32) fakeram7_2048x39  18 per bank, 162 94%
-sgm row minimum, one per upper path        1920 x 14    one (14,9)       fakeram7_2048x39  1 per path, 3    34%
-post disparity rows, 4 pixels a word       1920 x 78    two (39,32)      fakeram7_2048x39  2                94%
-mesh node rows, 4 nodes a word             64 x 156     four (39,32)     fakeram7_64x28    6 per camera, 12 93%
-rev record RAM, one per lane               256 x 156    four (39,32)     fakeram7_256x32   5 per lane, 10   98%
-wdma histogram, 4 bins a word, two ports   64 x 156     four (39,32)     fakeregfile_64x64 3                81%
-========================================== ============ ================ ================= ================ ====
+========================================== ============ ================ =================== ================ ====
+array                                      words x bits ECC word         macro               count            use
+========================================== ============ ================ =================== ================ ====
+rect line cache, 4 banks per camera        1920 x 156   four (39,32)     fakeram7_2048x39    4 per bank, 32   94%
+cost line buffers, 10 row slots per image  240 x 80     one (80,72)      fakeram7_256x32     3 per slot, 60   78%
+sgm path buffer, 3 banks per upper path    1920 x 702   eighteen (39,32) fakeram7_2048x39    18 per bank, 162 94%
+sgm row minimum, one per upper path        1920 x 14    one (14,9)       fakeram7_2048x39    1 per path, 3    34%
+post disparity rows, 4 pixels a word       1920 x 78    two (39,32)      fakeram7_2048x39    2                94%
+mesh node rows, 4 nodes a word             64 x 156     four (39,32)     fakeram7_64x28      6 per camera, 12 93%
+rev record RAM, two ports, one per lane    256 x 156    four (39,32)     fakeregfile_128x64  6 per lane, 12   81%
+wdma histogram, 4 bins a word, two ports   64 x 156     four (39,32)     fakeregfile_64x64   3                81%
+========================================== ============ ================ =================== ================ ====
 
 The fakeregfile pins are taken from their liberty files (separate read and
 write clocks, enables and addresses, and a write mask that we tie high). The
@@ -316,7 +316,8 @@ the cost and path vectors of cnk_sgm and cnk_dsi, and the registered read
 data of the RAM wrappers are left out. The list comes from the flops and
 memories that Yosys elaborates for ``cnk_top`` of release 1.0, with the RTL
 of each candidate read to tell arrays from pipeline registers. The arrays
-that eight-path mode added to cnk_rev and cnk_wdma are not in this survey.
+that eight-path mode added to cnk_rev are in the memory table above, and its
+head queues and raw-sum stores are below 4,096 bits.
 
 ============ ========================================================== ============= ========= ============
 unit, copies array                                                      depth x width bits      storage
@@ -441,33 +442,80 @@ add the square into a 64-bit sum of two 32-bit halves, one for the records
 written and one for the records used. The squares make the sum see a burst
 of equal records moved to another row.
 
-The record buffers sit between these ends.
+Each lane keeps its records in a record buffer of its own (``cnk_rev_buf``).
+It is a two-port SECDED RAM of 256 records of 128 bits (``cnk_ecc_ram_2p``,
+four 32-bit granules) with a head queue of four records in front of its read
+port. The same RAM serves both passes, so no record is held in flops on its
+way through cnk_rev.
 
-* Reverse pass. Each lane has an output queue of 16 records in front of
-  cnk_wdma. A record leaving it returns an issue credit to cnk_dsi, which
-  starts each lane of the pass with 16 credits.
-* Forward pass. Each lane gets its records from cnk_rdma (read ID 4 for even
-  rows, 5 for odd rows). A beat cannot be held back, so it enters a one-burst
-  fill queue in front of the lane's record RAM (256 records of 128 bits
-  behind ``cnk_ecc_ram``). RAM reads take the port first unless the fill
-  queue is full, because a read that always wins overflows the queue when a
-  lane's bursts arrive back to back, while a deferred read only delays a
-  credit. Read records enter an eight-deep register queue, and each record
-  entering it gives cnk_dsi the credit to issue that pixel. cnk_rdma may have
-  issued 16 bursts of a lane plus the bursts already read out of its RAM.
+In the forward pass, beats from cnk_rdma (read ID 4 for even rows, 5 for odd
+rows) are written straight into the RAM at beat rate, because the write port
+has no other user, and a beat never has to be held back. The read port
+prefetches records in order into the head queue. The decoder takes the head
+record when the pixel's first group arrives and pops it after the last group,
+and an assertion checks that the head is valid at that cycle. cnk_rdma may
+issue 16 bursts of a lane plus one for every burst whose last record has been
+read out of the RAM. A record earns a credit for cnk_dsi three cycles after it
+is written, once a read of it could have reached the head, and at most 16
+credits are given and not yet used.
+
+In the reverse pass, the encoder writes each record at address {burst slot,
+column mod 16}. The RAM is a ring of 16 bursts of 16 records, and a lane has
+at most two incomplete bursts at a time. A fill mask per open burst checks
+that every record of a burst is written exactly once, in any order. When all
+16 records are in, the burst moves to the read side. Complete bursts are read
+in column order through the head queue, and once the queue holds a burst's
+first four beats the burst is offered to cnk_wdma. One credit goes back to
+cnk_dsi for every record written. Credits are held back while 16 x (slots in
+use) + (credits not yet returned) reaches 240, so the ring can always open
+the bursts of the records still to come. The encoder hands over a lane's
+records in scan order, so bursts complete in the order they were opened, and
+an assertion checks it.
+
+The raw-sum store of the encoder stays in flops. Each lane's store is 2,112
+bits (three groups of 64 sums of 11 bits), below the 4,096 bits above which
+the flow maps an array to macros, so a RAM wrapper would not move it. It is
+also read whole in one cycle.
+
+The burst interface between cnk_rev and cnk_wdma has these signals per lane.
+
+=================================== =================================== ===================================================
+cnk_rev port                        cnk_wdma port                       meaning
+=================================== =================================== ===================================================
+``o_burst_valid``                   ``i_burst_valid``                   the lane's oldest complete burst not yet taken
+``o_burst_row``, ``o_burst_col``    ``i_burst_row``, ``i_burst_col``    its image row and first column (a multiple of 16)
+``i_burst_take``                    ``o_burst_take``                    one-cycle pulse in the cycle cnk_wdma launches the AW
+``o_beat_valid``, ``o_beat``        ``i_beat_valid``, ``i_beat``        next beat of the taken burst, in ascending column
+                                                                        order
+``i_beat_pop``                      ``o_beat_pop``                      at most one pop per cycle, only for a taken burst
+                                                                        with beats left
+=================================== =================================== ===================================================
+
+A burst is offered only when its 16 records are in the RAM, no earlier taken
+burst of the lane has beats left, and its first beats are already in the head
+queue. The offer then stays up with a stable row and column until it is taken
+or cleared. From the cycle after a take until the 16th pop, ``o_beat_valid``
+is high in every cycle, so cnk_wdma can send the W burst without gaps. Outside
+the reverse pass every output is low, and a clear drops the offer and the
+head queue. Each rule is a concurrent assertion on the side that relies on
+it.
 
 Record writes in cnk_wdma
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each lane has two 16-record slots (``cnk_wdma_rec``), filled in any order
-within a burst, whose scratch address is formed while they fill. A full slot
-goes out on write ID 1 through the AW and W path, response queue, error
-report and drain of the map bursts, with the lanes taking turns. The slots are
-8,192 flops beside map assemblers that sit idle in the reverse pass. A lane
-holds at most two record bursts at once, which relies on cnk_rev sending a
-lane's bursts one after another. The write side keeps 24 bursts in flight,
-and cnk_rdma keeps 24 reads in flight over its six streams with a round-robin
-arbiter.
+cnk_wdma holds no record data. Each lane has a small offer stage
+(``cnk_wdma_rec``) that registers the offered row and column and forms the
+scratch address, base + row x stride + 16 x column, in a multiply stage and
+an add stage, so an offer can be launched three cycles after it is raised.
+The lanes take turns, and the lane that did not launch last goes first. In
+the launch cycle we pulse ``o_burst_take``, load the AW register with write ID
+1 and hand the burst to the W sender, which pops one beat of the lane's head
+queue for every W beat it loads. From there a record burst uses the response
+queue, error report and drain of the map bursts. The reverse pass ends when
+the answered record bursts reach height x width / 16. During an abort drain no
+new burst is taken, but a taken burst is sent to its last beat. The write side
+keeps 24 bursts in flight, and cnk_rdma keeps 24 reads in flight over its six
+streams with a round-robin arbiter.
 
 Sums and selection
 ~~~~~~~~~~~~~~~~~~
@@ -633,15 +681,57 @@ so are the read path of the path buffer into the recurrence and the request
 from ``cnk_dsi``.
 
 Note that a combinational path from an input port straight to an output port
-of a block is charged both budgets. Before placement such a path is the worst
-one in five floorplans: from the image height into a read request or a credit
-(``cost_lane``, ``post_emit``, ``post_fill``), from the row limit into the
-pixel ready of ``cost_linebuf``, and from the reset into ``o_opix_ready`` of
-``wdma``. In ``cost_lane`` the path from ``i_height`` to ``o_right_read`` has
--850 ps (``make pnr-floorplan BLOCK=cost_lane``). In the first four the input
-is a descriptor field that holds still for a whole job, and the SDC has no
-exception for it yet. In the engine these paths are timed by ``make synth``.
-They have not been examined further.
+of a block is charged both budgets, so under the even split it has no time of
+its own. Before placement such a path was the worst one in five floorplans.
+In four of them the input is a descriptor field. cnk_safe loads the
+descriptor in the edge that raises ``i_start`` and keeps it until the next
+start, which only comes after the clear that ends the job. The field
+therefore changes only into a start cycle or an idle one, and in those cycles
+every output it reaches is held low by a run flag that the clear or the reset
+left low. The block SDC gives these paths two cycles (``set_multicycle_path
+-setup 2``, with hold at the launch edge), only in these blocks and only for
+these ports.
+
+============ ============================= ==================================
+block        fields                        outputs
+============ ============================= ==================================
+cost_lane    ``i_height``                  ``o_left_read``, ``o_right_read``
+cost_linebuf ``i_height``                  ``o_pix_ready``
+post_emit    ``i_height``, ``i_median_en`` ``o_read``, ``o_read_bank``
+post_fill    ``i_height``                  ``o_credit``, ``o_claim``
+============ ============================= ==================================
+
+The read slots and the bank are not gated, but they are only used with their
+request. In each of these modules ``a_desc_stable`` checks that the fields
+hold still from the cycle after ``i_start`` to the clear, and
+``a_idle_outside_job`` checks that the outputs stay low outside a job and in
+its start cycle. Two paths keep a single cycle. The row limit into the pixel
+ready of ``cost_linebuf`` is no descriptor field, because cnk_cost forms it
+from the rows of the active lanes and it grows during the job. The reset
+gates ``o_opix_ready`` of ``wdma`` so that no pixel is taken while cnk_wdma is
+in reset, and that ready counts in the first cycle of a reset and in the
+first cycle after it.
+
+============ ============= ================================ ============= ======================================
+block        before, ps    worst path before                after, ps     worst path after
+============ ============= ================================ ============= ======================================
+cost_lane    -847.8        ``i_height`` to ``o_left_read``  -473.2        ``i_left_written_row`` to
+                                                                          ``o_left_read``
+cost_linebuf -367.5        ``i_row_limit`` to               -367.5        the same
+                           ``o_pix_ready``
+post_emit    -747.5        ``i_height`` to ``o_read``       +192.7        flop to ``o_read``
+post_fill    -387.6        ``i_height`` to ``o_credit``     -169.0        ``i_write_grant`` to ``o_credit``
+wdma         -147.3        ``i_rst_n`` to ``o_opix_ready``  -147.3        the same
+============ ============= ================================ ============= ======================================
+
+The slacks are the worst setup slack at the slow corner after floorplan, from
+``make pnr-floorplan BLOCK=<name>``. The ``wdma`` figures are of the cnk_wdma
+RTL before its record slots were removed. The paths that still fail are real
+single-cycle paths that cross the block without a register: the line
+buffer's write progress into a fetcher's read request, the row limit into the
+pixel ready, the row array's write grant into the fill credit, and the reset
+into the pixel ready of cnk_wdma. In the engine ``make synth`` times them from
+flop to flop, and they have not been changed in the RTL.
 
 At 512 the node RAM of ``mesh`` (32 x 156 bits) is still above the limit for
 flops and takes six fakeram7_64x28 half used, because no fakeram has fewer
