@@ -108,8 +108,12 @@ ram_tiles.tests         macro tilings on the macro models
 rev.tests               records of corner and random sums at each range, expanded
                         sums and signature sums against the model's record
                         functions, bursts started on every phase of the record RAM
-                        reads, slow output, bit flips in a record RAM, four-path
-                        pass-through
+                        reads, bit flips in a record RAM, four-path pass-through,
+                        and against a model of cnk_wdma's side of the burst
+                        interface with random takes and pops: a full ring that
+                        holds the credits back, takes and pops at full rate, a
+                        clear with a taken burst half sent, record beats back to
+                        back while the decoder reads
 safe.tests              ECC counters of every source, up to 63 events of one source
                         in a cycle, saturation, clears that meet new events
 top.tests               ranges, minimum disparities, sizes, meshes, latency and
@@ -191,16 +195,25 @@ events                 ``err8_bus`` and ``err8_bus_lat850`` (SLVERR and DECERR
                        a record read and a map write, with a refused eight-path
                        descriptor between them), ``err8_watchdog``,
                        ``err8_watchdog_lat850``, ``err8_abort`` and
-                       ``err8_abort_lat850``, with events in each pass and at
-                       the switch, one status each, the next job bit-exact and
-                       started within 4,000 cycles
+                       ``err8_abort_lat850``, with events in each pass and
+                       while the last record responses are held, and
+                       ``err8_switch`` (watchdog and abort sweeps across the
+                       switch) and ``err8_switch_read`` (SLVERR and DECERR on
+                       reads still out when the last record is answered), one
+                       status each, the next job bit-exact and started within
+                       4,000 cycles
 record RAM ECC         ``err8_ecc_rec_a``, ``err8_ecc_rec_b`` (single and double
-                       flips in the record RAM of each lane)
+                       flips in the record RAM of each lane, on a word written
+                       in the reverse pass), ``rev_ecc_single`` and
+                       ``rev_ecc_double`` (flips on a record the decoder reads)
 descriptor checks      ``top8_bad_desc`` (one descriptor per scratch rule) and
                        the 61 eight-path cases of ``csr_desc_check``
 reset in each pass     ``top8_reset_reverse``, ``top8_reset_forward`` (with the
                        memory model, then an APB access in the first cycle)
 rate                   ``top_perf_8path_1920x32``, at most 6.4 cycles per pixel
+bursts outstanding     ``top8_outstanding_850`` (24 read and 24 write bursts at
+                       850 cycles of latency, a known failure on writes, AXI
+                       burst rules)
 accuracy               ``top_accuracy_ci_eight``
 ====================== =========================================================
 
@@ -238,7 +251,9 @@ PPROT and PADDR bits 1:0 ignored             spec_regs, with PPROT 7 throughout
 AXI burst shape and attribute fields         every top test, rdma and wdma tests
 IDs, order per ID, stable valid and payload  every top test, with WSTRB all ones
                                              and RREADY and BREADY high
-24 read and 24 write bursts outstanding      rdma and wdma tests. top_outstanding
+24 read and 24 write bursts outstanding      rdma and wdma tests,
+                                             top8_outstanding_850 (a known
+                                             failure on writes). top_outstanding
                                              and top_outstanding_lat_random
                                              require eight (AXI burst rules)
 AWVALID and WVALID for complete bursts       every top test, gap-free W burst
@@ -412,8 +427,11 @@ purpose, covers that path of the memory model.
 A read burst is outstanding from its AR handshake to its last R handshake, and
 a write burst from its AW handshake to its B handshake. The monitor prints both
 peaks at the end of every top test, and ``+min_outstanding_reads=N`` or
-``+min_outstanding_writes=N`` fails the test when a peak stays below N. Two
-tests require eight of each, the requirements' figure:
+``+min_outstanding_writes=N`` fails the test when a peak stays below N. Every
+top test also prints, per side, the peak and the mix of IDs in its first cycle,
+the peak of each ID alone, the cycles in which AxVALID waited for AxREADY and,
+for reads, the peak while a record read was outstanding. Two tests require
+eight of each, the requirements' figure:
 
 =============================== ============= =========================================
 test                            job           memory
@@ -426,9 +444,34 @@ The map is 16 pixels wide because a wide map writes too slowly. At three cycles
 per pixel a 1920-pixel row gives one 16-beat burst about every 384 cycles, so
 no more than three fit into 850 cycles of latency, while a 16-pixel row gives a
 two-beat burst about every 130 cycles. Reads need no special shape, because the
-line caches ask for up to 64 rows of each image as a job starts. The
-specification's 24 bursts each way are reached in the rdma and wdma benches at
-850 cycles, and no top-level test requires them.
+line caches ask for up to 64 rows of each image as a job starts.
+
+``top8_outstanding_850`` requires the specification's 24 bursts each way. It
+runs the 1920x32 eight-path job of ``top_perf_8path_1920x32`` at 192 levels,
+from the same generator seed, with 850 cycles of latency on reads and writes
+and every ready at 100%, bit-exact like every top-level test. With this memory
+every AR and AW is taken in the cycle it is presented, so a peak below 24
+comes from the engine. The ports cannot show whether a burst was missing
+because its consumer had no room or because its data did not exist yet, and
+the peaks of each ID help to tell.
+
+====== ======================================== ======================================= ======
+side   peak                                     peak of each ID                         waits
+====== ======================================== ======================================= ======
+read   24, also with record reads outstanding   14, 13, 4, 4, 12 and 13 on IDs 0 to 5   0
+write  19                                       7 on ID 0, 19 on ID 1                   0
+====== ======================================== ======================================= ======
+
+The test fails on the write side and is a known issue. The reverse pass makes
+a 16-beat record burst about every 48 cycles, and each burst stays
+outstanding for its beats and the 850 cycles of latency, so about 18 are in
+flight. No credit limit is reached. On a copy of the memory model with a
+higher latency limit, outside the make targets, the same job reached exactly
+24 write bursts with 1,200 and with 1,500 cycles of write latency, bit-exact,
+and never more. The read check fails when the same vectors ask for 25. At 850
+cycles the job takes 6.45 cycles per output pixel (``top8_outstanding_850`` in
+``make test``). The 6.4 limit of the specification applies under the
+conditions of Performance, so it is not checked there.
 
 Restart after an event
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -727,7 +770,7 @@ Mutants
 -------
 
 ``make mutants`` checks that the tests can see a fault. ``dv/mutants/mutants.tsv``
-holds 71 one-line faults, each with the test that must fail when it is present.
+holds 74 one-line faults, each with the test that must fail when it is present.
 These are deliberate test bugs, only ever applied to a copy of the tree under
 the build folder.
 
@@ -765,7 +808,17 @@ rows    seed   control,  drawn from
                          ``rtl/mesh`` and ``cnk_wdma_hist.sv``
 48-55   1221   4, 4      ``rtl/mesh`` and ``cnk_wdma_hist.sv``
 56-71   5309   8, 8      the twelve units with cnk_rev, lines of eight-path mode
+72-74   5203   2, 1      lines of ``rtl/wdma`` changed when the record slots went
+75-78   7301   2, 2      lines of ``rtl/rev`` changed when the record buffers
+                         moved into the record RAMs
 ======= ====== ========= =======================================================
+
+Rows 60, 62 and 67 (cnk_wdma_rec) and row 63 (cnk_rev) left the table with the
+record slots of cnk_wdma and the record queues of cnk_rev, because their lines
+are gone. Rows 72 to 74 are killed by ``wdma_rec_basic_s1`` (an offer never
+taken, a wrong W record beat, ``a_offer_captured``) and rows 75 to 78 by
+``rev_corner_g1`` (a wrong beat, the cycle watchdog, ``a_two_open_bursts`` and
+the port check of the forward pass).
 
 Row 47 was not drawn. No draw reached the recurrence of cnk_sgm_path, so one
 fault from the operator list (``swap_plus_minus`` on the subtraction of the
@@ -827,8 +880,8 @@ other sizes.
 
 Every miter proof below is a 2-induction with bitwuzla. The times of rows 10,
 25, 27, 39, 43 and 45 and of the netlist rows are from ``make mutants`` as
-``results.tsv`` records them, and those of rows 49, 54, 62, 66 and 67 from
-``run.py --only`` runs.
+``results.tsv`` records them, and those of rows 49, 54 and 66 from ``run.py
+--only`` runs.
 
 ======= ========================= ============ ==========================================
 row     miter top                 result       why no output changes, and the invariants
@@ -854,12 +907,8 @@ row     miter top                 result       why no output changes, and the in
 54      cnk_wdma_hist             PASS, 101 s  the decode stage holds no pixel at reset,
                                                and picks and forwarded words that a valid
                                                pixel uses agree
-62      cnk_wdma_rec              PASS, 13 s   the address flag counts only with
-                                               ``pending_r``, and opening a slot clears it
 66      cnk_rdma                  PASS, 16 s   the start that activates a stream loads
                                                its placement and addresses
-67      cnk_wdma_rec              PASS, 26 s   the default slot index holds only when no
-                                               record is taken, ``open_slot_r`` agrees
 34, 42  cnk_top, ``make synth``   same 1030    synthesis-only tiling code
         view                      modules,
                                   20 s, 10 s
@@ -888,9 +937,9 @@ of the 24-entry response queue (``u_response_addr``) below 24, because its
 5-bit pointers can name no entry. The proof rests on the width rule of the
 descriptor check. With gate widths a multiple of 4 the row's own fault gives a
 counterexample (Faults planted in copies), but that check has not been repeated
-since the record path and the pointer invariants were added. The miters of rows
-62, 66 and 67 have not been run with a visible fault, and no such run of row 43
-is recorded.
+since the record path and the pointer invariants were added. The miter of row
+66 has not been run with a visible fault, and no such run of row 43 is
+recorded.
 
 Survivors
 ~~~~~~~~~
@@ -918,13 +967,10 @@ row   unit           fault and outcome
 38    cnk_ram_tiles  the 256x34 shape test negated. Killed by ``ram_tiles``,
                      whose 300 x 65 RAM uses that shape
 43    cnk_sel_rwin   a level of 1 for an entry not found. Proved equivalent
-48    cnk_mesh_nodes the node store grants the walker served last. Survivor, a
-                     known issue
+48    cnk_mesh_nodes the node store grants the walker served last. Killed by
+                     ``rect_random`` through ``a_round_robin`` only
 50    cnk_mesh_walk  the count of pairs in flight kept across a clear. Killed by
                      the cycle watchdog of ``rect_clear_inflight``
-63    cnk_rev        record buffer pointers, fill level and granted room not
-                     reset. Killed by ``rev_corner_g2`` through
-                     ``a_granted_room`` only
 71    cnk_dsi        each lane's priming flag set at reset. Survivor, a known
                      issue
 ===== ============== ==========================================================
@@ -957,10 +1003,17 @@ figures in Chinook-SGM architecture (Synthesis and layout) include that change.
 Row 48 still grants whenever a walker asks, and a walker asks only while one of
 its four span places is free, so every position keeps its value and only its
 cycle moves. Every case of rect.tests and five jobs at full fill and ready with
-200 cycles of latency (near-identity meshes of 16 x 400, 32 x 300, 64 x 128 and
-1920 x 16, a rotated mesh of 48 x 200) pass with and without the fault, with
-rates equal to within 0.001 samples per cycle. A reset miter cannot pass,
-because ``o_req_ready`` and the cycle of each pair change.
+200 cycles of latency pass with and without the fault, with rates equal to
+within 0.001 samples per cycle, and a reset miter cannot pass, because
+``o_req_ready`` and the cycle of each pair change. The round robin is a rule of
+the design, so ``a_round_robin`` of cnk_mesh_nodes states it: while another
+walker asks, the walker granted last gets no grant. The assertion keeps the
+last grant seen at ``o_req_ready`` in a register of its own, cleared by the
+reset and the clear, so it does not read the arbiter's ``last_owner_r``. With
+the row applied it fails in ``rect_random`` in the node store of the second
+camera, so the row is killed, and as with row 31 the kill rests on that
+assertion and not on a difference in the map. The product passes it on every
+case of ``rect.tests``, ``make test-layout`` and the eight-path mesh tests.
 
 Row 50 leaves a walker's count one too high after each clear that meets a pair
 in flight, and a walker that has lost its four span places never asks again.
@@ -971,12 +1024,6 @@ job must match the model, reach the 1.8 samples per cycle of ``rect_rate_1920``
 and end within 100,000 cycles. On the product the scan and send walkers meet
 pairs in flight at 11 and 8 clears, and the final job runs at 1.937 and 1.895
 samples per cycle.
-
-Row 63 is invisible at the ports, because cnk_rdma holds its copy of the room
-at zero until its stream runs and the start reloads the pointers. The random
-initial state shows it through ``a_granted_room`` in the cycle after reset in 15
-of the 17 other rev tests, so the kill rests on that assertion and on the seed
-of ``rev_corner_g2``.
 
 Row 71 makes each lane shift its priming entry into its right window during
 reset and the cycle after. Both hold data that is not reset, so the unit is
@@ -1497,8 +1544,8 @@ Cover points
 
 The test plan's cover points are cover properties. All but two are in
 ``dv/coverage/cnk_cover.sv``, which binds small modules into cnk_top, cnk_post,
-cnk_sel_refine, cnk_post_lr, cnk_post_median, cnk_csr_desc_queue and cnk_safe
-for the coverage build only. The wait of both lanes at a row end cannot be seen
+cnk_sel_refine, cnk_post_lr, cnk_post_median, cnk_csr_desc_queue, cnk_safe,
+cnk_dsi and cnk_dsi_sched for the coverage build only. The wait of both lanes at a row end cannot be seen
 from any port, so that point is at the end of the assertions of cnk_post, and
 ``c_third_row_waits`` at the end of cnk_wdma. Counts are added over every
 instance, so a point in cnk_post counts the post and top benches together. The
@@ -1552,14 +1599,67 @@ both lanes wait at a row end     end of cnk_post               ``c_lr_wait_row_e
 a new row waits on held rows     end of cnk_wdma               ``c_third_row_waits``, hit by
                                                                ``wdma_row_pileup_s1`` and
                                                                ``wdma_row_pileup_s2``
+eight-path events, 12 points     ``cnk_cover_pass``, cnk_safe  all hit: SLVERR, DECERR,
+                                                               watchdog and abort in the
+                                                               reverse pass, at the
+                                                               switch and in the forward
+                                                               pass, at the switch by
+                                                               ``err8_switch`` and
+                                                               ``err8_switch_read``
+switch waits for reads           ``cnk_cover_pass``            hit by ``err8_switch_read``
+refused eight-path descriptor    ``cnk_cover_pass``            hit
+``REC_MISMATCH`` in a status     ``cnk_cover_pass``            hit by the ``top8_damage_``
+                                                               tests
+priming at 64, 128, 192 levels   ``cnk_cover_priming_range``,  all hit
+                                 cnk_dsi
+record buffer full, per lane     ``cnk_cover_rec_room_lane``,  both hit
+                                 cnk_top
+pixel held for its record, per   ``cnk_cover_rec_credit_lane``  both hit, lane B at the
+lane                             in cnk_dsi_sched              top by
+                                                               ``err8_watchdog_lat850``
+                                                               only
 ================================ ============================= ==========================
 
 A lane waits at its row end when its left-right check holds a pixel of the
 row's last R columns, whose winner comes only as the row ends, and that winner
 has not arrived. Holding the last pixel alone is never seen, because cnk_sel
 drains a finished row's winners before that pixel reaches the check. No test or
-cover point counts idle slots at row starts. Eight-path mode has no cover
-points yet.
+cover point counts idle slots at row starts.
+
+The points of eight-path mode take the pass of an event from the sequencer of
+cnk_safe. The reverse pass is its run state with the pass flag set, the
+forward pass its run state of an eight-path job with the flag clear, and the
+switch is the wait for both DMA units after the last record response together
+with the clear cycle after it. An error response at the switch always comes
+from a read that the reverse pass issued and no pixel needed, because the
+write error of the last record response reaches the sequencer one cycle
+before the reverse pass ends. An impossible descriptor is refused as it is
+taken, before the reverse pass, so it has one point.
+
+The plan's points for a full fill queue and for a pixel waiting for the
+register queue name storage that is gone, since the records pass through a
+two-port record RAM. They are written against what stays, and nothing is
+bound inside cnk_rev. A lane's record buffer counts as full in the forward
+pass when the record reads of that lane on AR have used every burst that
+cnk_rev has granted (``o_rec_allowed`` is a running count, so it never falls
+to zero), the lane still has bursts to read and issue is not stopped. With 16
+bursts per lane this is the normal state of a wide forward pass. A pixel
+counts as held back for its record when it is a forward-pass pixel of an
+eight-path job in its lane's issue slot and every issue condition of cnk_dsi
+holds except the record credit, which needs long read latency.
+
+The register bench reaches every event at the switch with its stand-in
+datapath, so the report counts the switch points of the engine in two tests of
+their own. ``err8_switch`` runs a 32x4 eight-path job, then copies of it with
+watchdog limits from eight cycles before the end of its reverse pass to two
+after it, and copies aborted 924 to 937 cycles after their start. Copies end
+their reverse pass up to about six cycles apart, so each sweep runs twice.
+``err8_switch_read`` maps output row y to source row 61 + 2y in a 16x80 job, so
+source rows 0 to 60 are needed by no pixel and are read last. At 850 cycles of
+read latency their data comes back after the last record response, and a
+failing beat in source row 0 gives SLVERR, then DECERR, while the sequencer
+waits. These hits depend on the timing of the reverse pass, and a change that
+moves them off the switch makes ``make coverage`` fail on that test.
 
 Gate-level simulation
 ---------------------
