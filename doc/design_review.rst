@@ -420,10 +420,10 @@ plan and in the specification.
        take the port first, and a pixel's record moves into a register queue
        before the scheduler may issue the pixel.
      - cnk_rev bench with record bursts timed onto every record read cycle
-       of both lanes (``rev_beats_*``); ``top8_r_timing`` (random R timing at
-       the top); pass. The fill queue overflowed in the bench while reads
-       always took the port first, so a read now waits when the queue is
-       full (Chinook-SGM architecture, Eight-path mode).
+       of both lanes (``rev_beats_*``, ``rev_beats_b2b_reads_g1``);
+       ``top8_r_timing`` (random R timing at the top); pass. The record RAM
+       is now a two-port RAM, so beats are written straight in and the fill
+       queue is gone (row 35).
    * - 30
      - With the sum one bit wider, a four-path pixel with no second cost
        would get a margin of 4095, so at ``CONF_SHIFT`` 9 its code would move
@@ -470,3 +470,65 @@ plan and in the specification.
      - Model test of the signature on moved bursts of equal records;
        ``top8_damage_move_burst``, whose generator moves a burst of equal
        records where the job has one; pass
+
+Review of the eight-path RTL
+----------------------------
+
+These rows come from a read of the eight-path RTL after it ran bit-exact at
+the top level (cnk_rev with its encoder, decoder and signature blocks, the
+pass sequencer of cnk_safe, the reverse scan and priming of cnk_dsi, the
+record path of cnk_wdma, the mutant and test lists).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test, status
+   * - 34
+     - cnk_wdma kept two 16-record slots per lane in 8,192 flops, while its
+       map burst assemblers and the record RAMs of cnk_rev sat idle through
+       the whole reverse pass.
+     - major
+     - Complete record bursts stay in the record RAMs of cnk_rev. cnk_wdma
+       launches a burst when cnk_rev offers it and streams the beats from
+       cnk_rev's head queue, with no record storage of its own. The fill in
+       any order within a burst and the two-burst bound per lane are
+       assertions of cnk_rev's record buffer. ``make timing-wdma`` goes from
+       109,930 cells with 20,097 flops to 63,004 cells with 11,075 flops.
+     - ``wdma_rec_*`` (among them ``rec_both_lanes``, ``rec_w_backpressure``,
+       ``rec_abort`` and ``rec_clear``), ``top8_*``, ``err8_*``; pass
+   * - 35
+     - cnk_rev held its records in flops: an output queue of 16 records, a
+       one-burst fill queue and an eight-deep register queue per lane, 52,311
+       of its 123,390 cells in ``make timing-rev`` (22,516 flops), beside two
+       256 x 128 record RAMs idle in the reverse pass. ``make timing-rev``
+       gave no count per submodule to show it.
+     - major
+     - Each lane's records pass through a two-port SECDED record RAM in both
+       passes. cnk_rdma beats are written straight in, encoder records fill a
+       ring of 16 bursts, and a four-record head queue feeds the decoder in
+       the forward pass and streams complete bursts to cnk_wdma in the
+       reverse pass. ``make timing-rev`` prints the cells of each submodule.
+       The encoder's raw-sum store stays in flops, because each lane's store
+       of 2,112 bits is below the size that the flow maps to a macro.
+     - the 22 tests of ``rev.tests`` (among them ``rev_ring_full_g2``,
+       ``rev_bursts_full_rate_g1``, ``rev_clear_mid_burst_g2`` and
+       ``rev_beats_b2b_reads_g1``), ``top8_*``, ``err8_*``,
+       ``top_perf_8path_1920x32`` and ``top_perf_1920x32`` (rates in the
+       README); ``make timing-rev`` 78,446 cells; pass
+   * - 36
+     - The minimum of 24 read and 24 write bursts outstanding was reached
+       only in the cnk_rdma and cnk_wdma benches. The top-level tests printed
+       the peaks and checked nothing, so a top level that never keeps 24 in
+       flight would pass.
+     - minor
+     - ``top8_outstanding_850`` fails when either peak of an eight-path
+       1920x32 job at 850 cycles of latency stays below 24, and every
+       top-level test prints the peaks of each ID.
+     - ``top8_outstanding_850``; reads 24, writes 19, a known failure,
+       because the record rate of the reverse pass fits only about 18
+       bursts into 850 cycles (Verification, AXI burst rules)
