@@ -291,8 +291,9 @@ first clock tree of the path buffer block and from the release checks.
        64 x 156 at 1920 and is 32 x 156 at 512.
      - ``make lint`` and ``make elab`` at 512, ``make test-layout``, and at
        1920 ``rect_rate_1920`` and the ``err_ecc_mesh_`` tests; pass.
-       ``make pnr BLOCK=mesh`` at 512 routes with no violation but fails
-       hold at the fast corner by 5.4 ps (README, Known issues)
+       ``make pnr BLOCK=mesh`` at 512 routes with no violation and passes
+       hold at the fast corner by 8.4 ps with its 20 ps hold repair margin
+       (README, Layout)
    * - 21
      - The line cache of cnk_rect placed its half rows 60 words apart at
        every width. At 512 a half row is 16 words, and the 9-bit bank
@@ -303,9 +304,10 @@ first clock tree of the path buffer block and from the release checks.
      - The half-row base is computed from the bank depth, as a power of two
        less another (64 - 4 at 1920, 16 at 512), with an elaboration check
        for other widths. The logic at 1920 is unchanged.
-     - ``make test-layout`` (``tb_rect`` at 512 on the 22 rect cases up to
-       512 wide, part of ``make test``; 12 failed before the fix); pass.
-       The routed ``rect`` layout predates the fix.
+     - ``make test-layout`` (``tb_rect`` at 512 on the rect cases up to 512
+       wide, 49 now, part of ``make test``; 12 of the first 22 failed before
+       the fix); pass. The routed ``rect`` layout in the README is of the
+       RTL with the fix.
    * - 22
      - ``make lint`` and ``make elab`` checked only 1920, so the mesh build
        failure and the column-to-address truncations in cnk_sgm and
