@@ -162,3 +162,23 @@ rev_encode_TOP := cnk_rev_encode
 rev_encode_LISTS := rtl/common/common.f rtl/rev/rev.f
 rev_encode_UTILIZATION := 55
 rev_encode_HOLD_MARGIN := 20
+
+# Record buffer of one cnk_rev lane, the two-port record RAM on fakeregfile
+# macros with its head queue and burst ring
+rev_buf_TOP := cnk_rev_buf
+rev_buf_LISTS := rtl/common/common.f rtl/rev/rev.f
+rev_buf_MACROS := fakeregfile_128x64
+rev_buf_UTILIZATION := 40
+rev_buf_HOLD_MARGIN := 20
+
+# Record decoder of cnk_rev
+rev_decode_TOP := cnk_rev_decode
+rev_decode_LISTS := rtl/common/common.f rtl/rev/rev.f
+rev_decode_UTILIZATION := 55
+rev_decode_HOLD_MARGIN := 20
+
+# Record signature of cnk_rev, one of the two copies
+rev_sig_TOP := cnk_rev_sig
+rev_sig_LISTS := rtl/common/common.f rtl/rev/rev.f
+rev_sig_UTILIZATION := 55
+rev_sig_HOLD_MARGIN := 20
