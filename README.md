@@ -83,7 +83,7 @@ make pnr BLOCK=rect           # place and route of one block at the layout width
 one Verilator binary that holds every bench, with fixed seeds and random
 initial state. A test that fails
 for a reason under Known issues is named in dv/tests/known_failures.txt and
-does not fail the run. `make mutants` applies the 71 deliberate one-line
+does not fail the run. `make mutants` applies the 74 deliberate one-line
 faults of dv/mutants/mutants.tsv, each to a copy of the tree. The pass rules
 of every check are in Verification.
 
@@ -169,7 +169,7 @@ The whole path buffer of one upper path (`sgm_pbuf`, 20 macros) has not
 been routed. Its fourth run passed global route with setup and hold met, but
 its detailed router grew to 24.3 GB, on 3 threads as on 6, and was ended by
 the machine running out of memory. In the three routed blocks the router's
-memory grows with the core (5.5 GB for the 4,826 um2 of `mesh`, 12.2 to
+memory grows with the core (5.0 to 5.5 GB for the 4,826 um2 of `mesh`, 12.2 to
 13.6 GB for the 36,280 um2 of `sgm_bank` and 20.0 GB for the 47,735 um2 of
 `rect`), and
 `sgm_pbuf` needs a core of about 136,000 um2 at 40%, so the path buffer is
@@ -236,8 +236,13 @@ layout):
   cnk_sgm are in no block, and cnk_dsi needs RTL changes to be cut.
 - `csr`, `safe` and `rdma` have not been laid out, and 14 blocks have
   reached floorplan only.
-- Five floorplans have an input-to-output path charged both port budgets,
-  from a descriptor field that holds still for a job or, in `wdma`, the reset.
+- Four floorplans fail setup on a single-cycle path that crosses the block
+  without a register, which the even split of the port budgets leaves no
+  time: `cost_lane` (-473.2 ps), `cost_linebuf` (-367.5 ps), `post_fill`
+  (-169.0 ps) and `wdma` (-147.3 ps, on the cnk_wdma with its former record
+  slots), in `make pnr-floorplan`. The paths from held descriptor fields
+  have a two-cycle exception in the block SDC, which rests on cnk_safe
+  clearing every job before the next start, checked in simulation only.
 - The fakeram macros have one liberty view, and some fast-corner arcs of the
   ASAP7 simple cells may go untimed (STA-1111).
 - `make synth` leaves hold to the clock tree (-9 ps before it), and its Yosys
@@ -280,16 +285,29 @@ Verification (Eight-path tests):
   damaged or foreign records. It is tested in the cnk_rev bench with random
   records, not at the top.
 - A double-bit error in a record RAM word marks the job `CORRUPT`, and the
-  record is used with its data bits as read.
-- The record slots of cnk_wdma are 8,192 flops beside map assemblers that sit
-  idle in the reverse pass. A lane holds at most two record bursts at once,
-  which relies on cnk_rev sending a lane's bursts one after another.
+  record is used with its data bits as read, or written to the scratch region
+  so in the reverse pass.
 - The priming of the reverse pass is not hidden behind other work. In the
   dsi bench at 640 wide and 192 levels 3.4% of the slots are empty while both
   lanes are busy, against 1.7% planned at 1920.
-- The test plan has no cover points of eight-path mode yet (an event in each
-  pass and at the switch, priming at each range, a record mismatch, a full
-  fill queue, a pixel held back for its record).
+- The record buffer of cnk_rev offers a lane's bursts in the order they were
+  opened and asserts that they complete in that order, which the encoder's
+  scan order gives. It keeps one burst of its ring in reserve, so about 14
+  complete bursts can wait before record credits are held back.
+- cnk_wdma sends a record burst's W beats without waiting on cnk_rev's beat
+  valid, which the interface rule and its assertions guarantee, and its take
+  and pop reach cnk_rev in the same cycle as WREADY. A lane working alone
+  leaves four cycles between its record bursts.
+- `err8_ecc_rec_a` and `err8_ecc_rec_b` flip a record RAM word written in the
+  reverse pass. A flip in a record that the decoder reads in the forward
+  pass is tested only in the cnk_rev bench (`rev_ecc_single`,
+  `rev_ecc_double`).
+- The switch points of eight-path mode are reached in the engine by timing,
+  with watchdog and abort sweeps in `err8_switch` and a mesh that leaves
+  source rows unused in `err8_switch_read`. A change of reverse-pass timing
+  can move them off the switch, and `make coverage` then fails on that test.
+  The record buffer points use the ports of cnk_rev and the AR channel, not
+  the buffer's own storage (Cover points).
 
 Verification, detailed in the section of Verification that each item names:
 
@@ -297,18 +315,22 @@ Verification, detailed in the section of Verification that each item names:
   gap-free W burst shows at the ports and is checked. The specification gives
   no bound from an AW to its first W beat, which the engine presents 1 to 3
   cycles later (AXI burst rules).
-- The engine keeps at most 24 read and 24 write bursts outstanding, exactly
-  the specification's minimum. The benches of cnk_rdma and cnk_wdma reach 24
-  at 850 cycles of latency, but no top-level test requires it, and the top
-  tests only print the peaks (AXI burst rules).
+- `top8_outstanding_850` fails. At the specification's 850 cycles of latency
+  an eight-path job keeps 24 read bursts outstanding but at most 19 write
+  bursts, because the reverse pass makes a record burst only about every 48
+  cycles. The engine holds at most 24 of each, exactly the specification's
+  minimum, and the same job reached 24 writes with 1,200 cycles of write
+  latency on a copy of the memory model. The read peak of 24 is reached as
+  the reverse pass starts, and the forward-pass peak is printed, not
+  checked (AXI burst rules).
 - The abort while idle (`spec_abort_idle`), the abort from two cycles before
   to three after the take of its tag (`spec_abort_take`) and FATAL alone
   enabled (`spec_irq_fatal`) are checked at the top level, but the take cycle
   is read from the queue pop net of cnk_top, which no port shows (Abort
   around the take).
 - No harness covers a reset of one unit alone, and of the concurrent forms
-  only the left-path link has been run against a planted fault (What the
-  proofs leave out).
+  only `a_min_link`, `a_record_read_after_writes` and `a_p2_index_steady` have
+  been run against a planted fault (What the proofs leave out).
 - The concurrent form of the left-path link `a_min_link` (`cnk_sgm_sva`)
   checks that the minimum is not above any predecessor cost, so a minimum that
   is too low or from the wrong lane is left to the scoreboard (Concurrent
@@ -320,9 +342,10 @@ Verification, detailed in the section of Verification that each item names:
   proved (Formal proofs).
 - The equivalent mutants are proved by prove.py in the way of mcy, and by
   netlist comparison, not with eqy or mcy (Equivalence proofs).
-- Mutant row 48 (the mesh node arbiter grants the walker served last) survives.
-  It only moves pairs by a cycle, the rates agree to 0.001 samples per cycle,
-  and a miter proof cannot pass because the grants differ (Survivors).
+- Mutant row 48 (the mesh node arbiter grants the walker served last) is
+  killed only through `a_round_robin`, because no rate or map shows its
+  fault. The assertion makes no claim about the first grant after a reset or
+  a clear (Survivors).
 - Mutant row 31 is killed only through `a_clear_drops_write`, because no port
   shows its fault (Survivors).
 - Mutant row 71 (cnk_dsi sets the priming flags at reset) survives. It only
@@ -332,9 +355,6 @@ Verification, detailed in the section of Verification that each item names:
   response queue of cnk_wdma, but whether it can still catch a fault (gate
   widths a multiple of 4) has not been checked again since the record path
   was added (Equivalence proofs).
-- Mutant row 63 (cnk_rev keeps its record buffer pointers over a reset) is
-  killed only through `a_granted_room` from the random initial state of
-  `rev_corner_g2`, because cnk_rdma never uses the stale room (Survivors).
 - Mutant row 47 was added outside the draws, because no drawn row touched the
   path recurrence.
 - The P2 index of a pixel is checked from group to group in simulation only
