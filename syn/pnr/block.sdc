@@ -102,6 +102,13 @@ dict set local_names cnk_post_fill {o_claim o_row i_claim_ok}
 dict set local_names cnk_post_emit {i_bank_busy i_bank_row i_bank_written o_fetch_row o_opix}
 dict set local_names cnk_post_rows {o_corr o_uncorr}
 
+# The pass flags and the job limits that the parts of cnk_rev read are
+# registers in the body of cnk_rev, and the record RAM events go into its ECC
+# register behind a population count
+dict set local_names cnk_rev_buf {i_forward i_reverse o_corr o_uncorr}
+dict set local_names cnk_rev_encode {i_enable i_col_last i_row_last i_last_group}
+dict set local_names cnk_rev_decode {i_forward i_reverse i_last_group}
+
 proc port_classes {names} {
   set inputs {}
   set outputs {}
