@@ -376,7 +376,11 @@ and that strobe asserted.
 The ECC sources are 0 left line cache, 1 right line cache, 2 cost line
 buffers, 3 path buffer and row minimum, 4 selection, 5 disparity rows, 6 left
 mesh node rows, 7 right mesh node rows, 8 histogram bins and 9 the record
-buffers of both lanes (eight-path mode). The selection
+buffers of both lanes (eight-path mode). Source 9 counts the record reads of
+both passes, those that feed the decoder in the forward pass and those that
+send a record burst to the scratch region in the reverse pass. A record read
+with an uncorrectable error goes on with its data bits as read, and the job
+gets ``CORRUPT``. The selection
 keeps its windows and delay lines in flops and has no RAM, so the counters of
 source 4 always read zero. The counters count since reset or the last clear, over all jobs.
 
