@@ -730,8 +730,9 @@ the top, left to right) and skipping the centre.
 
 For disparity d at pixel (x, y) of the left image, the right pixel is (x - d,
 y). H is the Hamming distance between the census of L at (x, y) and of R at
-(x - d, y). SAD is the sum over dy and dx from -2 to 2 of |L(x + dx, y + dy)
-- R(x - d + dx, y + dy)|, each coordinate clamped on its own. The cost is
+(x - d, y). SAD is the sum over dy and dx from -2 to 2 of the absolute
+difference ``|L(x + dx, y + dy) - R(x - d + dx, y + dy)|``, each coordinate
+clamped on its own. The cost is
 
 ::
 
@@ -770,7 +771,7 @@ pixel's code is decided in this order:
 2. ``NO_MATCH`` (8) when V is empty.
 3. ``UNIQUE`` (10) when ``UNIQ_EN`` is set and a second cost exists with
    16 x second < (16 + ``UNIQ_RATIO``) x S(p, k*). The second cost is the
-   smallest S(p, k) over k in V with |k - k*| > 1.
+   smallest S(p, k) over k in V with ``|k - k*| > 1``.
 4. ``LR`` (11) when ``LR_EN`` is set and the left-right check fails.
 5. Otherwise the pixel is valid and its code is its confidence level.
 
@@ -801,7 +802,7 @@ The right-view winner of right pixel xr in row y is taken over the candidate
 pairs (x, k) with x = xr + DMIN + k, x at most W - 1 and k valid at (x, y).
 dR(xr) is DMIN plus the lowest k among the candidates with the smallest S(x,
 k). A left pixel that is still valid after the uniqueness test fails the check
-when |dint - dR(x - dint)| > ``LR_THRESH``. Its own winner is a candidate, so
+when ``|dint - dR(x - dint)|`` > ``LR_THRESH``. Its own winner is a candidate, so
 dR(x - dint) always exists.
 
 Confidence
@@ -1018,7 +1019,7 @@ The costs Cb(x, y, d) are those of Matching with L' and R' in place of L and
 R, including the invalid rule. The four reverse paths r run right to left
 (predecessor (x + 1, y)), down-right (x + 1, y + 1), down (x, y + 1) and
 down-left (x - 1, y + 1), with the recurrence of Aggregation, C' taken from
-Cb and P2_r(p) = P2[|L'(p) - L'(q)| >> 4]. The first pixel of a path is the
+Cb and P2_r(p) = ``P2[|L'(p) - L'(q)| >> 4]``. The first pixel of a path is the
 one whose predecessor lies outside the image. Sb(p, k), the sum of the four
 reverse paths, fits in 11 bits. Invalid k keep the aggregated value computed
 with C' = 255.
