@@ -114,10 +114,12 @@ layout).
 | worst setup slack, cnk_sgm | 0 or more | +566 ps | `make timing-sgm` |
 | worst setup slack, cnk_dsi | 0 or more | +446 ps | `make timing-dsi` |
 | worst setup slack, cnk_cost | 0 or more | +374 ps | `make timing-cost` |
-| worst setup slack, cnk_rev (about 123,000 cells) | 0 or more | +693 ps | `make timing-rev` |
+| worst setup slack, cnk_rev | 0 or more | +693.6 ps | `make timing-rev` |
+| standard cells and flops of cnk_rev | | 78,446 cells and 13,640 flops (123,390 and 22,516 with the record queues in flops) | `make timing-rev` |
 | worst setup slack, cnk_sel, cnk_post | 0 or more | +392 ps, +476 ps | `make timing-sel`, `make timing-post` |
 | worst setup slack, cnk_rect, cnk_mesh | 0 or more | +914 ps, +857 ps | `make timing-rect`, `make timing-mesh` |
-| worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +897 ps, +681 ps | `make timing-rdma`, `make timing-wdma` |
+| worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +897 ps, +635.1 ps | `make timing-rdma`, `make timing-wdma` |
+| standard cells and flops of cnk_wdma | | 63,004 cells and 11,075 flops (109,930 and 20,097 with the record slots) | `make timing-wdma` |
 | worst setup slack, cnk_csr, cnk_safe | 0 or more | +268 ps, +790 ps | `make timing-csr`, `make timing-safe` |
 | worst setup slack of the whole engine, RAMs on macros | 0 or more | +186.5 ps (APB address to read data, port to port), +204.3 ps inside the units | `make synth` |
 | standard cells and area of the whole engine | | 1,302,407 cells, 861,006 um2, of which cnk_rev 123,366 cells | `make synth` |
@@ -140,6 +142,24 @@ Neither the requirements nor the specification give a figure for the
 rectifier rate or the read rate of one stream. The two tests fail below 1.8
 samples and 2.0 B per cycle. The CI runs are described in Verification (CI
 run).
+
+The record buffers of cnk_rev moved from flops into its two-port record RAMs,
+and cnk_wdma lost its record slots (Chinook-SGM architecture, Eight-path
+mode). `make timing-rev` prints the cells of each submodule from a pass that
+keeps the hierarchy, whose total is a little above the flat count that the
+slack row is of:
+
+| part of cnk_rev | cells, queues in flops | cells, records in the RAMs |
+| --- | --- | --- |
+| output queues, two lanes | 22,796 | removed |
+| fill queues, two lanes | 19,381 | removed |
+| register queues, two lanes | 10,134 | removed |
+| record RAM wrappers with SECDED, two lanes | 3,290 | in cnk_rev_buf |
+| cnk_rev_buf, two lanes (RAM wrapper, head queue, burst ring) | | 14,548 |
+| cnk_rev_encode | 37,085 | 36,951 |
+| cnk_rev_decode | 12,993 | 12,981 |
+| cnk_rev_sig, two | 17,954 | 17,843 |
+| cnk_rev in all, hierarchical pass (flat) | 124,399 (123,390) | 82,573 (78,446) |
 
 ### Layout
 
