@@ -88,7 +88,10 @@ def point_name(fields):
     for index, part in enumerate(parts):
         if part.startswith("u_cover_"):
             return ".".join([part[len("u_cover_"):]] + parts[index + 1:])
-    return fields["page"].split("/", 1)[1] + "." + fields["o"]
+    # Verilator names a module built with other parameters module__O18 and the
+    # like. Its points are the module's own, so counts add over every instance.
+    module = re.sub(r"__[A-Z][0-9]+$", "", fields["page"].split("/", 1)[1])
+    return module + "." + fields["o"]
 
 
 def read_data(path):
