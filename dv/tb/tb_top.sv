@@ -2156,21 +2156,37 @@ module tb_top;
     apb_write(REG_ERR_CLEAR, 32'h1);
   endtask
 
-  // Register write of the length of a finished job's reverse pass, counted
-  // from its take, plus delta
-  task automatic write_switch_cycles(input logic [APB_ADDR_W-1:0] addr, input int tag,
-                                     input int delta);
+  // Length of a finished job's reverse pass, counted from its take, plus
+  // delta, or -1 when the job has no reverse pass end
+  function automatic longint switch_cycles(input string command, input int tag, input int delta);
     job_record job;
-    longint value;
     job = job_for_tag(tag);
     if (job.switch_cycle < 0 || job.take_cycle < 0) begin
-      fail($sformatf("w_switch: job %0d has no reverse pass end to measure", tag));
-      return;
+      fail($sformatf("%s: job %0d has no reverse pass end to measure", command, tag));
+      return -1;
     end
-    value = job.switch_cycle - job.take_cycle + longint'(delta);
+    return job.switch_cycle - job.take_cycle + longint'(delta);
+  endfunction
+
+  // Register write of that length
+  task automatic write_switch_cycles(input logic [APB_ADDR_W-1:0] addr, input int tag,
+                                     input int delta);
+    longint value;
+    value = switch_cycles("w_switch", tag, delta);
+    if (value < 0) return;
     $display("[%0d] reverse pass of job %0d took %0d cycles, register %h set to %0d", cycle, tag,
-             job.switch_cycle - job.take_cycle, addr, value);
+             value - longint'(delta), addr, value);
     apb_write(addr, APB_DATA_W'(value));
+  endtask
+
+  // Wait of that length
+  task automatic wait_switch_cycles(input int tag, input int delta);
+    longint value;
+    value = switch_cycles("wait_switch", tag, delta);
+    if (value < 0) return;
+    $display("[%0d] reverse pass of job %0d took %0d cycles, waiting %0d", cycle, tag,
+             value - longint'(delta), value);
+    wait_cycles(int'(value));
   endtask
 
   // Every record burst of the job is out and the last responses are held, so
@@ -2542,6 +2558,7 @@ module tb_top;
   //   statusm <word> <mask> <err_addr>  status head compared under a mask
   //   w_switch <addr> <tag> <delta>   write the cycles from the take of job tag
   //                                   to the end of its reverse pass, plus delta
+  //   wait_switch <tag> <delta>       wait as many cycles, plus delta
   //   abort_switch <tag>              abort while the last record response is held
   //   abort_rec_burst <tag>           abort while the last record burst is stalled
   task automatic run_apb_script(string path);
@@ -2748,6 +2765,10 @@ module tb_top;
         "w_switch": begin
           fields = $fscanf(fd, "%h %h %d", addr, data, delta) - 1;
           if (fields == 2) write_switch_cycles(addr[APB_ADDR_W-1:0], int'(data), delta);
+        end
+        "wait_switch": begin
+          fields = $fscanf(fd, "%h %d", data, delta);
+          if (fields == 2) wait_switch_cycles(int'(data), delta);
         end
         "abort_switch": begin
           fields = $fscanf(fd, "%h", data) + 1;

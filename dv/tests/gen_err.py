@@ -50,11 +50,12 @@ ERROR_WRITES = 2
 REC_MISMATCH_BIT = 1 << 14
 
 # Watchdog limits around the end of the reference's reverse pass, and the
-# waits from the start to an abort, of the switch case. Copies of the same
-# job end their reverse pass up to about six cycles apart, so both sweeps are
-# wider than the two cycles of the switch and run twice.
+# waits from the start to an abort before that end, of the switch case. The
+# abort write reaches the engine a few cycles after its wait, and copies of
+# the same job end their reverse pass up to about six cycles apart, so both
+# sweeps are wider than the two cycles of the switch and run twice.
 SWITCH_WATCHDOG_DELTAS = tuple(range(-8, 3)) * 2
-SWITCH_ABORT_WAITS = tuple(range(924, 938)) * 2
+SWITCH_ABORT_DELTAS = tuple(range(-16, 0)) * 2
 
 # Interrupt and status bits
 IRQ_DONE_ERROR = 0x3
@@ -816,8 +817,8 @@ def case_eight_switch(plan):
     """Watchdog expiries and aborts aimed at the switch between the passes.
     A reference job gives the length of its reverse pass, and copies of it
     take watchdog limits from eight cycles before that end to two after it.
-    Further copies are aborted a fixed number of cycles after their start,
-    in a sweep around the switch of the reference. Every copy runs alone and
+    Further copies are aborted after a wait from their start of 16 cycles
+    to one cycle less than the reverse pass of the reference. Every copy runs alone and
     must end with its event in whichever pass it lands. The coverage build
     counts the copies that meet the switch."""
     reference = plan.job(0x40, 32, 4, groups=1, eight_path=1)
@@ -835,10 +836,10 @@ def case_eight_switch(plan):
         plan.started(desc, model.CAUSE_WATCHDOG)
         plan.status(desc, model.CAUSE_WATCHDOG)
         tag += 1
-    for wait in SWITCH_ABORT_WAITS:
+    for delta in SWITCH_ABORT_DELTAS:
         desc = plan.clone(reference, tag)
         plan.push(desc)
-        plan.script += ["wait_start", f"wait {wait:x}", f"w 01c {tag:08x}"]
+        plan.script += ["wait_start", f"wait_switch {reference.tag:x} {delta}", f"w 01c {tag:08x}"]
         plan.started(desc, model.CAUSE_ABORT)
         plan.status(desc, model.CAUSE_ABORT, aborted=1)
         tag += 1
