@@ -982,8 +982,8 @@ condition of cnk_dsi holds but the record credit.
 The register bench reaches every switch event only with a stand-in datapath,
 so two tests hit the engine's switch points. ``err8_switch`` runs copies of a
 32x4 eight-path job with watchdog limits from eight cycles before the end of
-its reverse pass to two after it, and aborted after waits from their start of
-16 cycles to one cycle less than that reverse pass, each sweep twice. ``err8_switch_read`` maps output row y to source row
+its reverse pass to two after it, and aborted after a wait from their start
+that is 16 to 1 cycles shorter than that reverse pass, each sweep twice. ``err8_switch_read`` maps output row y to source row
 61 + 2y in a 16x80 job, so rows 0 to 60 are read last and return after the last
 record response at 850 cycles of latency, with SLVERR, then DECERR. The hits
 depend on the timing of the reverse pass, and a change that moves them off the
