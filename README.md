@@ -121,10 +121,10 @@ layout).
 | worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +897 ps, +635.1 ps | `make timing-rdma`, `make timing-wdma` |
 | standard cells and flops of cnk_wdma | | 63,004 cells and 11,075 flops (109,930 and 20,097 with the record slots) | `make timing-wdma` |
 | worst setup slack, cnk_csr, cnk_safe | 0 or more | +268 ps, +790 ps | `make timing-csr`, `make timing-safe` |
-| worst setup slack of the whole engine, RAMs on macros | 0 or more | +186.5 ps (APB address to read data, port to port), +204.3 ps inside the units | `make synth` |
-| standard cells and area of the whole engine | | 1,302,407 cells, 861,006 um2, of which cnk_rev 123,366 cells | `make synth` |
-| macros | | 284 (199 fakeram7_2048x39, 70 fakeram7_256x32, 12 fakeram7_64x28, 3 fakeregfile_64x64), 692,780 um2 | `make synth` |
-| wall time and peak memory of `make synth` (3 units at once, on a machine shared with other runs) | | 42 min 45 s, 3.9 GB | `make synth` |
+| worst setup slack of the whole engine, RAMs on macros | 0 or more | +194.7 ps (APB address to read data, port to port), +204.3 ps inside the units | `make synth` |
+| standard cells and area of the whole engine | | 1,211,850 cells, 849,567 um2, of which cnk_rev 79,319 cells and cnk_wdma 63,111 | `make synth` |
+| macros | | 286 (199 fakeram7_2048x39, 60 fakeram7_256x32, 12 fakeram7_64x28, 12 fakeregfile_128x64, 3 fakeregfile_64x64), 692,640 um2 | `make synth` |
+| wall time and peak memory of `make synth` (3 units at once, on a machine shared with a layout) | | 7 min 35 s, 3.7 GB | `make synth` |
 | whole synthesized netlist of release 1.0 (1,139,338 cells, 274 macros) reset from X in Icarus | every control output known after reset | every control port known from the end of reset | `make gls` |
 | the same netlist running one top-level job (16x1) | the job passes | bit-exact in 484 cycles, as on the RTL | `make gls` |
 | every unit netlist of release 1.0 reset from X on its own | every control output known after reset | known in all eleven units | `make gls` |
@@ -265,7 +265,7 @@ layout):
   clearing every job before the next start, checked in simulation only.
 - The fakeram macros have one liberty view, and some fast-corner arcs of the
   ASAP7 simple cells may go untimed (STA-1111).
-- `make synth` leaves hold to the clock tree (-9 ps before it), and its Yosys
+- `make synth` leaves hold to the clock tree (-9.4 ps before it), and its Yosys
   mapping can use cells that the platform excludes.
 - Only cnk_mesh and cnk_rect are simulated at the layout width. Of
   `sgm_bank` only the macro tiling is, in the tiling bench (Verification,
