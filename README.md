@@ -215,14 +215,13 @@ the floating-point SGM.
 | valid share of non-occluded pixels | | 96.97% to 99.99%, 99.34% overall | `make accuracy` |
 | valid pixels within one disparity of the float SGM | at least 99% | 99.97% to 100.00% per scene | `make accuracy` |
 | bad share among valid non-occluded pixels | | 0.00% to 1.59% per scene of the target set, 0.33% over the set | `make accuracy` |
-| wall time, two processes, 37 scenes, four-path mode alone | | 339 s | `make accuracy` |
+| wall time, two processes, 37 scenes in both modes | | 108 s | `make accuracy` |
 | both figures on the engine's own map, 160x32 at 64 levels | at most 4%, at least 99% | 2.49%, 100.00% | `make test` (`top_accuracy_ci`) |
 | eight-path mode: bad pixels per scene, invalid counted as bad | at most 4% | at most 2.70% (`planes_n8_warp_192`), every scene of the target set passes | `make accuracy` |
 | eight-path mode: bad pixels over the target set | | 0.56% | `make accuracy` |
 | eight-path mode: bad pixels, textureless box outside the target set | | 21.33% | `make accuracy` |
 | eight-path mode: valid share of non-occluded pixels | | at least 97.92% per scene, 99.55% overall | `make accuracy` |
 | eight-path mode: valid pixels within one disparity of the eight-path float SGM | at least 99% | 99.94% to 100.00% per scene, 99.99% over the set | `make accuracy` |
-| eight-path mode: wall time, two processes, 37 scenes | | 199 s | `make accuracy` (`--modes eight`) |
 | eight-path mode: both figures on the engine's own map, 160x32 at 64 levels | at most 4%, at least 99% | 1.66%, 99.98% | `make test` (`top_accuracy_ci_eight`) |
 
 The record layout (6-bit fine deltas, 3-bit bin codes, nearest rounding) was
