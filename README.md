@@ -176,14 +176,18 @@ Chinook-SGM architecture (Synthesis and layout).
 | `rect` (cnk_rect) | 39,992 | 40 fakeram7_256x32 | 47,735 | 41.5% | +238.5 ps | +61.7 ps | +705.2 ps | +19.8 ps | 0, no unrouted net | 1 h 36 min on 6 cores | 20.0 GB | `make pnr BLOCK=rect PNR_CORES=6` |
 | `mesh` (cnk_mesh of release 1.0) | 15,653 | 6 fakeram7_64x28 | 4,826 | 56.8% | +583.7 ps | +50.8 ps | +843.8 ps | +8.4 ps | 0, no unrouted net | 1 h 38 min on 3 cores | 5.0 GB | `make pnr BLOCK=mesh PNR_CORES=3` |
 | `sgm_bank` (one of the three group banks of cnk_sgm_pbuf) | 15,816 | 6 fakeram7_256x256 | 36,280 | 51.6% | +323.6 ps | +81.6 ps | +724.9 ps | +3.0 ps | 0, no unrouted net | 59 min on 8 cores | 13.6 GB | `make pnr BLOCK=sgm_bank PNR_CORES=8` |
+| `rev_encode` (the record encoder of cnk_rev) | 39,354 | none | 10,383 | 57.4% | +485.7 ps | +31.4 ps | +792.4 ps | +18.0 ps | 0, no unrouted net | 54 min on 4 cores | 12.2 GB | `make pnr BLOCK=rev_encode` |
 
 The figures are read from the final reports by syn/pnr/check.py, and the
 targets are those of the requirements at 2353 ps. The `rect` and `mesh` rows
 are of the RTL and SDC of release 1.0, before eight-path mode, and the `mesh`
 row is its third run, the first with the 20 ps hold repair margin. The
-`sgm_bank` row is its second run, the first with that margin. The eight-path
-changes of cnk_rect and cnk_mesh and the new unit cnk_rev have not been laid
-out.
+`sgm_bank` row is its second run, the first with that margin. cnk_rev is
+laid out part by part, because its parts meet only in its small body. The
+`rev_encode` row is of this tree. The record buffer, decoder and signature
+blocks of cnk_rev (`rev_buf`, `rev_decode`, `rev_sig`) are defined but have
+not been run, and the eight-path changes of cnk_rect and cnk_mesh have not
+been laid out.
 
 The whole path buffer of one upper path (`sgm_pbuf`, 20 macros) has not
 been routed. Its fourth run passed global route with setup and hold met, but
