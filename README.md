@@ -246,9 +246,10 @@ layout):
 - `mesh` passes fast-corner hold by only 8.4 ps with its 20 ps hold repair
   margin, on the release 1.0 RTL. The eight-path cnk_mesh, which has one more
   walker stage, has not been laid out.
-- cnk_rev (about 123,000 cells at 1920 in `make timing-rev`) has no layout
-  block. It is above the 40,000 cells past which a block is laid out at
-  reduced size or unit by unit.
+- cnk_rev is laid out part by part. Its encoder (`rev_encode`) is routed,
+  but its record buffer, decoder and signature blocks (`rev_buf`,
+  `rev_decode`, `rev_sig`) have not been run, and the body of cnk_rev (pass
+  flags, signature compare, ECC register) is in no block.
 - The router of `rect` peaked at 20.0 GB of the 24 GB machine, so nothing
   large can run beside it, and its fast-corner hold came out at +19.8 ps
   against the 20 ps that its hold repair aims at.
