@@ -261,7 +261,7 @@ so a peak below 24 comes from the engine.
 ====== ======================================== ======================================= ======
 side   peak                                     peak of each ID                         waits
 ====== ======================================== ======================================= ======
-read   24, also with record reads outstanding   14, 13, 4, 4, 12 and 13 on IDs 0 to 5   0
+read   24, also with record reads outstanding   14, 13, 4, 4, 13 and 13 on IDs 0 to 5   0
 write  19                                       7 on ID 0, 19 on ID 1                   0
 ====== ======================================== ======================================= ======
 
