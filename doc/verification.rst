@@ -1053,19 +1053,18 @@ and ``python3`` with apt when they are missing, and NumPy and pytest into
 ``verilator_coverage``, slang, Yosys, sby and bitwuzla are expected in the
 machine image, and the run stops when one is missing, which falls short of the
 project's rule that the script installs every tool. The README gives the wall
-times of the command. The 2-core run of release 1.0 was pinned while a layout
-run and other builds used the other six cores, has not been repeated since
-eight-path mode, and took these times:
+times of the command. The 2-core run was pinned while a layout run and other
+builds used the other six cores. Its steps, from the log and the file times of
+that run, took these times:
 
 ============================================= =================
-step, 2 cores, release 1.0 tree               wall time
+step, 2 cores                                 wall time
 ============================================= =================
-``make lint``                                 about 40 s
-``make test-layout``                          40 s
-coverage binary build                         526 s
-the test list on the coverage binary          1658 s
-``make elab``                                 167 s
-``make mutants``                              1209 s
-coverage report                               27 s
-``make formal``                               109 s
+``make lint`` and ``make test-layout``        about 50 s
+coverage binary build                         about 290 s
+the test list on the coverage binary          about 1060 s
+``make elab``                                 about 75 s
+``make mutants``                              821 s
+coverage report                               30 s
+``make formal``                               57 s
 ============================================= =================

@@ -129,14 +129,14 @@ layout).
 | the same netlist running one top-level job (16x1) | the job passes | bit-exact in 484 cycles, as on the RTL | `make gls` |
 | every unit netlist of release 1.0 reset from X on its own | every control output known after reset | known in all eleven units | `make gls` |
 | Icarus build of the whole netlist, and the whole `make gls` run, release 1.0 RTL | | 25 min 58 s and 13.6 GB, 1 h 17 min | `make gls` |
-| `make test` | every test passes | 49 passed at the layout width and 572 passed at 1920, 0 failed, no known failure | `make test` |
-| `make mutants` | every row killed, proved equivalent or waived (at most two) | 71 rows: 54 killed, 13 equivalent (11 by miter proof, 2 by identical netlist), 2 waived, 2 survivors (rows 48 and 71, Known issues) | `make mutants` |
+| `make test` | every test passes | 49 passed at the layout width and 587 passed at 1920, 1 known failure (`top8_outstanding_850`, Known issues) | `make test` |
+| `make mutants` | every row killed, proved equivalent or waived (at most two) | 74 rows: 60 killed, 11 equivalent (9 by miter proof, 2 by identical netlist), 2 waived, 1 survivor (row 71, Known issues) | `make mutants` |
 | `make formal` | every proof passes | 14 full proofs pass, among them the path-cost bound of an upper path and of the left path, and the record order of eight-path jobs (no record read while a record write waits for its response) | `make formal` |
-| RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1890 of 1892), cnk_rev 225 of 225 | `make coverage` |
-| RTL branches hit, after the exclusions | at least 90% | 99.3% (2121 of 2136), cnk_rev 115 of 115 | `make coverage` |
-| test plan cover points hit | every point | 65 of 68, 3 excluded as unreachable | `make coverage` |
-| wall time of the CI command in a clean clone with an empty HOME, 8 cores | about 30 minutes, within CI's 120 | 1351 s (mutants 443 s, formal 63 s) | `.ci/run` (`make lint test elab mutants coverage formal`) |
-| the same pinned to 2 cores, release 1.0 tree | within CI's 120 minutes | 3756 s (62.6 min), not measured on this tree | `.ci/run` (`make lint test elab mutants coverage formal`) |
+| RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1889 of 1891), cnk_rev 240 of 240 | `make coverage` |
+| RTL branches hit, after the exclusions | at least 90% | 99.2% (2067 of 2083), cnk_rev 153 of 154 | `make coverage` |
+| test plan cover points hit | every point | 87 of 90, 3 excluded as unreachable, among them 22 of eight-path mode | `make coverage` |
+| wall time of the CI command in a clean clone with an empty HOME, pinned to 2 cores | within CI's 120 minutes | 2386 s (39.8 min; mutants 821 s, formal 57 s), with a layout and other builds on the other cores | `.ci/run` (`make lint test elab mutants coverage formal`) |
+| the same on all 8 cores | about 30 minutes, within CI's 120 | not measured on this tree (1351 s on the tree before the record buffers moved into the RAMs) | `.ci/run` (`make lint test elab mutants coverage formal`) |
 
 Neither the requirements nor the specification give a figure for the
 rectifier rate or the read rate of one stream. The two tests fail below 1.8
@@ -406,9 +406,9 @@ Verification, detailed in the section of Verification that each item names:
   RTL now avoids the construct (Survivors).
 - `.ci/run` expects Verilator, slang, Yosys, sby and bitwuzla in the machine
   image and fails when one is missing, but does not install them (CI run).
-- The 2-core CI figure is of the release 1.0 tree and predates eight-path
-  mode. The 8-core run went from 1249 s to 1351 s with it, and the 2-core run
-  has not been measured again (CI run).
+- The CI command has not been timed on all 8 cores on this tree. The 2-core
+  figure is of this tree, with a layout and other builds on the other six
+  cores (CI run).
 - `planes_n8_warp_192` misses the 4% limit with 4.57%, mostly near depth
   edges, and no cost blend or P2 table that was tried reaches it (Accuracy).
 - The reference model gives 7.6% on a slanted plane with a textureless
