@@ -120,7 +120,7 @@ layout).
 | worst setup slack, cnk_rect, cnk_mesh | 0 or more | +914 ps, +857 ps | `make timing-rect`, `make timing-mesh` |
 | worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +897 ps, +635.1 ps | `make timing-rdma`, `make timing-wdma` |
 | standard cells and flops of cnk_wdma | | 63,004 cells and 11,075 flops (109,930 and 20,097 with the record slots) | `make timing-wdma` |
-| worst setup slack, cnk_csr, cnk_safe | 0 or more | +268 ps, +790 ps | `make timing-csr`, `make timing-safe` |
+| worst setup slack, cnk_csr, cnk_safe | 0 or more | +332.9 ps, +790 ps | `make timing-csr`, `make timing-safe` |
 | worst setup slack of the whole engine, RAMs on macros | 0 or more | +194.7 ps (APB address to read data, port to port), +204.3 ps inside the units | `make synth` |
 | standard cells and area of the whole engine | | 1,211,850 cells, 849,567 um2, of which cnk_rev 79,319 cells and cnk_wdma 63,111 | `make synth` |
 | macros | | 286 (199 fakeram7_2048x39, 60 fakeram7_256x32, 12 fakeram7_64x28, 12 fakeregfile_128x64, 3 fakeregfile_64x64), 692,640 um2 | `make synth` |
