@@ -92,9 +92,8 @@ of every check are in Verification.
 Performance figures come from jobs with 200 cycles of memory latency and 75%
 random ready on every channel, counted from the first descriptor write to the
 status push. The figures of `make perf`, `make accuracy`, `make test`,
-`make timing` and `make synth` come from runs of the RTL as it stands. The
-rows of `make gls` are of the release 1.0 RTL, before eight-path mode, as
-their rows say. The timing method is in Chinook-SGM architecture (Synthesis and
+`make timing`, `make synth` and `make gls` come from runs of the RTL as it
+stands. The timing method is in Chinook-SGM architecture (Synthesis and
 layout).
 
 | figure | target | measured | make target |
@@ -125,10 +124,11 @@ layout).
 | standard cells and area of the whole engine | | 1,211,850 cells, 849,567 um2, of which cnk_rev 79,319 cells and cnk_wdma 63,111 | `make synth` |
 | macros | | 286 (199 fakeram7_2048x39, 60 fakeram7_256x32, 12 fakeram7_64x28, 12 fakeregfile_128x64, 3 fakeregfile_64x64), 692,640 um2 | `make synth` |
 | wall time and peak memory of `make synth` (3 units at once, on a machine shared with a layout) | | 7 min 35 s, 3.7 GB | `make synth` |
-| whole synthesized netlist of release 1.0 (1,139,338 cells, 274 macros) reset from X in Icarus | every control output known after reset | every control port known from the end of reset | `make gls` |
-| the same netlist running one top-level job (16x1) | the job passes | bit-exact in 484 cycles, as on the RTL | `make gls` |
-| every unit netlist of release 1.0 reset from X on its own | every control output known after reset | known in all eleven units | `make gls` |
-| Icarus build of the whole netlist, and the whole `make gls` run, release 1.0 RTL | | 25 min 58 s and 13.6 GB, 1 h 17 min | `make gls` |
+| whole synthesized netlist (1,211,850 cells, 286 macros) reset from X in Icarus | every control output known after reset | every control port known from the end of reset | `make gls` |
+| the same netlist running the smallest four-path job (16x1) | the job passes | bit-exact in 500 cycles, as on the RTL | `make gls` |
+| the same netlist running the smallest eight-path job (16x2, both passes) | the job passes | bit-exact in 948 cycles, as on the RTL | `make gls` |
+| every unit netlist reset from X on its own | every control output known after reset | known in all twelve units | `make gls` |
+| Icarus build of the whole netlist, the eight-path job on it, and the whole `make gls` run | | 8 min 10 s and 14.8 GB, 20 min 26 s, about 53 min | `make gls` |
 | `make test` | every test passes | 49 passed at the layout width and 587 passed at 1920, 1 known failure (`top8_outstanding_850`, Known issues) | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 74 rows: 60 killed, 11 equivalent (9 by miter proof, 2 by identical netlist), 2 waived, 1 survivor (row 71, Known issues) | `make mutants` |
 | `make formal` | every proof passes | 14 full proofs pass, among them the path-cost bound of an upper path and of the left path, and the record order of eight-path jobs (no record read while a record write waits for its response) | `make formal` |
@@ -280,7 +280,7 @@ layout):
 - Only cnk_mesh and cnk_rect are simulated at the layout width. Of
   `sgm_bank` only the macro tiling is, in the tiling bench (Verification,
   Macro models and the tiling bench).
-- `make gls` needs about 14 GB, so it cannot share the build machine with a
+- `make gls` needs about 15 GB, so it cannot share the build machine with a
   layout in detailed route. No routed netlist has been simulated
   (Verification, Gate-level simulation).
 
@@ -303,9 +303,9 @@ Verification (Eight-path tests):
 - The eight-path frame rate at 1920x1280 is 27.6 frame pairs per second,
   below the 30 of four-path mode, by decision (Design review, row 32). It is
   derived from the 1920x32 strip rate alone, and no full frame has run.
-- cnk_rev and the eight-path changes of every unit are in `make synth` and
-  `make timing`, but in no `make gls` or layout run. The gate-level figures
-  are of the release 1.0 RTL.
+- At gate level the eight-path logic runs one job of 16x2 at 64 levels
+  (`make gls`), so only one record burst per lane and the shortest priming
+  are simulated on the netlist.
 - The check that an eight-path descriptor needs `FEATURES.EIGHT_PATH` cannot
   be reached, because this build implements every feature.
 - The record signature adds the squares of the record CRCs. A damaged record
