@@ -177,6 +177,7 @@ Chinook-SGM architecture (Synthesis and layout).
 | `mesh` (cnk_mesh of release 1.0) | 15,653 | 6 fakeram7_64x28 | 4,826 | 56.8% | +583.7 ps | +50.8 ps | +843.8 ps | +8.4 ps | 0, no unrouted net | 1 h 38 min on 3 cores | 5.0 GB | `make pnr BLOCK=mesh PNR_CORES=3` |
 | `sgm_bank` (one of the three group banks of cnk_sgm_pbuf) | 15,816 | 6 fakeram7_256x256 | 36,280 | 51.6% | +323.6 ps | +81.6 ps | +724.9 ps | +3.0 ps | 0, no unrouted net | 59 min on 8 cores | 13.6 GB | `make pnr BLOCK=sgm_bank PNR_CORES=8` |
 | `rev_encode` (the record encoder of cnk_rev) | 39,354 | none | 10,383 | 57.4% | +485.7 ps | +31.4 ps | +792.4 ps | +18.0 ps | 0, no unrouted net | 54 min on 4 cores | 12.2 GB | `make pnr BLOCK=rev_encode` |
+| `rev_buf` (the record buffer of one cnk_rev lane) | 9,490 | 6 fakeregfile_128x64 | 7,015 | 42.1% | +207.8 ps | +63.8 ps | +525.6 ps | +15.5 ps | 0, no unrouted net | 14 min on 4 cores | 6.3 GB | `make pnr BLOCK=rev_buf` |
 | `rev_decode` (the record decoder of cnk_rev) | 17,722 | none | 4,674 | 61.4% | -169.5 ps, fails | +23.1 ps | -84.9 ps, fails | +20.0 ps | 0, no unrouted net | 19 min on 4 cores | 6.1 GB | `make pnr BLOCK=rev_decode` |
 | `rev_sig` (one of the two record signature blocks of cnk_rev) | 6,615 | none | 1,567 | 56.9% | +587.7 ps | +67.0 ps | +888.6 ps | +23.2 ps | 0, no unrouted net | 6 min on 4 cores | 3.0 GB | `make pnr BLOCK=rev_sig` |
 
