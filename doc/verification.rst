@@ -993,7 +993,7 @@ Gate-level simulation
 ---------------------
 
 ``make gls`` simulates the netlists that ``make synth`` leaves in
-``build/synth`` (or ``SYNTH_DIR``), ``top/cnk_top.v`` with the eleven resized
+``build/synth`` (or ``SYNTH_DIR``), ``top/cnk_top.v`` with the twelve resized
 unit netlists ``<unit>/cnk_<unit>_repaired.v``, in Icarus with the Verilog
 models of five ASAP7 RVT libraries (AO, OA, SIMPLE, INVBUF and SEQ, whose only
 flop here is ``DFFHQx4``), ``empty.v`` and the macro models of
@@ -1004,7 +1004,7 @@ when a cell type has no model, or when a step exceeds its ``ulimit -v`` cap
 (``GLS_MEM_KB``, 15,500,000 KB, for the whole netlist and cnk_dsi,
 ``GLS_SMALL_MEM_KB``, 3,500,000 KB, for the rest). A step whose cap exceeds the
 free memory is not started and counts as failed, so ``make gls`` never pushes a
-layout run out of memory. The whole netlist needs about 14 GB (5.3 GB for each
+layout run out of memory. The whole netlist needs about 15 GB (5.7 GB for each
 run after its build) and cannot share the 24 GB build machine with a layout in
 detailed route.
 
@@ -1020,10 +1020,13 @@ bench or the generator. It checks two things:
   ``o_apb_pslverr``, ``o_irq``, the AXI valids and readies) must be 0 or 1, and
   at the end of reset ``o_apb_pready``, every AXI valid and ready and ``o_irq``
   must be low. An X or Z port is reported with its first cycle and duration.
-* One job. ``dv/tests/gen_top.py --case gls`` makes the smallest job the
-  specification allows (16x1 pixels, 64 levels from 0), and the bench compares
-  the status word, error address, CRCs and every map and histogram word with
-  the model's.
+* Two jobs. ``dv/tests/gen_top.py --case gls`` makes the smallest job the
+  specification allows (16x1 pixels, 64 levels from 0) and ``--case
+  gls_eight`` the smallest eight-path job that spans a row pair (16x2, 64
+  levels, both passes through its scratch region). The bench compares the
+  status word with its record mismatch bit, the error address, the CRCs and
+  every map and histogram word with the model's. Expected map rows lie in the
+  expected image at the map stride.
 
 ``make gls`` also resets every unit netlist from X alone, with a bench that
 ``dv/gls/unit_bench.py`` writes from its ports. Every other input is X during
@@ -1033,8 +1036,8 @@ known in each of the 64 cycles after reset. Other unknown outputs are noted,
 such as the unreset descriptor at the head of the cnk_csr queue. This check
 assumes that the other units' outputs are known after reset, which only the
 whole-netlist run shows, and it does not reach control that depends on RAM
-data. The README (Measured results) gives the results of the one ``make gls``
-run, on the release 1.0 netlists.
+data. The README (Measured results) gives the results of the ``make gls`` run
+on the netlists of this tree.
 
 Icarus is used because Verilator 5.052 simulates the flop model with a race.
 Three ``DFFHQx4`` in a chain, instantiated last to first, all take the new input
