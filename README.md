@@ -31,13 +31,16 @@ specification. Chinook-SGM architecture explains the design, Verification
 holds the test plan with its results, and Design review keeps the review of
 the plan with the test that covers each finding. All four are in doc/.
 
-This tree is release 1.0 with eight-path mode added, and its `VERSION`
-register reads 1.0 (0x00010000). Measured results are of this tree unless a
-row says otherwise, and Known issues lists every miss, waiver and weakness
-still open. Of the layout blocks, the line cache and sampler of one camera
-(`rect`), the mesh expansion (`mesh`) and one group bank of the path buffer
-(`sgm_bank`) are routed, all with the release 1.0 RTL. The other blocks, the
-glue between them and the eight-path changes are not laid out (Layout).
+This tree is release 1.0 with eight-path mode added and closed, and its
+`VERSION` register reads 1.1 (0x00010001), the release that it prepares.
+Release 1.1 is not yet stated, because the layout of the cnk_rev decoder
+misses setup in its first run (Known issues). Measured results are of this
+tree unless a row says otherwise, and Known issues lists every miss, waiver
+and weakness still open. Of the layout blocks, the line cache and sampler of
+one camera (`rect`), the mesh expansion (`mesh`) and one group bank of the
+path buffer (`sgm_bank`) are routed with the release 1.0 RTL, and the parts of
+cnk_rev with this tree. The other blocks, the glue between them and the
+eight-path changes of cnk_rect and cnk_mesh are not laid out (Layout).
 
 ## Features
 
@@ -255,8 +258,10 @@ layout):
   first run, on the path from `i_sgm` to `o_pop` that crosses the block
   without a register. In the engine `make synth` times that path from flop to
   flop with positive slack. Registering the pop, which the decoder does not
-  need until the lane's next pixel, would remove the path. The body of
-  cnk_rev (pass flags, signature compare, ECC register) is in no block.
+  need until the lane's next pixel, would remove the path. `rev_buf` passes
+  fast-corner hold by 15.5 ps against the 20 ps its hold repair aims at. The
+  body of cnk_rev (pass flags, signature compare, ECC register) is in no
+  block.
 - The router of `rect` peaked at 20.0 GB of the 24 GB machine, so nothing
   large can run beside it, and its fast-corner hold came out at +19.8 ps
   against the 20 ps that its hold repair aims at.
