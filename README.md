@@ -31,7 +31,7 @@ specification. Chinook-SGM architecture explains the design, Verification
 holds the test plan with its results, and Design review keeps the review of
 the plan with the test that covers each finding. All four are in doc/.
 
-This tree is release 1.0 with eight-path mode added and closed, and its
+This tree is release 1.0 with eight-path mode added, and its
 `VERSION` register reads 1.1 (0x00010001), the release that it prepares.
 Release 1.1 is not yet stated, because the layout of the cnk_rev decoder
 misses setup in its first run (Known issues). Measured results are of this
