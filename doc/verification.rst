@@ -858,7 +858,7 @@ with ``verilator_coverage --write``, and ``dv/coverage/report.py`` checks the
 targets and fails when its own sums of the per-test files differ from the
 merged file. ``dv/coverage/coverage.vlt`` leaves the testbench out. Verilator
 instruments statements and branches, not continuous assignments or
-declarations, so the 1,892 lines counted are a small part of the about 15,700
+declarations, so the 1,891 lines counted are a small part of the about 15,900
 lines of RTL.
 
 The targets are 90% of the lines and 90% of the branches of the RTL, after the

@@ -396,7 +396,7 @@ Verification, detailed in the section of Verification that each item names:
 - The P2 index of a pixel is checked from group to group in simulation only
   (`a_p2_index_steady` in cnk_sgm), on the register that the table lookup
   reads and not on the lookup itself (What the proofs leave out).
-- Coverage counts the 1,892 lines that Verilator instruments, of about 15,700
+- Coverage counts the 1,891 lines that Verilator instruments, of about 15,900
   lines of RTL (Coverage).
 - CI runs the list on the coverage binary only, so the plain binary of
   `make test`, `make perf` and `make gls` is not built there (Coverage).
