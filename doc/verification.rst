@@ -494,8 +494,8 @@ kills. The ``outcome`` column is empty for a row that must be killed, and
 most two waived. ``make mutants`` fails when a row without an outcome survives,
 an equivalence proof does not pass or a row cannot be run. A ``survivor`` is an
 open known issue in the README and does not fail the run. The README (Measured
-results) gives the result, and ``dv/mutants/results.tsv`` holds an older run
-of rows 1 to 47.
+results) gives the result, and ``dv/mutants/results.tsv``, which ``run.py``
+writes, holds the outcome of every row in the 2-core CI run of this tree.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
