@@ -139,7 +139,7 @@ layout).
 | RTL branches hit, after the exclusions | at least 90% | 99.2% (2067 of 2083), cnk_rev 153 of 154 | `make coverage` |
 | test plan cover points hit | every point | 87 of 90, 3 excluded as unreachable, among them 22 of eight-path mode | `make coverage` |
 | wall time of the CI command in a clean clone with an empty HOME, pinned to 2 cores | within CI's 120 minutes | 2386 s (39.8 min; mutants 821 s, formal 57 s), with a layout and other builds on the other cores | `.ci/run` (`make lint test elab mutants coverage formal`) |
-| the same on all 8 cores | about 30 minutes, within CI's 120 | not measured on this tree (1351 s on the tree before the record buffers moved into the RAMs) | `.ci/run` (`make lint test elab mutants coverage formal`) |
+| the same on all 8 cores, with nothing else running | about 30 minutes, within CI's 120 | 1023 s (17.1 min) | `.ci/run` (`make lint test elab mutants coverage formal`) |
 
 Neither the requirements nor the specification give a figure for the
 rectifier rate or the read rate of one stream. The two tests fail below 1.8
@@ -418,9 +418,8 @@ Verification, detailed in the section of Verification that each item names:
   RTL now avoids the construct (Survivors).
 - `.ci/run` expects Verilator, slang, Yosys, sby and bitwuzla in the machine
   image and fails when one is missing, but does not install them (CI run).
-- The CI command has not been timed on all 8 cores on this tree. The 2-core
-  figure is of this tree, with a layout and other builds on the other six
-  cores (CI run).
+- The 2-core CI figure was taken with a layout and other builds on the other
+  six cores (CI run).
 - `planes_n8_warp_192` misses the 4% limit with 4.57%, mostly near depth
   edges, and no cost blend or P2 table that was tried reaches it (Accuracy).
 - The reference model gives 7.6% on a slanted plane with a textureless
