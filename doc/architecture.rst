@@ -380,7 +380,9 @@ In the forward pass, beats from cnk_rdma (read ID 4 for even rows, 5 for odd
 rows) are written into the RAM at beat rate, because the write port has no
 other user. The read port prefetches records into the head queue, and an
 assertion checks that the head is valid when the pixel's first group arrives.
-The decoder pops it after the last group. cnk_rdma may issue 16 bursts of a
+The decoder pops it from a flop in the cycle after the last group, so no path
+runs from the path sums to the record buffer, and an assertion checks that the
+lane's next pixel comes later than that. cnk_rdma may issue 16 bursts of a
 lane plus one for every burst whose last record has been read out of the RAM.
 A record earns a credit for cnk_dsi three cycles after it is written, once a
 read of it could have reached the head, and at most 16 credits are given and

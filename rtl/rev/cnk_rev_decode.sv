@@ -43,6 +43,7 @@ module cnk_rev_decode
   logic            [      SPAN-1:0]             hit;
   group_codes_t                                 codes;
   logic                                         take;
+  logic            [     LANES-1:0]             pop_r;
 
   // Stage 1
   logic                                         valid1_r;
@@ -76,10 +77,20 @@ module cnk_rev_decode
   assign head = rev_rec_fields_t'(i_head[i_sgm.lane]);
   assign take = i_forward & i_sgm.valid;
 
-  always_comb begin
-    o_pop = '0;
-    o_pop[i_sgm.lane] = take & (i_sgm.group == i_last_group);
+  // The pop leaves a flop one cycle after the last group, so no path runs
+  // from the sums in to the record buffer. The lane's next pixel comes at
+  // least four cycles after its last group (cnk_dsi slot schedule).
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      pop_r <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        pop_r[lane] <= take & (i_sgm.lane == lane[0]) & (i_sgm.group == i_last_group);
+      end
+    end
   end
+
+  assign o_pop = pop_r;
 
   // Winner position within the group, shifted by the fine reach
   assign relative = REL_W'(head.kb) + REL_W'(FINE_REACH) - REL_W'({i_sgm.group, {INDEX_W{1'b0}}});
@@ -203,6 +214,10 @@ module cnk_rev_decode
   a_record_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                    take |-> i_head_valid[i_sgm.lane]);
+
+  a_popped_before_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   take |-> !pop_r[i_sgm.lane]);
 
   a_one_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_forward && i_reverse));
