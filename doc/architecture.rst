@@ -248,42 +248,49 @@ next job corrupt.
 Storage arrays
 --------------
 
-The table lists every array above 1,024 bits that is kept in flops, per copy,
-largest first, from the flops and memories that Yosys elaborates for
-``cnk_top`` of release 1.0. The RTL of each candidate was read to tell arrays
-from pipeline registers, which are left out. The head queues and raw-sum
-stores that eight-path mode added to cnk_rev are below 4,096 bits.
+The table lists every array of release 1.1 above 1,024 bits that is kept in
+flops, per copy, largest first. It was taken from ``cnk_top`` at the full
+width of 1920, elaborated by Yosys with ``read_slang --ignore-assertions
+--keep-hierarchy``, ``hierarchy``, ``proc``, ``opt_clean`` and
+``memory_collect``. The RTL of each candidate was read to tell arrays from
+pipeline registers, which are left out, and the RAMs behind the SECDED
+wrappers are in Memories.
 
 ============ ============================================================= ============= ======
 unit, copies array                                                         depth x width bits
 ============ ============================================================= ============= ======
-cnk_dsi, 2   right census window, one per lane                             192 x 62      11,904
+cnk_dsi, 2   right census window (62-bit word, flag bit), one per lane     192 x 63      12,096
 cnk_dsi, 2   right SAD column window, one per lane                         196 x 40      7,840
-cnk_sel, 1   group delay line                                              6 x 795       4,770
+cnk_sel, 1   group delay line (sums, invalid bits, control)                6 x 859       5,154
+cnk_rev, 1   raw-sum store of the encoder (2 lanes x 3 groups)             6 x 704       4,224
 cnk_wdma, 2  burst buffer, two halves of 16 beats                          32 x 128      4,096
 cnk_post, 2  input queue, one per lane                                     256 x 16      4,096
-cnk_sel, 2   right-view winner window (found bit, 11-bit sum, 8-bit level) 192 x 20      3,840
+cnk_sel, 2   right-view winner window (found bit, 12-bit sum, 8-bit level) 192 x 21      4,032
 cnk_sgm, 1   left-path predecessors (2 lanes x 3 groups)                   6 x 576       3,456
 cnk_sgm, 1   up-left column store (2 lanes x 3 groups)                     6 x 576       3,456
 cnk_rect, 2  line cache fill queue                                         24 x 142      3,408
-cnk_cost, 2  feature queue, one per lane                                   4 x 590       2,360
-cnk_csr, 1   descriptor queue                                              4 x 587       2,348
+cnk_csr, 1   descriptor queue                                              4 x 652       2,608
+cnk_cost, 2  feature queue, one per lane                                   4 x 591       2,364
 cnk_post, 2  left-right pending queue                                      256 x 9       2,304
 cnk_post, 2  left-right ring                                               256 x 8       2,048
 cnk_sel, 2   winner drain window (found bit, level)                        192 x 9       1,728
 ============ ============================================================= ============= ======
 
-Three arrays above the 4,096-bit limit stay in flops. The two DSI windows
+Four arrays above the 4,096-bit limit stay in flops. The two DSI windows
 shift by one column per pixel and are read at 64 places in every cycle, which
-no RAM port allows. The group delay line of cnk_sel only delays the path sums
-by six cycles to meet the argmin result, and would take 18 fakeregfile_32x46
-for 4,770 bits. The burst buffers of cnk_wdma, exactly at the limit, could not
-go on a macro anyway, because a pixel writes 16 bits of a beat and the macros
-have no write mask. The right-view winner windows of cnk_sel need flops too,
-because every group updates 64 entries along the diagonal in one cycle. The
-per-lane queues of cnk_post (input queue, left-right pending queue and ring)
-together hold about 17 kbit of flops. The pending queue is 256 deep, of which
-about 200 places are used at 192 levels.
+no RAM port allows. The group delay line of cnk_sel only delays the sums of a
+group by six cycles to meet the argmin result, and would take 19
+fakeregfile_32x46 for 5,154 bits. The raw-sum store of cnk_rev_encode keeps
+both lanes in one array. It stays in flops because a lane's 2,112 bits are
+read whole in one cycle, when the block stage cuts out the two bins around the
+winner, and these bins can lie in two different groups. The burst buffers of
+cnk_wdma, exactly at the limit, could not go on a macro anyway, because a
+pixel writes 16 bits of a beat and the macros have no write mask. The
+right-view winner windows of cnk_sel need flops too, because every group
+updates 64 entries along the diagonal in one cycle. The per-lane queues of
+cnk_post (input queue, left-right pending queue and ring) together hold about
+17 kbit of flops. The pending queue is 256 deep, of which about 200 places are
+used at 192 levels.
 
 Eight-path mode
 ---------------
