@@ -515,8 +515,8 @@ record path of cnk_wdma, the mutant and test lists).
        ring of 16 bursts, and a four-record head queue feeds the decoder in
        the forward pass and streams complete bursts to cnk_wdma in the
        reverse pass. ``make timing-rev`` prints the cells of each submodule.
-       The encoder's raw-sum store stays in flops, because each lane's store
-       of 2,112 bits is below the size that the flow maps to a macro.
+       The encoder's raw-sum store stays in flops, because the block stage
+       reads a lane's 2,112 bits whole in one cycle.
      - the 22 tests of ``rev.tests`` (among them ``rev_ring_full_g2``,
        ``rev_bursts_full_rate_g1``, ``rev_clear_mid_burst_g2`` and
        ``rev_beats_b2b_reads_g1``), ``top8_*``, ``err8_*``,
