@@ -521,7 +521,7 @@ record path of cnk_wdma, the mutant and test lists).
        ``rev_bursts_full_rate_g1``, ``rev_clear_mid_burst_g2`` and
        ``rev_beats_b2b_reads_g1``), ``top8_*``, ``err8_*``,
        ``top_perf_8path_1920x32`` and ``top_perf_1920x32`` (rates in the
-       README); ``make timing-rev`` 78,446 cells; pass
+       README); ``make timing-rev`` 78,512 cells; pass
    * - 36
      - The minimum of 24 read and 24 write bursts outstanding was reached
        only in the cnk_rdma and cnk_wdma benches. The top-level tests printed

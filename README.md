@@ -116,18 +116,18 @@ layout).
 | worst setup slack, cnk_sgm | 0 or more | +566 ps | `make timing-sgm` |
 | worst setup slack, cnk_dsi | 0 or more | +446 ps | `make timing-dsi` |
 | worst setup slack, cnk_cost | 0 or more | +374 ps | `make timing-cost` |
-| worst setup slack, cnk_rev | 0 or more | +693.6 ps | `make timing-rev` |
-| standard cells and flops of cnk_rev | | 78,446 cells and 13,640 flops (123,390 and 22,516 with the record queues in flops) | `make timing-rev` |
+| worst setup slack, cnk_rev | 0 or more | +718.3 ps | `make timing-rev` |
+| standard cells and flops of cnk_rev | | 78,512 cells and 13,642 flops (123,390 and 22,516 with the record queues in flops) | `make timing-rev` |
 | worst setup slack, cnk_sel, cnk_post | 0 or more | +392 ps, +476 ps | `make timing-sel`, `make timing-post` |
 | worst setup slack, cnk_rect, cnk_mesh | 0 or more | +914 ps, +857 ps | `make timing-rect`, `make timing-mesh` |
 | worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +897 ps, +635.1 ps | `make timing-rdma`, `make timing-wdma` |
 | standard cells and flops of cnk_wdma | | 63,004 cells and 11,075 flops (109,930 and 20,097 with the record slots) | `make timing-wdma` |
 | worst setup slack, cnk_csr, cnk_safe | 0 or more | +332.9 ps, +790 ps | `make timing-csr`, `make timing-safe` |
 | worst setup slack of the whole engine, RAMs on macros | 0 or more | +194.7 ps (APB address to read data, port to port), +204.3 ps inside the units | `make synth` |
-| standard cells and area of the whole engine | | 1,211,850 cells, 849,567 um2, of which cnk_rev 79,319 cells and cnk_wdma 63,111 | `make synth` |
+| standard cells and area of the whole engine | | 1,211,835 cells, 849,571 um2, of which cnk_rev 79,304 cells and cnk_wdma 63,111 | `make synth` |
 | macros | | 286 (199 fakeram7_2048x39, 60 fakeram7_256x32, 12 fakeram7_64x28, 12 fakeregfile_128x64, 3 fakeregfile_64x64), 692,640 um2 | `make synth` |
-| wall time and peak memory of `make synth` (3 units at once, on a machine shared with a layout) | | 7 min 35 s, 3.7 GB | `make synth` |
-| whole synthesized netlist (1,211,850 cells, 286 macros) reset from X in Icarus | every control output known after reset | every control port known from the end of reset | `make gls` |
+| wall time and peak memory of `make synth` (3 units at once, on a machine shared with a layout) | | 7 min 24 s, 3.7 GB | `make synth` |
+| whole synthesized netlist (1,211,835 cells, 286 macros) reset from X in Icarus | every control output known after reset | every control port known from the end of reset | `make gls` |
 | the same netlist running the smallest four-path job (16x1) | the job passes | bit-exact in 500 cycles, as on the RTL | `make gls` |
 | the same netlist running the smallest eight-path job (16x2, both passes) | the job passes | bit-exact in 948 cycles, as on the RTL | `make gls` |
 | every unit netlist reset from X on its own | every control output known after reset | known in all twelve units | `make gls` |
@@ -159,10 +159,10 @@ slack row is of:
 | register queues, two lanes | 10,134 | removed |
 | record RAM wrappers with SECDED, two lanes | 3,290 | in cnk_rev_buf |
 | cnk_rev_buf, two lanes (RAM wrapper, head queue, burst ring) | | 14,548 |
-| cnk_rev_encode | 37,085 | 36,951 |
-| cnk_rev_decode | 12,993 | 12,981 |
-| cnk_rev_sig, two | 17,954 | 17,843 |
-| cnk_rev in all, hierarchical pass (flat) | 124,399 (123,390) | 82,573 (78,446) |
+| cnk_rev_encode | 37,085 | 37,174 |
+| cnk_rev_decode | 12,993 | 12,973 |
+| cnk_rev_sig, two | 17,954 | 17,780 |
+| cnk_rev in all, hierarchical pass (flat) | 124,399 (123,390) | 82,725 (78,512) |
 
 ### Layout
 
