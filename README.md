@@ -181,7 +181,7 @@ Chinook-SGM architecture (Synthesis and layout).
 | `sgm_bank` (one of the three group banks of cnk_sgm_pbuf) | 15,816 | 6 fakeram7_256x256 | 36,280 | 51.6% | +323.6 ps | +81.6 ps | +724.9 ps | +3.0 ps | 0, no unrouted net | 59 min on 8 cores | 13.6 GB | `make pnr BLOCK=sgm_bank PNR_CORES=8` |
 | `rev_encode` (the record encoder of cnk_rev) | 39,354 | none | 10,383 | 57.4% | +485.7 ps | +31.4 ps | +792.4 ps | +18.0 ps | 0, no unrouted net | 54 min on 4 cores | 12.2 GB | `make pnr BLOCK=rev_encode` |
 | `rev_buf` (the record buffer of one cnk_rev lane) | 9,490 | 6 fakeregfile_128x64 | 7,015 | 42.1% | +207.8 ps | +63.8 ps | +525.6 ps | +15.5 ps | 0, no unrouted net | 14 min on 4 cores | 6.3 GB | `make pnr BLOCK=rev_buf` |
-| `rev_decode` (the record decoder of cnk_rev) | 17,722 | none | 4,674 | 61.4% | -169.5 ps, fails | +23.1 ps | -84.9 ps, fails | +20.0 ps | 0, no unrouted net | 19 min on 4 cores | 6.1 GB | `make pnr BLOCK=rev_decode` |
+| `rev_decode` (the record decoder of cnk_rev) | 17,747 | none | 4,674 | 61.4% | +310.6 ps | +22.5 ps | +765.5 ps | +15.7 ps | 0, no unrouted net | 22 min on 4 cores | 6.2 GB | `make pnr BLOCK=rev_decode` |
 | `rev_sig` (one of the two record signature blocks of cnk_rev) | 6,615 | none | 1,567 | 56.9% | +587.7 ps | +67.0 ps | +888.6 ps | +23.2 ps | 0, no unrouted net | 6 min on 4 cores | 3.0 GB | `make pnr BLOCK=rev_sig` |
 
 The figures are read from the final reports by syn/pnr/check.py, and the
@@ -190,11 +190,12 @@ are of the RTL and SDC of release 1.0, before eight-path mode, and the `mesh`
 row is its third run, the first with the 20 ps hold repair margin. The
 `sgm_bank` row is its second run, the first with that margin. cnk_rev is
 laid out part by part, because its parts meet only in its small body, and
-its rows are of this tree. `rev_decode` fails setup on its path from the
-pixel of the path sums (`i_sgm`) to the pop of the lane's head record
-(`o_pop`), which crosses the block without a register and so is charged both
-port budgets. The eight-path changes of cnk_rect and cnk_mesh have not been
-laid out.
+its rows are of this tree. The `rev_decode` row is its second run. The first
+failed setup by 169.5 ps (WC) and 84.9 ps (BC) on a path from the path sums
+(`i_sgm`) to the pop of the lane's head record (`o_pop`), which crossed the
+block without a register and so was charged both port budgets. The decoder
+now pops from a flop in the cycle after the pixel's last group. The
+eight-path changes of cnk_rect and cnk_mesh have not been laid out.
 
 The whole path buffer of one upper path (`sgm_pbuf`, 20 macros) has not
 been routed. Its fourth run passed global route with setup and hold met, but
@@ -226,7 +227,7 @@ the floating-point SGM.
 | valid share of non-occluded pixels | | 96.97% to 99.99%, 99.34% overall | `make accuracy` |
 | valid pixels within one disparity of the float SGM | at least 99% | 99.97% to 100.00% per scene | `make accuracy` |
 | bad share among valid non-occluded pixels | | 0.00% to 1.59% per scene of the target set, 0.33% over the set | `make accuracy` |
-| wall time, two processes, 37 scenes in both modes | | 108 s | `make accuracy` |
+| wall time, two processes, 37 scenes in both modes, on a machine shared with CI and a layout | | 123 s | `make accuracy` |
 | both figures on the engine's own map, 160x32 at 64 levels | at most 4%, at least 99% | 2.49%, 100.00% | `make test` (`top_accuracy_ci`) |
 | eight-path mode: bad pixels per scene, invalid counted as bad | at most 4% | at most 2.70% (`planes_n8_warp_192`), every scene of the target set passes | `make accuracy` |
 | eight-path mode: bad pixels over the target set | | 0.56% | `make accuracy` |
@@ -253,15 +254,10 @@ layout):
 - `mesh` passes fast-corner hold by only 8.4 ps with its 20 ps hold repair
   margin, on the release 1.0 RTL. The eight-path cnk_mesh, which has one more
   walker stage, has not been laid out.
-- cnk_rev is laid out part by part, and its decoder (`rev_decode`) misses
-  setup by 169.5 ps at the slow corner and 84.9 ps at the fast one in its
-  first run, on the path from `i_sgm` to `o_pop` that crosses the block
-  without a register. In the engine `make synth` times that path from flop to
-  flop with positive slack. Registering the pop, which the decoder does not
-  need until the lane's next pixel, would remove the path. `rev_buf` passes
-  fast-corner hold by 15.5 ps against the 20 ps its hold repair aims at. The
-  body of cnk_rev (pass flags, signature compare, ECC register) is in no
-  block.
+- cnk_rev is laid out part by part. `rev_buf` and `rev_decode` pass
+  fast-corner hold by 15.5 ps and 15.7 ps against the 20 ps that their hold
+  repair aims at. The body of cnk_rev (pass flags, signature compare, ECC
+  register) is in no block.
 - The router of `rect` peaked at 20.0 GB of the 24 GB machine, so nothing
   large can run beside it, and its fast-corner hold came out at +19.8 ps
   against the 20 ps that its hold repair aims at.
