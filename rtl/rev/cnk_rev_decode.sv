@@ -216,8 +216,7 @@ module cnk_rev_decode
                    take |-> i_head_valid[i_sgm.lane]);
 
   a_popped_before_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   take |-> !pop_r[i_sgm.lane]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) take |-> !pop_r[i_sgm.lane]);
 
   a_one_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_forward && i_reverse));
