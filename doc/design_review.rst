@@ -292,7 +292,7 @@ first clock tree of the path buffer block and from the release checks.
      - ``make lint`` and ``make elab`` at 512, ``make test-layout``, and at
        1920 ``rect_rate_1920`` and the ``err_ecc_mesh_`` tests; pass.
        ``make pnr BLOCK=mesh`` at 512 routes with no violation and passes
-       hold at the fast corner by 8.4 ps with its 20 ps hold repair margin
+       hold at the fast corner by 12.2 ps with its 20 ps hold repair margin
        (README, Layout)
    * - 21
      - The line cache of cnk_rect placed its half rows 60 words apart at

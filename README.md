@@ -37,9 +37,9 @@ Release 1.1 is not yet stated, because the layout of the cnk_rev decoder
 misses setup in its first run (Known issues). Measured results are of this
 tree unless a row says otherwise, and Known issues lists every miss, waiver
 and weakness still open. Of the layout blocks, the line cache and sampler of
-one camera (`rect`), the mesh expansion (`mesh`) and one group bank of the
-path buffer (`sgm_bank`) are routed with the release 1.0 RTL, and the parts of
-cnk_rev with this tree. The other blocks, the glue between them and the
+one camera (`rect`) is routed with the release 1.0 RTL, and the mesh
+expansion (`mesh`), one group bank of the path buffer (`sgm_bank`) and the
+parts of cnk_rev with this tree. The other blocks, the glue between them and the
 eight-path changes of cnk_rect and cnk_mesh are not laid out (Layout).
 
 ## Features
@@ -60,7 +60,7 @@ eight-path changes of cnk_rect and cnk_mesh are not laid out (Layout).
 | every array above 4,096 bits on ASAP7 fakeram or fakeregfile macros, whole-engine synthesis and timing | built (`make synth`) |
 | eight-path mode: reverse pass through every unit, records in a scratch region, 12-bit sums, squared record signature, `REC_MISMATCH` | built, 6.257 cycles per pixel on 1920x32 at 192 levels (`make perf`), about 28 frame pairs per second at 1920x1280, below the 30 of four-path mode |
 | 24 read and 24 write bursts outstanding, record streams on read IDs 4 and 5 and write ID 1 | built |
-| place and route of single blocks at a reduced width | built (`make pnr`). `rect`, `mesh` and one group bank of the path buffer (`sgm_bank`) are routed with the release 1.0 RTL (see Layout). |
+| place and route of single blocks at a reduced width | built (`make pnr`). `mesh`, one group bank of the path buffer (`sgm_bank`) and the four parts of cnk_rev are routed with this tree, `rect` with the release 1.0 RTL (see Layout). |
 
 ## Running
 
@@ -177,7 +177,7 @@ Chinook-SGM architecture (Synthesis and layout).
 | block | standard cells | macros | core, um2 | utilization | setup WC | hold WC | setup BC | hold BC | router violations | wall time | peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `rect` (cnk_rect) | 39,992 | 40 fakeram7_256x32 | 47,735 | 41.5% | +238.5 ps | +61.7 ps | +705.2 ps | +19.8 ps | 0, no unrouted net | 1 h 36 min on 6 cores | 20.0 GB | `make pnr BLOCK=rect PNR_CORES=6` |
-| `mesh` (cnk_mesh of release 1.0) | 15,653 | 6 fakeram7_64x28 | 4,826 | 56.8% | +583.7 ps | +50.8 ps | +843.8 ps | +8.4 ps | 0, no unrouted net | 1 h 38 min on 3 cores | 5.0 GB | `make pnr BLOCK=mesh PNR_CORES=3` |
+| `mesh` (cnk_mesh) | 18,292 | 6 fakeram7_64x28 | 5,457 | 56.8% | +541.0 ps | +54.5 ps | +864.9 ps | +12.2 ps | 0, no unrouted net | 19 min on 4 cores | 5.8 GB | `make pnr BLOCK=mesh PNR_CORES=4` |
 | `sgm_bank` (one of the three group banks of cnk_sgm_pbuf) | 15,816 | 6 fakeram7_256x256 | 36,280 | 51.6% | +323.6 ps | +81.6 ps | +724.9 ps | +3.0 ps | 0, no unrouted net | 59 min on 8 cores | 13.6 GB | `make pnr BLOCK=sgm_bank PNR_CORES=8` |
 | `rev_encode` (the record encoder of cnk_rev) | 39,354 | none | 10,383 | 57.4% | +485.7 ps | +31.4 ps | +792.4 ps | +18.0 ps | 0, no unrouted net | 54 min on 4 cores | 12.2 GB | `make pnr BLOCK=rev_encode` |
 | `rev_buf` (the record buffer of one cnk_rev lane) | 9,490 | 6 fakeregfile_128x64 | 7,015 | 42.1% | +207.8 ps | +63.8 ps | +525.6 ps | +15.5 ps | 0, no unrouted net | 14 min on 4 cores | 6.3 GB | `make pnr BLOCK=rev_buf` |
@@ -185,23 +185,24 @@ Chinook-SGM architecture (Synthesis and layout).
 | `rev_sig` (one of the two record signature blocks of cnk_rev) | 6,615 | none | 1,567 | 56.9% | +587.7 ps | +67.0 ps | +888.6 ps | +23.2 ps | 0, no unrouted net | 6 min on 4 cores | 3.0 GB | `make pnr BLOCK=rev_sig` |
 
 The figures are read from the final reports by syn/pnr/check.py, and the
-targets are those of the requirements at 2353 ps. The `rect` and `mesh` rows
-are of the RTL and SDC of release 1.0, before eight-path mode, and the `mesh`
-row is its third run, the first with the 20 ps hold repair margin. The
-`sgm_bank` row is its second run, the first with that margin. cnk_rev is
+targets are those of the requirements at 2353 ps. The `rect` row is of the
+RTL and SDC of release 1.0, before eight-path mode. The `mesh` row is of this
+tree, with the 20 ps hold repair margin. The `sgm_bank` row is its second
+run, the first with that margin, and its RAM wrapper has not changed since
+release 1.0. cnk_rev is
 laid out part by part, because its parts meet only in its small body, and
 its rows are of this tree. The `rev_decode` row is its second run. The first
 failed setup by 169.5 ps (WC) and 84.9 ps (BC) on a path from the path sums
 (`i_sgm`) to the pop of the lane's head record (`o_pop`), which crossed the
 block without a register and so was charged both port budgets. The decoder
 now pops from a flop in the cycle after the pixel's last group. The
-eight-path changes of cnk_rect and cnk_mesh have not been laid out.
+eight-path changes of cnk_rect have not been laid out.
 
 The whole path buffer of one upper path (`sgm_pbuf`, 20 macros) has not
 been routed. Its fourth run passed global route with setup and hold met, but
 its detailed router grew to 24.3 GB, on 3 threads as on 6, and was ended by
 the machine running out of memory. In the three routed blocks the router's
-memory grows with the core (5.0 to 5.5 GB for the 4,826 um2 of `mesh`, 12.2 to
+memory grows with the core (5.0 to 5.8 GB for the 4,826 to 5,457 um2 of `mesh`, 12.2 to
 13.6 GB for the 36,280 um2 of `sgm_bank` and 20.0 GB for the 47,735 um2 of
 `rect`), and
 `sgm_pbuf` needs a core of about 136,000 um2 at 40%, so the path buffer is
@@ -251,9 +252,8 @@ layout):
   row-minimum RAM and event counts are in no block.
 - `sgm_bank` passes fast-corner hold by only 3.0 ps, although its hold
   repair aims at 20 ps, on an input into a macro data pin.
-- `mesh` passes fast-corner hold by only 8.4 ps with its 20 ps hold repair
-  margin, on the release 1.0 RTL. The eight-path cnk_mesh, which has one more
-  walker stage, has not been laid out.
+- `mesh` passes fast-corner hold by only 12.2 ps against the 20 ps that its
+  hold repair aims at.
 - cnk_rev is laid out part by part. `rev_buf` and `rev_decode` pass
   fast-corner hold by 15.5 ps and 15.7 ps against the 20 ps that their hold
   repair aims at. The body of cnk_rev (pass flags, signature compare, ECC
