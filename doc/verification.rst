@@ -443,7 +443,7 @@ Mutants
 -------
 
 ``make mutants`` checks that the tests can see a fault. ``dv/mutants/mutants.tsv``
-holds 74 one-line faults, each with the test that must fail when it is present.
+holds 76 one-line faults, each with the test that must fail when it is present.
 These are deliberate test bugs, only ever applied to a copy of the tree under
 the build folder.
 
@@ -471,6 +471,8 @@ rows    seed   control,  drawn from
 72-74   5203   2, 1      lines of ``rtl/wdma`` changed when the record slots went
 75-78   7301   2, 2      lines of ``rtl/rev`` changed when the record buffers
                          moved into the record RAMs
+79-80   79     2, 0      lines of ``rtl/rev`` changed when the decoder's pop
+                         moved into a flop
 ======= ====== ========= =======================================================
 
 Rows 60, 62, 63 and 67 left the table with the record slots of cnk_wdma and the
@@ -1056,18 +1058,18 @@ and ``python3`` with apt when they are missing, and NumPy and pytest into
 ``verilator_coverage``, slang, Yosys, sby and bitwuzla are expected in the
 machine image, and the run stops when one is missing, which falls short of the
 project's rule that the script installs every tool. The README gives the wall
-times of the command. The 2-core run was pinned while a layout run and other
-builds used the other six cores. Its steps, from the log and the file times of
+times of the command. The 2-core run was pinned while two layout runs,
+``make gls``, ``make perf`` and ``make accuracy`` used the other six cores. Its steps, from the log and the file times of
 that run, took these times:
 
 ============================================= =================
 step, 2 cores                                 wall time
 ============================================= =================
 ``make lint`` and ``make test-layout``        about 50 s
-coverage binary build                         about 290 s
-the test list on the coverage binary          about 1060 s
-``make elab``                                 about 75 s
-``make mutants``                              821 s
-coverage report                               30 s
-``make formal``                               57 s
+coverage binary build                         about 345 s
+the test list on the coverage binary          about 1115 s
+``make elab``                                 about 85 s
+``make mutants``                              980 s
+coverage report                               31 s
+``make formal``                               60 s
 ============================================= =================

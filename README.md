@@ -86,7 +86,7 @@ make pnr BLOCK=rect           # place and route of one block at the layout width
 one Verilator binary that holds every bench, with fixed seeds and random
 initial state. A test that fails
 for a reason under Known issues is named in dv/tests/known_failures.txt and
-does not fail the run. `make mutants` applies the 74 deliberate one-line
+does not fail the run. `make mutants` applies the 76 deliberate one-line
 faults of dv/mutants/mutants.tsv, each to a copy of the tree. The pass rules
 of every check are in Verification.
 
@@ -133,12 +133,12 @@ layout).
 | every unit netlist reset from X on its own | every control output known after reset | known in all twelve units | `make gls` |
 | Icarus build of the whole netlist, the eight-path job on it, and the whole `make gls` run | | 8 min 10 s and 14.8 GB, 20 min 26 s, about 53 min | `make gls` |
 | `make test` | every test passes | 49 passed at the layout width and 587 passed at 1920, 1 known failure (`top8_outstanding_850`, Known issues) | `make test` |
-| `make mutants` | every row killed, proved equivalent or waived (at most two) | 74 rows: 60 killed, 11 equivalent (9 by miter proof, 2 by identical netlist), 2 waived, 1 survivor (row 71, Known issues) | `make mutants` |
+| `make mutants` | every row killed, proved equivalent or waived (at most two) | 76 rows: 62 killed, 11 equivalent (9 by miter proof, 2 by identical netlist), 2 waived, 1 survivor (row 71, Known issues) | `make mutants` |
 | `make formal` | every proof passes | 14 full proofs pass, among them the path-cost bound of an upper path and of the left path, and the record order of eight-path jobs (no record read while a record write waits for its response) | `make formal` |
 | RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1889 of 1891), cnk_rev 240 of 240 | `make coverage` |
-| RTL branches hit, after the exclusions | at least 90% | 99.2% (2067 of 2083), cnk_rev 153 of 154 | `make coverage` |
+| RTL branches hit, after the exclusions | at least 90% | 99.2% (2069 of 2085), cnk_rev 155 of 156 | `make coverage` |
 | test plan cover points hit | every point | 87 of 90, 3 excluded as unreachable, among them 22 of eight-path mode | `make coverage` |
-| wall time of the CI command in a clean clone with an empty HOME, pinned to 2 cores | within CI's 120 minutes | 2386 s (39.8 min; mutants 821 s, formal 57 s), with a layout and other builds on the other cores | `.ci/run` (`make lint test elab mutants coverage formal`) |
+| wall time of the CI command in a clean clone with an empty HOME, pinned to 2 cores | within CI's 120 minutes | 2669 s (44.5 min; mutants 980 s, formal 60 s), with two layouts, `make gls` and other builds on the other cores | `.ci/run` (`make lint test elab mutants coverage formal`) |
 | the same on all 8 cores, with nothing else running | about 30 minutes, within CI's 120 | 1023 s (17.1 min) | `.ci/run` (`make lint test elab mutants coverage formal`) |
 
 Neither the requirements nor the specification give a figure for the
