@@ -131,7 +131,7 @@ layout).
 | the same netlist running the smallest four-path job (16x1) | the job passes | bit-exact in 500 cycles, as on the RTL | `make gls` |
 | the same netlist running the smallest eight-path job (16x2, both passes) | the job passes | bit-exact in 948 cycles, as on the RTL | `make gls` |
 | every unit netlist reset from X on its own | every control output known after reset | known in all twelve units | `make gls` |
-| Icarus build of the whole netlist, the eight-path job on it, and the whole `make gls` run | | 8 min 10 s and 14.8 GB, 20 min 26 s, about 53 min | `make gls` |
+| Icarus build of the whole netlist, the eight-path job on it, and the whole `make gls` run, on a machine shared with CI and two layouts | | 12 min 32 s and 14.8 GB, 23 min 53 s, about 64 min | `make gls` |
 | `make test` | every test passes | 49 passed at the layout width and 587 passed at 1920, 1 known failure (`top8_outstanding_850`, Known issues) | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 76 rows: 62 killed, 11 equivalent (9 by miter proof, 2 by identical netlist), 2 waived, 1 survivor (row 71, Known issues) | `make mutants` |
 | `make formal` | every proof passes | 14 full proofs pass, among them the path-cost bound of an upper path and of the left path, and the record order of eight-path jobs (no record read while a record write waits for its response) | `make formal` |
