@@ -622,7 +622,7 @@ Layout results
 
 The figures of the routed blocks are in the README (Layout), and so is the
 state of the cnk_rev blocks. Of the other blocks ``rect``, ``mesh`` and
-``sgm_bank`` are routed, ``rect`` with the release 1.0 RTL. The whole path buffer
+``sgm_bank`` are routed. The whole path buffer
 (``sgm_pbuf``) reached the detailed router on the ``columns`` floorplan (four
 columns, a core 1.6 times as high as wide, 40% utilization) with setup and
 hold met after global route, but the router grew to 24.3 GB and the build
@@ -633,8 +633,7 @@ copies of ``sgm_bank``.
 The table gives the cells and macros of the flow's synthesis and the core area
 at the block's utilization (``make pnr-floorplan BLOCK=<name>``), the
 ``sgm_pbuf`` row with the macros in rows and a square core. Blocks not routed
-have passed floorplan only. ``csr``, ``safe`` and ``rdma`` have not been run,
-and the eight-path changes of cnk_rect have not been laid out.
+have passed floorplan only. ``csr``, ``safe`` and ``rdma`` have not been run.
 
 ============ =========================== ====== ====== ====================================== ============== ============================
 block        top module                  copies cells  macros                                 core, um2      state

@@ -60,7 +60,7 @@ eight-path changes of cnk_rect and cnk_mesh are not laid out (Layout).
 | every array above 4,096 bits on ASAP7 fakeram or fakeregfile macros, whole-engine synthesis and timing | built (`make synth`) |
 | eight-path mode: reverse pass through every unit, records in a scratch region, 12-bit sums, squared record signature, `REC_MISMATCH` | built, 6.257 cycles per pixel on 1920x32 at 192 levels (`make perf`), about 28 frame pairs per second at 1920x1280, below the 30 of four-path mode |
 | 24 read and 24 write bursts outstanding, record streams on read IDs 4 and 5 and write ID 1 | built |
-| place and route of single blocks at a reduced width | built (`make pnr`). `mesh`, one group bank of the path buffer (`sgm_bank`) and the four parts of cnk_rev are routed with this tree, `rect` with the release 1.0 RTL (see Layout). |
+| place and route of single blocks at a reduced width | built (`make pnr`). `rect`, `mesh`, one group bank of the path buffer (`sgm_bank`) and the four parts of cnk_rev are routed with this tree (see Layout). |
 
 ## Running
 
@@ -176,7 +176,7 @@ Chinook-SGM architecture (Synthesis and layout).
 
 | block | standard cells | macros | core, um2 | utilization | setup WC | hold WC | setup BC | hold BC | router violations | wall time | peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `rect` (cnk_rect) | 39,992 | 40 fakeram7_256x32 | 47,735 | 41.5% | +238.5 ps | +61.7 ps | +705.2 ps | +19.8 ps | 0, no unrouted net | 1 h 36 min on 6 cores | 20.0 GB | `make pnr BLOCK=rect PNR_CORES=6` |
+| `rect` (cnk_rect) | 40,031 | 40 fakeram7_256x32 | 47,771 | 41.5% | +237.0 ps | +57.0 ps | +635.2 ps | +20.5 ps | 0, no unrouted net | 64 min on 6 cores, about 9 min of it paused | 20.0 GB | `make pnr BLOCK=rect PNR_CORES=6` |
 | `mesh` (cnk_mesh) | 18,292 | 6 fakeram7_64x28 | 5,457 | 56.8% | +541.0 ps | +54.5 ps | +864.9 ps | +12.2 ps | 0, no unrouted net | 19 min on 4 cores | 5.8 GB | `make pnr BLOCK=mesh PNR_CORES=4` |
 | `sgm_bank` (one of the three group banks of cnk_sgm_pbuf) | 15,816 | 6 fakeram7_256x256 | 36,280 | 51.6% | +323.6 ps | +81.6 ps | +724.9 ps | +3.0 ps | 0, no unrouted net | 59 min on 8 cores | 13.6 GB | `make pnr BLOCK=sgm_bank PNR_CORES=8` |
 | `rev_encode` (the record encoder of cnk_rev) | 39,354 | none | 10,383 | 57.4% | +485.7 ps | +31.4 ps | +792.4 ps | +18.0 ps | 0, no unrouted net | 54 min on 4 cores | 12.2 GB | `make pnr BLOCK=rev_encode` |
@@ -185,25 +185,25 @@ Chinook-SGM architecture (Synthesis and layout).
 | `rev_sig` (one of the two record signature blocks of cnk_rev) | 6,615 | none | 1,567 | 56.9% | +587.7 ps | +67.0 ps | +888.6 ps | +23.2 ps | 0, no unrouted net | 6 min on 4 cores | 3.0 GB | `make pnr BLOCK=rev_sig` |
 
 The figures are read from the final reports by syn/pnr/check.py, and the
-targets are those of the requirements at 2353 ps. The `rect` row is of the
-RTL and SDC of release 1.0, before eight-path mode. The `mesh` row is of this
-tree, with the 20 ps hold repair margin. The `sgm_bank` row is its second
-run, the first with that margin, and its RAM wrapper has not changed since
-release 1.0. cnk_rev is
+targets are those of the requirements at 2353 ps. The `rect` and `mesh` rows
+are of this tree, with the 20 ps hold repair margin. The router of `rect` was
+paused for about 9 minutes while `make gls` finished, so that the two would
+not run out of memory together. The `sgm_bank` row is its second run, the
+first with that margin, and its RAM wrapper has not changed since release
+1.0. cnk_rev is
 laid out part by part, because its parts meet only in its small body, and
 its rows are of this tree. The `rev_decode` row is its second run. The first
 failed setup by 169.5 ps (WC) and 84.9 ps (BC) on a path from the path sums
 (`i_sgm`) to the pop of the lane's head record (`o_pop`), which crossed the
 block without a register and so was charged both port budgets. The decoder
-now pops from a flop in the cycle after the pixel's last group. The
-eight-path changes of cnk_rect have not been laid out.
+now pops from a flop in the cycle after the pixel's last group.
 
 The whole path buffer of one upper path (`sgm_pbuf`, 20 macros) has not
 been routed. Its fourth run passed global route with setup and hold met, but
 its detailed router grew to 24.3 GB, on 3 threads as on 6, and was ended by
 the machine running out of memory. In the three routed blocks the router's
 memory grows with the core (5.0 to 5.8 GB for the 4,826 to 5,457 um2 of `mesh`, 12.2 to
-13.6 GB for the 36,280 um2 of `sgm_bank` and 20.0 GB for the 47,735 um2 of
+13.6 GB for the 36,280 um2 of `sgm_bank` and 20.0 GB for the 47,735 to 47,771 um2 of
 `rect`), and
 `sgm_pbuf` needs a core of about 136,000 um2 at 40%, so the path buffer is
 laid out one group bank at a time instead. Its 18 fakeram7_256x256
@@ -259,8 +259,7 @@ layout):
   repair aims at. The body of cnk_rev (pass flags, signature compare, ECC
   register) is in no block.
 - The router of `rect` peaked at 20.0 GB of the 24 GB machine, so nothing
-  large can run beside it, and its fast-corner hold came out at +19.8 ps
-  against the 20 ps that its hold repair aims at.
+  large can run beside it.
 - `post_fill` (50,145 cells), `wdma` (60,880) and `dsi_window` (67,136) are
   above the 40,000 cells past which the requirements lay a block out at
   reduced size or unit by unit.
