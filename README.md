@@ -31,16 +31,16 @@ specification. Chinook-SGM architecture explains the design, Verification
 holds the test plan with its results, and Design review keeps the review of
 the plan with the test that covers each finding. All four are in doc/.
 
-This tree is release 1.0 with eight-path mode added, and its
-`VERSION` register reads 1.1 (0x00010001), the release that it prepares.
-Release 1.1 is not yet stated, because the layout of the cnk_rev decoder
-misses setup in its first run (Known issues). Measured results are of this
-tree unless a row says otherwise, and Known issues lists every miss, waiver
-and weakness still open. Of the layout blocks, the line cache and sampler of
-one camera (`rect`) is routed with the release 1.0 RTL, and the mesh
-expansion (`mesh`), one group bank of the path buffer (`sgm_bank`) and the
-parts of cnk_rev with this tree. The other blocks, the glue between them and the
-eight-path changes of cnk_rect and cnk_mesh are not laid out (Layout).
+This tree is release 1.1, which adds eight-path mode to release 1.0, and its
+`VERSION` register reads 1.1 (0x00010001). Four-path jobs stay bit-exact with
+the reference model, run at 3.106 cycles per pixel on the 1920x32 strip (3.105
+in release 1.0), and keep the accuracy figures of release 1.0. Measured
+results are of this tree unless a row says otherwise, and Known issues lists
+every miss, waiver and weakness still open. Of the layout blocks, the line
+cache and sampler of one camera (`rect`), the mesh expansion (`mesh`), one
+group bank of the path buffer (`sgm_bank`) and the four parts of cnk_rev are
+routed with this tree. The other blocks and the glue between them are not laid
+out (Layout).
 
 ## Features
 
