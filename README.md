@@ -189,26 +189,24 @@ targets are those of the requirements at 2353 ps. The `rect` and `mesh` rows
 are of this tree, with the 20 ps hold repair margin. The router of `rect` was
 paused for about 9 minutes while `make gls` finished, so that the two would
 not run out of memory together. The `sgm_bank` row is its second run, the
-first with that margin, and its RAM wrapper has not changed since release
-1.0. cnk_rev is
-laid out part by part, because its parts meet only in its small body, and
-its rows are of this tree. The `rev_decode` row is its second run. The first
-failed setup by 169.5 ps (WC) and 84.9 ps (BC) on a path from the path sums
-(`i_sgm`) to the pop of the lane's head record (`o_pop`), which crossed the
-block without a register and so was charged both port budgets. The decoder
-now pops from a flop in the cycle after the pixel's last group.
+first with that margin, and its RAM wrapper has not changed since release 1.0.
+cnk_rev is laid out part by part, because its parts meet only in its small
+body, and its rows are of this tree. The `rev_decode` row is its second run.
+The first failed setup by 169.5 ps (WC) and 84.9 ps (BC) on a path from the
+path sums (`i_sgm`) to the pop of the lane's head record (`o_pop`), which
+crossed the block without a register and so was charged both port budgets. The
+decoder now pops from a flop in the cycle after the pixel's last group.
 
-The whole path buffer of one upper path (`sgm_pbuf`, 20 macros) has not
-been routed. Its fourth run passed global route with setup and hold met, but
-its detailed router grew to 24.3 GB, on 3 threads as on 6, and was ended by
-the machine running out of memory. In the three routed blocks the router's
-memory grows with the core (5.0 to 5.8 GB for the 4,826 to 5,457 um2 of `mesh`, 12.2 to
-13.6 GB for the 36,280 um2 of `sgm_bank` and 20.0 GB for the 47,735 to 47,771 um2 of
-`rect`), and
+The whole path buffer of one upper path (`sgm_pbuf`, 20 macros) has not been
+routed. Its fourth run passed global route with setup and hold met, but its
+detailed router grew to 24.3 GB, on 3 threads as on 6, and was ended by the
+machine running out of memory. In the routed blocks the router's memory
+grows with the core (5.8 GB for the 5,457 um2 of `mesh`, 12.2 to 13.6 GB for
+the 36,280 um2 of `sgm_bank` and 20.0 GB for the 47,771 um2 of `rect`), and
 `sgm_pbuf` needs a core of about 136,000 um2 at 40%, so the path buffer is
-laid out one group bank at a time instead. Its 18 fakeram7_256x256
-are in the three banks. Its row-minimum RAM (2 fakeram7_256x32) and event
-counts are in no block.
+laid out one group bank at a time instead. Its 18 fakeram7_256x256 are in the
+three banks. Its row-minimum RAM (2 fakeram7_256x32) and event counts are in
+no block.
 
 ## Accuracy
 
