@@ -633,8 +633,13 @@ copies of ``sgm_bank``.
 The table gives the cells and macros of the flow's synthesis and the core area
 at the block's utilization (``make pnr-floorplan BLOCK=<name>``), the
 ``sgm_pbuf`` row with the macros in rows and a square core. Blocks not routed
-have passed floorplan only. ``csr``, ``safe`` and ``rdma`` have not been run,
-and the eight-path changes of cnk_rect have not been laid out.
+have passed floorplan only. The rows of ``wdma``, ``cost_linebuf``,
+``cost_lane``, ``post_fill``, ``post_emit``, ``sel_argmin``, ``sel_second``,
+``csr``, ``safe`` and ``rdma`` are of this tree. The ``sgm_pbuf``,
+``sgm_bank``, ``sgm_path``, ``post_rows`` and ``dsi_pe`` rows were not rerun,
+because their RTL has not changed since. The ``sel_refine``, ``sel_rwin`` and
+``dsi_window`` rows are of the RTL before eight-path mode and have not been
+rerun, and the eight-path changes of cnk_rect have not been laid out.
 
 ============ =========================== ====== ====== ====================================== ============== ============================
 block        top module                  copies cells  macros                                 core, um2      state
@@ -642,19 +647,42 @@ block        top module                  copies cells  macros                   
 sgm_pbuf     cnk_sgm_pbuf                3      28,000 18 fakeram7_256x256, 2 fakeram7_256x32 136,347 at 40% detailed route out of memory
 sgm_bank     cnk_ecc_ram, one group bank 9      10,735 6 fakeram7_256x256                     36,280 at 50%  routed
 sgm_path     cnk_sgm_path                4      27,759 none                                   6,934 at 55%   floorplan
-wdma         cnk_wdma                    1      60,880 3 fakeregfile_64x64                    16,193 at 55%  floorplan
+wdma         cnk_wdma                    1      68,771 3 fakeregfile_64x64                    17,964 at 55%  floorplan, above one run
 cost_linebuf cnk_cost_linebuf            2      18,166 30 fakeram7_64x28                      11,863 at 40%  floorplan
-cost_lane    cnk_cost_lane               2      28,215 none                                   7,124 at 55%   floorplan
-sel_argmin   cnk_sel_argmin              1      5,292  none                                   1,092 at 55%   floorplan
-sel_second   cnk_sel_second              1      8,634  none                                   1,788 at 55%   floorplan
+cost_lane    cnk_cost_lane               2      28,297 none                                   7,151 at 55%   floorplan
+sel_argmin   cnk_sel_argmin              1      5,680  none                                   1,202 at 55%   floorplan
+sel_second   cnk_sel_second              1      9,147  none                                   1,878 at 55%   floorplan
 sel_refine   cnk_sel_refine              1      2,608  none                                   694 at 55%     floorplan
 sel_rwin     cnk_sel_rwin                2      33,860 none                                   8,289 at 55%   floorplan
-post_fill    cnk_post_fill               2      50,145 none                                   12,410 at 55%  floorplan
+post_fill    cnk_post_fill               2      51,076 none                                   12,513 at 55%  floorplan
 post_emit    cnk_post_emit               2      8,925  none                                   2,137 at 55%   floorplan
 post_rows    cnk_post_rows               1      1,975  8 fakeram7_128x64                      7,819 at 40%   floorplan
 dsi_pe       cnk_cost_pe                 64     4,643  none                                   1,053 at 55%   floorplan
 dsi_window   cnk_dsi_window              2      67,136 none                                   20,819 at 55%  floorplan, above one run
+csr          cnk_csr                     1      43,269 none                                   10,230 at 55%  floorplan
+safe         cnk_safe                    1      7,258  none                                   1,951 at 55%   floorplan
+rdma         cnk_rdma                    1      33,099 none                                   7,958 at 55%   floorplan
 ============ =========================== ====== ====== ====================================== ============== ============================
+
+Six floorplans of this tree fail setup at the slow corner, each on a
+single-cycle path from an input port to an output port that the even split of
+the port budgets leaves no time. The table gives the worst setup slack of
+every floorplan of this tree (``make pnr-floorplan BLOCK=<name>``).
+
+============ ========= ===============================================
+block        setup, ps worst path
+============ ========= ===============================================
+cost_lane    -473.2    ``i_left_written_row`` to ``o_left_read``
+safe         -406.1    ``i_abort_tag`` to ``o_stat_entry``
+cost_linebuf -367.5    ``i_row_limit`` to ``o_pix_ready``
+csr          -245.9    ``i_rst_n`` to ``o_ecc_clear``
+wdma         -244.4    ``i_clear`` to ``o_burst_take``
+post_fill    -169.0    ``i_write_grant`` to ``o_credit``
+post_emit    +192.7    flop to ``o_read``
+rdma         +211.9    ``i_rst_n`` to ``o_arvalid``
+sel_argmin   +398.6    input to a flop
+sel_second   +928.1    input to a flop
+============ ========= ===============================================
 
 The fakeram macros have one liberty view, so the layout times them with their
 typical figures at both corners. The platform's fast-corner library of simple
