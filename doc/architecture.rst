@@ -561,7 +561,7 @@ cost_lane    ``i_height``                  ``o_left_read``, ``o_right_read`` -84
 cost_linebuf ``i_height``                  ``o_pix_ready``                   -367.5     -367.5    ``i_row_limit`` to ``o_pix_ready``
 post_emit    ``i_height``, ``i_median_en`` ``o_read``, ``o_read_bank``       -747.5     +192.7    flop to ``o_read``
 post_fill    ``i_height``                  ``o_credit``, ``o_claim``         -387.6     -169.0    ``i_write_grant`` to ``o_credit``
-wdma         none                                                            -147.3     -147.3    ``i_rst_n`` to ``o_opix_ready``
+wdma         none                                                            -244.4     -244.4    ``i_clear`` to ``o_burst_take``
 ============ ============================= ================================= ========== ========= =========================================
 
 The slacks are the worst setup slack at the slow corner after floorplan
@@ -570,11 +570,9 @@ The slacks are the worst setup slack at the slow corner after floorplan
 that of the other two the one in the last column. The paths that still fail
 are real single-cycle paths that cross the block without a register. ``make
 synth`` times them from flop to flop, and they have not been changed in the
-RTL. The row limit of ``cost_linebuf`` grows during the job, and the reset
-gates ``o_opix_ready`` of ``wdma`` so that no pixel is taken while cnk_wdma is
-in reset, which counts in the first cycle of a reset and in the first cycle
-after it. The ``wdma`` figures are of the cnk_wdma RTL before its record slots
-were removed.
+RTL. The row limit of ``cost_linebuf`` grows during the job, and cnk_wdma
+launches no record burst in a clear or stop cycle, so ``i_clear`` reaches
+``o_burst_take`` of ``wdma`` in the same cycle.
 
 Blocks
 ~~~~~~
@@ -582,7 +580,8 @@ Blocks
 Units above about 60,000 cells, the size of one layout run, are laid out in
 parts cut at a submodule boundary. The requirements name 40,000 cells as the
 size past which a block is laid out at reduced size or unit by unit, so
-``post_fill``, ``wdma`` and ``dsi_window`` are above the requirements' figure.
+``csr``, ``post_fill``, ``wdma`` and ``dsi_window`` are above the requirements'
+figure.
 A block with two copies is laid out once, with the parameters of lane A or of
 the left image.
 
@@ -604,18 +603,18 @@ and event counts, the glue of ``cnk_rev``, and everything of ``cnk_dsi`` but
 its leaves and windows.
 
 ``cnk_dsi`` cannot be cut below 60,000 cells without RTL changes. A lane
-window (``cnk_dsi_window``, 67,136 cells) is nearly all the 20,429 enabled
-flops of the right SAD columns (7,840) and census words (11,904), and the body
+window (``cnk_dsi_window``, 112,221 cells) holds 20,429 enabled flops, mostly
+the right SAD columns (7,840) and census words (11,904), which shift either
+way since eight-path mode. In release 1.0 it came to 67,136 cells. The body
 (group selection, leaf input registers and side pipeline) counts 75,256 cells
 in a Yosys run outside the make targets, with windows and leaves as black
 boxes. The window would have to be split into its SAD columns and census
 words, and the leaf registers moved into a module that serves half of the
 leaves. The flow has not synthesized the whole of ``cnk_dsi`` at 512. ``wdma``
-is kept whole at 60,880 cells, just above one run, and would be cut at its
+is kept whole at 68,771 cells, above one run, and would be cut at its
 histogram (``cnk_wdma_hist``) and row assemblers (``cnk_wdma_row``). At 512
 the node RAM of ``mesh`` (32 x 156 bits) takes six fakeram7_64x28 half used,
-because no fakeram has fewer than 64 words, and the block has 15,784 cells
-against 15,702 at 1920 (``make pnr-floorplan BLOCK=mesh``).
+because no fakeram has fewer than 64 words.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -633,27 +632,55 @@ copies of ``sgm_bank``.
 The table gives the cells and macros of the flow's synthesis and the core area
 at the block's utilization (``make pnr-floorplan BLOCK=<name>``), the
 ``sgm_pbuf`` row with the macros in rows and a square core. Blocks not routed
-have passed floorplan only. ``csr``, ``safe`` and ``rdma`` have not been run.
+have passed floorplan only. The ``sgm_pbuf``, ``sgm_bank``, ``sgm_path``,
+``post_rows`` and ``dsi_pe`` rows are of release 1.0, because the RTL of those
+blocks has not changed since, and every other row is of this tree.
 
-============ =========================== ====== ====== ====================================== ============== ============================
-block        top module                  copies cells  macros                                 core, um2      state
-============ =========================== ====== ====== ====================================== ============== ============================
-sgm_pbuf     cnk_sgm_pbuf                3      28,000 18 fakeram7_256x256, 2 fakeram7_256x32 136,347 at 40% detailed route out of memory
-sgm_bank     cnk_ecc_ram, one group bank 9      10,735 6 fakeram7_256x256                     36,280 at 50%  routed
-sgm_path     cnk_sgm_path                4      27,759 none                                   6,934 at 55%   floorplan
-wdma         cnk_wdma                    1      60,880 3 fakeregfile_64x64                    16,193 at 55%  floorplan
-cost_linebuf cnk_cost_linebuf            2      18,166 30 fakeram7_64x28                      11,863 at 40%  floorplan
-cost_lane    cnk_cost_lane               2      28,215 none                                   7,124 at 55%   floorplan
-sel_argmin   cnk_sel_argmin              1      5,292  none                                   1,092 at 55%   floorplan
-sel_second   cnk_sel_second              1      8,634  none                                   1,788 at 55%   floorplan
-sel_refine   cnk_sel_refine              1      2,608  none                                   694 at 55%     floorplan
-sel_rwin     cnk_sel_rwin                2      33,860 none                                   8,289 at 55%   floorplan
-post_fill    cnk_post_fill               2      50,145 none                                   12,410 at 55%  floorplan
-post_emit    cnk_post_emit               2      8,925  none                                   2,137 at 55%   floorplan
-post_rows    cnk_post_rows               1      1,975  8 fakeram7_128x64                      7,819 at 40%   floorplan
-dsi_pe       cnk_cost_pe                 64     4,643  none                                   1,053 at 55%   floorplan
-dsi_window   cnk_dsi_window              2      67,136 none                                   20,819 at 55%  floorplan, above one run
-============ =========================== ====== ====== ====================================== ============== ============================
+============ =========================== ====== ======= ====================================== ============== ============================
+block        top module                  copies cells   macros                                 core, um2      state
+============ =========================== ====== ======= ====================================== ============== ============================
+sgm_pbuf     cnk_sgm_pbuf                3      28,000  18 fakeram7_256x256, 2 fakeram7_256x32 136,347 at 40% detailed route out of memory
+sgm_bank     cnk_ecc_ram, one group bank 9      10,735  6 fakeram7_256x256                     36,280 at 50%  routed
+sgm_path     cnk_sgm_path                4      27,759  none                                   6,934 at 55%   floorplan
+wdma         cnk_wdma                    1      68,771  3 fakeregfile_64x64                    17,964 at 55%  floorplan, above one run
+cost_linebuf cnk_cost_linebuf            2      18,166  30 fakeram7_64x28                      11,863 at 40%  floorplan
+cost_lane    cnk_cost_lane               2      28,297  none                                   7,151 at 55%   floorplan
+sel_argmin   cnk_sel_argmin              1      5,680   none                                   1,202 at 55%   floorplan
+sel_second   cnk_sel_second              1      9,147   none                                   1,878 at 55%   floorplan
+sel_refine   cnk_sel_refine              1      2,824   none                                   738 at 55%     floorplan
+sel_rwin     cnk_sel_rwin                2      37,017  none                                   9,007 at 55%   floorplan
+post_fill    cnk_post_fill               2      51,076  none                                   12,513 at 55%  floorplan
+post_emit    cnk_post_emit               2      8,925   none                                   2,137 at 55%   floorplan
+post_rows    cnk_post_rows               1      1,975   8 fakeram7_128x64                      7,819 at 40%   floorplan
+dsi_pe       cnk_cost_pe                 64     4,643   none                                   1,053 at 55%   floorplan
+dsi_window   cnk_dsi_window              2      112,221 none                                   27,987 at 55%  floorplan, above one run
+csr          cnk_csr                     1      43,269  none                                   10,230 at 55%  floorplan
+safe         cnk_safe                    1      7,258   none                                   1,951 at 55%   floorplan
+rdma         cnk_rdma                    1      33,099  none                                   7,958 at 55%   floorplan
+============ =========================== ====== ======= ====================================== ============== ============================
+
+Six floorplans fail setup at the slow corner, each on a
+single-cycle path from an input port to an output port that the even split of
+the port budgets leaves no time. The table gives the worst setup slack of
+every floorplan of this tree (``make pnr-floorplan BLOCK=<name>``).
+
+============ ========= ===============================================
+block        setup, ps worst path
+============ ========= ===============================================
+cost_lane    -473.2    ``i_left_written_row`` to ``o_left_read``
+safe         -406.1    ``i_abort_tag`` to ``o_stat_entry``
+cost_linebuf -367.5    ``i_row_limit`` to ``o_pix_ready``
+csr          -245.9    ``i_rst_n`` to ``o_ecc_clear``
+wdma         -244.4    ``i_clear`` to ``o_burst_take``
+post_fill    -169.0    ``i_write_grant`` to ``o_credit``
+post_emit    +192.7    flop to ``o_read``
+rdma         +211.9    ``i_rst_n`` to ``o_arvalid``
+sel_refine   +261.1    input to a flop
+sel_rwin     +363.2    input to a flop
+sel_argmin   +398.6    input to a flop
+dsi_window   +665.5    input to a flop
+sel_second   +928.1    input to a flop
+============ ========= ===============================================
 
 The fakeram macros have one liberty view, so the layout times them with their
 typical figures at both corners. The platform's fast-corner library of simple

@@ -258,18 +258,18 @@ layout):
   register) is in no block.
 - The router of `rect` peaked at 20.0 GB of the 24 GB machine, so nothing
   large can run beside it.
-- `post_fill` (50,145 cells), `wdma` (60,880) and `dsi_window` (67,136) are
-  above the 40,000 cells past which the requirements lay a block out at
-  reduced size or unit by unit.
+- `csr` (43,269 cells), `post_fill` (51,076), `wdma` (68,771) and
+  `dsi_window` (112,221, up from 67,136 in release 1.0, because its windows
+  shift either way since eight-path mode) are above the 40,000 cells past
+  which the requirements lay a block out at reduced size or unit by unit.
 - The bodies of cnk_cost, cnk_sel, cnk_post and cnk_dsi and the glue of
   cnk_sgm are in no block, and cnk_dsi needs RTL changes to be cut.
-- `csr`, `safe` and `rdma` have not been laid out, and 14 blocks have
-  reached floorplan only.
-- Four floorplans fail setup on a single-cycle path that crosses the block
+- `csr`, `safe`, `rdma` and 13 other blocks have reached floorplan only.
+- Six floorplans fail setup on a single-cycle path that crosses the block
   without a register, which the even split of the port budgets leaves no
-  time: `cost_lane` (-473.2 ps), `cost_linebuf` (-367.5 ps), `post_fill`
-  (-169.0 ps) and `wdma` (-147.3 ps, on the cnk_wdma with its former record
-  slots), in `make pnr-floorplan`. The paths from held descriptor fields
+  time: `cost_lane` (-473.2 ps), `safe` (-406.1 ps), `cost_linebuf`
+  (-367.5 ps), `csr` (-245.9 ps), `wdma` (-244.4 ps) and `post_fill`
+  (-169.0 ps), in `make pnr-floorplan`. The paths from held descriptor fields
   have a two-cycle exception in the block SDC, which rests on cnk_safe
   clearing every job before the next start, checked in simulation only.
 - The fakeram macros have one liberty view, and some fast-corner arcs of the
