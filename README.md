@@ -139,7 +139,7 @@ layout).
 | RTL branches hit, after the exclusions | at least 90% | 99.2% (2069 of 2085), cnk_rev 155 of 156 | `make coverage` |
 | test plan cover points hit | every point | 87 of 90, 3 excluded as unreachable, among them 22 of eight-path mode | `make coverage` |
 | wall time of the CI command in a clean clone with an empty HOME, pinned to 2 cores | within CI's 120 minutes | 2669 s (44.5 min; mutants 980 s, formal 60 s), with two layouts, `make gls` and other builds on the other cores | `.ci/run` (`make lint test elab mutants coverage formal`) |
-| the same on all 8 cores, with nothing else running | about 30 minutes, within CI's 120 | 1023 s (17.1 min) | `.ci/run` (`make lint test elab mutants coverage formal`) |
+| the same on all 8 cores, with nothing else running | about 30 minutes, within CI's 120 | 1060 s (17.7 min; mutants 370 s, formal 56 s) | `.ci/run` (`make lint test elab mutants coverage formal`) |
 
 Neither the requirements nor the specification give a figure for the
 rectifier rate or the read rate of one stream. The two tests fail below 1.8
