@@ -57,7 +57,7 @@ out (Layout).
 | watchdog, error responses and software abort ending a job through one drain | built |
 | uniqueness test, parabolic sub-pixel fit through a pipelined divider, confidence codes | built |
 | right-view winners along the diagonal, left-right check, 3x3 median | built |
-| every array above 4,096 bits on ASAP7 fakeram or fakeregfile macros, whole-engine synthesis and timing | built (`make synth`) |
+| RAM arrays above 4,096 bits on ASAP7 fakeram or fakeregfile macros, whole-engine synthesis and timing | built (`make synth`), with four arrays above that size kept in flops (Known issues) |
 | eight-path mode: reverse pass through every unit, records in a scratch region, 12-bit sums, squared record signature, `REC_MISMATCH` | built, 6.257 cycles per pixel on 1920x32 at 192 levels (`make perf`), about 28 frame pairs per second at 1920x1280, below the 30 of four-path mode |
 | 24 read and 24 write bursts outstanding, record streams on read IDs 4 and 5 and write ID 1 | built |
 | place and route of single blocks at a reduced width | built (`make pnr`). `rect`, `mesh`, one group bank of the path buffer (`sgm_bank`) and the four parts of cnk_rev are routed with this tree (see Layout). |
@@ -287,6 +287,11 @@ Design, detailed in Chinook-SGM architecture:
 
 - The path-cost bound assertion is off for the rest of a job after an
   uncorrectable read, because the minimum is then meaningless (Memories).
+- Four arrays above the 4,096 bits past which the specification puts an
+  array on a macro stay in flops: the two right windows of cnk_dsi, which
+  shift every pixel and are read at 64 places, the group delay line of
+  cnk_sel and the raw-sum store of cnk_rev_encode, which is read whole in one
+  cycle (Storage arrays).
 - cnk_post keeps about 17 kbit of queues in flops, and its left-right pending
   queue is deeper than needed (Storage arrays).
 - The single-port row array of cnk_post can briefly be asked for more than
