@@ -287,11 +287,11 @@ Design, detailed in Chinook-SGM architecture:
 
 - The path-cost bound assertion is off for the rest of a job after an
   uncorrectable read, because the minimum is then meaningless (Memories).
-- Four arrays above the 4,096 bits past which the specification puts an
-  array on a macro stay in flops: the two right windows of cnk_dsi, which
-  shift every pixel and are read at 64 places, the group delay line of
-  cnk_sel and the raw-sum store of cnk_rev_encode, which is read whole in one
-  cycle (Storage arrays).
+- Four arrays above the 4,096 bits past which the specification puts an array
+  on a macro stay in flops: the right census and SAD column windows of
+  cnk_dsi, which shift every pixel and are read at 64 places, the group delay
+  line of cnk_sel and the raw-sum store of cnk_rev_encode, which is read whole
+  in one cycle (Storage arrays).
 - cnk_post keeps about 17 kbit of queues in flops, and its left-right pending
   queue is deeper than needed (Storage arrays).
 - The single-port row array of cnk_post can briefly be asked for more than
