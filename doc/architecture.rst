@@ -554,23 +554,23 @@ low. The block SDC gives these paths two cycles (``set_multicycle_path -setup
 outside a job and in its start cycle. The read slots and the bank are not
 gated, but they are only used with their request.
 
-============ ============================= ================================= ========== ========= =========================================
-block        two-cycle fields              into                              before, ps after, ps worst path after
-============ ============================= ================================= ========== ========= =========================================
-cost_lane    ``i_height``                  ``o_left_read``, ``o_right_read`` -847.8     -473.2    ``i_left_written_row`` to ``o_left_read``
-cost_linebuf ``i_height``                  ``o_pix_ready``                   -367.5     -367.5    ``i_row_limit`` to ``o_pix_ready``
-post_emit    ``i_height``, ``i_median_en`` ``o_read``, ``o_read_bank``       -747.5     +192.7    flop to ``o_read``
-post_fill    ``i_height``                  ``o_credit``, ``o_claim``         -387.6     -169.0    ``i_write_grant`` to ``o_credit``
-wdma         none                                                            -244.4     -244.4    ``i_clear`` to ``o_burst_take``
-============ ============================= ================================= ========== ========= =========================================
+============ ============================= ================================= =================
+block        two-cycle fields              into                              before, ps
+============ ============================= ================================= =================
+cost_lane    ``i_height``                  ``o_left_read``, ``o_right_read`` -847.8
+cost_linebuf ``i_height``                  ``o_pix_ready``                   -367.5
+post_emit    ``i_height``, ``i_median_en`` ``o_read``, ``o_read_bank``       -747.5
+post_fill    ``i_height``                  ``o_credit``, ``o_claim``         -387.6
+============ ============================= ================================= =================
 
 The slacks are the worst setup slack at the slow corner after floorplan
-(``make pnr-floorplan BLOCK=<name>``). Before the exception the worst path of
-``cost_lane``, ``post_emit`` and ``post_fill`` was the ``i_height`` path, and
-that of the other two the one in the last column. The paths that still fail
-are real single-cycle paths that cross the block without a register. ``make
-synth`` times them from flop to flop, and they have not been changed in the
-RTL. The row limit of ``cost_linebuf`` grows during the job, and cnk_wdma
+(``make pnr-floorplan BLOCK=<name>``) without the exception, and the slack
+table of Layout results gives them with it. Before the exception the worst
+path of ``cost_lane``, ``post_emit`` and ``post_fill`` was the ``i_height``
+path, and that of ``cost_linebuf`` the one it still has. The paths that still
+fail are real single-cycle paths that cross the block without a register.
+``make synth`` times them from flop to flop, and they have not been changed in
+the RTL. The row limit of ``cost_linebuf`` grows during the job, and cnk_wdma
 launches no record burst in a clear or stop cycle, so ``i_clear`` reaches
 ``o_burst_take`` of ``wdma`` in the same cycle.
 
@@ -659,10 +659,11 @@ safe         cnk_safe                    1      7,258   none                    
 rdma         cnk_rdma                    1      33,099  none                                   7,958 at 55%   floorplan
 ============ =========================== ====== ======= ====================================== ============== ============================
 
-Six floorplans fail setup at the slow corner, each on a
-single-cycle path from an input port to an output port that the even split of
-the port budgets leaves no time. The table gives the worst setup slack of
-every floorplan of this tree (``make pnr-floorplan BLOCK=<name>``).
+Six floorplans fail setup at the slow corner, each on a single-cycle path from
+an input port to an output port that the even split of the port budgets leaves
+no time. The table gives the worst setup slack of every floorplan of this tree
+(``make pnr-floorplan BLOCK=<name>``), with the held descriptor paths of Port
+delays under their two-cycle exception.
 
 ============ ========= ===============================================
 block        setup, ps worst path

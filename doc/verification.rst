@@ -1059,8 +1059,8 @@ and ``python3`` with apt when they are missing, and NumPy and pytest into
 machine image, and the run stops when one is missing, which falls short of the
 project's rule that the script installs every tool. The README gives the wall
 times of the command. The 2-core run was pinned while two layout runs,
-``make gls``, ``make perf`` and ``make accuracy`` used the other six cores. Its steps, from the log and the file times of
-that run, took these times:
+``make gls``, ``make perf`` and ``make accuracy`` used the other six cores.
+Its steps, from the log and the file times of that run, took these times:
 
 ============================================= =================
 step, 2 cores                                 wall time
