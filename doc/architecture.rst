@@ -440,6 +440,98 @@ drain no new burst is taken, but a taken burst is sent to its last beat. The
 write side keeps 24 bursts in flight, and cnk_rdma keeps 24 reads in flight
 over its six streams with a round-robin arbiter.
 
+384-level mode
+--------------
+
+A 384-level job runs the frame twice through the same units, as an
+eight-path job does, but both passes scan forward. The coarse pass matches
+the rectified images averaged over 2x2 blocks at 192 levels and writes a
+guide map of W / 2 x H / 2 pixels to the scratch region. The fine pass
+matches the full-size images, and each pixel searches the three of the six
+64-level groups that its guide pixel places. The coarse pass is a quarter
+of the work of the fine pass, so a 1920x1280 frame takes about 9.2 M cycles
+against 7.4 M for a four-path frame. The rules seen at the ports are in the
+interface specification (384-level mode).
+
+cnk_safe starts the coarse pass with ``o_coarse`` high. When cnk_wdma reports
+every guide burst answered, cnk_safe stops cnk_rdma, waits until both DMA
+units are idle, clears the datapath for one cycle, lowers ``o_coarse`` and
+starts the fine pass. This is the pass switch of eight-path mode with
+``o_coarse`` in place of ``o_rev``.
+
+Pass descriptor
+~~~~~~~~~~~~~~~
+
+cnk_safe gives two descriptors. ``o_desc`` is the job's descriptor in both
+passes and goes to cnk_rdma, both cnk_mesh and both cnk_rect, which read and
+rectify the full-size images in both passes. ``o_core_desc`` goes to cnk_cost,
+cnk_dsi, cnk_sgm, cnk_rev, cnk_sel, cnk_post and cnk_wdma. It equals
+``o_desc`` except in the coarse pass, where it describes the coarse job: width
+W / 2, height H / 2, minimum disparity DMIN / 2, three groups, ``SUBPIX_EN``,
+``MEDIAN_EN``, ``EIGHT_PATH`` and ``COARSE_FINE`` clear, and the map base and
+stride replaced by the scratch base and stride. From cnk_cost to cnk_sel the
+coarse pass is therefore an ordinary 192-level job, and cnk_wdma writes the
+guide rows through its map path. In the fine pass ``COARSE_FINE`` is set in
+``o_core_desc``, which is how those units know that window starts apply.
+Both descriptors are registers that change only at a job or pass start.
+
+Window starts in the core
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A pixel of the fine pass still takes one slot of three cycles, and absolute
+group G issues at phase G mod 3, so a window of start s issues groups s, s +
+1 and s + 2 in phase order. The ``group`` field of ``cnk_dsi_out_t``,
+``cnk_sgm_out_t`` and ``cnk_tsum_out_t`` stays the phase, and the new
+``start`` field carries s. ``abs_group(start, group)`` in ``cnk_pkg`` gives G.
+In every other mode and pass ``start`` is 0, and the order is the old one.
+
+Every cycle still reads path-buffer bank g at phase g and writes back with L
+mod 3 = 1, so the banking of Memories holds with any window starts. The
+recurrence of group G takes the neighbour's word of the same phase and uses
+it only when the neighbour's group at that phase is G. The boundary levels 64G
+- 1 and 64G + 64 come from the neighbour's other two phases, which wrap
+between phases 0 and 2. The left path has the previous pixel complete by
+then. The up and up-right paths read their neighbour's column in their own
+slot, so their recurrence waits for the phase-2 word, and the write-back
+latency stays at 1 mod 3. The row minimum RAM keeps each column's window start
+beside its minimum.
+
+cnk_sel ranks levels by their absolute value a = 64G + k, so the tie rule, the
+second cost, the sub-pixel neighbours and the right-view winners do not depend
+on the group order. ``cnk_disp_t`` and ``cnk_rwin_t`` carry 9-bit integer
+disparities, and ``disp16`` of ``cnk_disp_t`` is the map's disparity field,
+in 1/8 pixel in the fine pass.
+
+New unit interfaces
+~~~~~~~~~~~~~~~~~~~
+
+================================== ================================================ ==============================================================================
+from, to                           signals                                          rules
+================================== ================================================ ==============================================================================
+cnk_safe to every unit             ``o_coarse``, ``o_core_desc``                    Stable from ``o_start`` to ``o_clear``, as ``o_rev`` and ``o_desc`` are.
+cnk_rect to cnk_cost               ``cnk_rpix_t``                                   In the coarse pass the coarse pixels of W / 2 x H / 2 in raster order.
+cnk_rdma to cnk_dsi                ``o_rec_beat`` per lane, ``i_guide_allowed``     In the fine pass lane A's guide beats (ID 4) and lane B's (ID 5), ``row`` the
+                                                                                    guide row j and ``word`` the beat index n in that row. cnk_dsi grants bursts
+                                                                                    as a count of bursts allowed, as cnk_rev does for records.
+cnk_rdma to cnk_safe               ``o_rec_beat`` per lane                          The same beats, signed into the per-lane read sums.
+cnk_post to cnk_wdma, cnk_safe     ``cnk_opix_t``                                   In the coarse pass guide pixels, row j and column X, each row in column order.
+cnk_wdma                           ``i_coarse``                                     No histogram in the coarse pass. Done when every guide burst is answered.
+================================== ================================================ ==============================================================================
+
+Storage of 384-level mode
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============================================ ============================== ================================
+array                                        organisation                   placement
+============================================ ============================== ================================
+decimator row, per camera                    W / 2 pair sums with flag      SECDED RAM, (15,10) words
+guide buffer, per lane in cnk_dsi            two bursts of 16 beats         flops, 4,096 bits
+cnk_dsi right windows, per lane              388 columns                    flops, read at 64 places
+cnk_sel right-view winner windows            384 columns                    flops, updated along the diagonal
+cnk_post left-right wait                     384 columns and more           per-lane queues
+row minimum, per upper path                  minimum and window start       as before, 2 bits wider
+============================================ ============================== ================================
+
 Synthesis and layout
 --------------------
 

@@ -9,7 +9,10 @@ matches them with census and SAD costs aggregated along four semi-global paths,
 and writes a 16-bit disparity map and a 256-bin histogram back to memory. A
 job in eight-path mode adds four more paths through a reverse pass over the
 frame, whose result travels through a scratch region in memory (Eight-path
-mode).
+mode). A job in 384-level mode searches 384 disparity levels in two passes, a
+coarse pass over half-size images that writes a guide map to the scratch
+region and a fine pass that searches 192 of the 384 levels at each pixel
+(384-level mode).
 Each job ends with exactly one status entry, which carries the job's tag, its
 end cause and three CRC-32 signatures.
 
@@ -127,13 +130,15 @@ are 0.
      - right mesh
    * - 4
      - read
-     - records of even rows (eight-path mode)
+     - records of even rows (eight-path mode), guide rows of lane A
+       (384-level mode)
    * - 5
      - read
-     - records of odd rows (eight-path mode)
+     - records of odd rows (eight-path mode), guide rows of lane B
+       (384-level mode)
    * - 0
      - write
-     - map and histogram
+     - map and histogram, guide rows (384-level mode)
    * - 1
      - write
      - records (eight-path mode)
@@ -197,7 +202,8 @@ and that strobe asserted.
      - RO
      - build
      - 0 ``SUBPIX``, 1 ``UNIQUE``, 2 ``LR``, 3 ``MEDIAN``, 4 ``CONF``, 5
-       ``EIGHT_PATH``: the descriptor enables this build implements
+       ``EIGHT_PATH``, 6 ``COARSE_FINE``: the descriptor enables this build
+       implements
    * - 0x00C
      - ``CTRL``
      - RW
@@ -253,13 +259,15 @@ and that strobe asserted.
      - ``D_DISP``
      - RW
      - 0
-     - 7:0 ``DMIN``, 17:16 ``GROUPS`` (1, 2 or 3 groups of 64 levels)
+     - 7:0 ``DMIN``, 17:16 ``GROUPS`` (1, 2 or 3 groups of 64 levels),
+       21:20 ``DEFAULT_START`` (384-level mode)
    * - 0x04C
      - ``D_MODE``
      - RW
      - 0
      - 0 ``SUBPIX_EN``, 1 ``UNIQ_EN``, 2 ``LR_EN``, 3 ``MEDIAN_EN``, 4
-       ``CONF_EN``, 5 ``EIGHT_PATH``, 11:8 ``UNIQ_RATIO``, 13:12
+       ``CONF_EN``, 5 ``EIGHT_PATH``, 6 ``COARSE_FINE``, 11:8
+       ``UNIQ_RATIO``, 13:12
        ``LR_THRESH``, 19:16 ``CONF_SHIFT``
    * - 0x050
      - ``D_COST``
@@ -315,7 +323,7 @@ and that strobe asserted.
      - ``D_SCRATCH_BASE``, ``D_SCRATCH_STRIDE``
      - RW
      - 0
-     - record region of eight-path mode
+     - record region of eight-path mode, guide region of 384-level mode
    * - 0x0A0
      - ``D_PUSH``
      - WO
@@ -326,7 +334,8 @@ and that strobe asserted.
      - RO
      - 0
      - head of the status queue: 7:0 tag, 11:8 cause, 12 ``CORRUPT``, 13
-       ``ABORTED``, 14 ``REC_MISMATCH``, 15 ``EIGHT_PATH``, 31 ``VALID``
+       ``ABORTED``, 14 ``REC_MISMATCH``, 15 ``EIGHT_PATH``, 16
+       ``COARSE_FINE``, 17 ``GUIDE_MISMATCH``, 31 ``VALID``
    * - 0x104
      - ``S_ERR_ADDR``
      - RO
@@ -376,7 +385,8 @@ and that strobe asserted.
 The ECC sources are 0 left line cache, 1 right line cache, 2 cost line
 buffers, 3 path buffer and row minimum, 4 selection, 5 disparity rows, 6 left
 mesh node rows, 7 right mesh node rows, 8 histogram bins and 9 the record
-buffers of both lanes (eight-path mode). Source 9 counts the record reads of
+buffers of both lanes (eight-path mode). Sources 0 and 1 also count the
+decimator row RAM of their camera (384-level mode). Source 9 counts the record reads of
 both passes, those that feed the decoder in the forward pass and those that
 send a record burst to the scratch region in the reverse pass. A record read
 with an uncorrectable error goes on with its data bits as read, and the job
@@ -404,6 +414,9 @@ data in the low 32 bits and the check bits above them.
    * - 0, 1
      - line cache bank
      - four (39,32)
+   * - 0, 1
+     - decimator row word, one pair sum (9 bits) and its flag in bit 9
+     - one (15,10)
    * - 2
      - cost line buffer slot
      - one (80,72)
@@ -508,8 +521,16 @@ the fields that change. Pushing into a full queue is refused with
      - needs ``FEATURES.EIGHT_PATH``
    * - ``D_SCRATCH_BASE``, ``D_SCRATCH_STRIDE``
      - byte address of record row 0 and distance between record rows,
-       read only in eight-path mode
-     - multiples of 256, stride at least 16W
+       read only in eight-path mode, and of guide row 0 and the distance
+       between guide rows in 384-level mode
+     - multiples of 256, stride at least 16W (eight-path mode) or W
+       (384-level mode)
+   * - ``COARSE_FINE``, ``DEFAULT_START``
+     - 384-level mode and the window start of a pixel without a valid
+       coarse neighbour (384-level mode)
+     - needs ``FEATURES.COARSE_FINE``, ``EIGHT_PATH`` clear, ``GROUPS`` 3,
+       DMIN even and at most 128 in place of DMIN + R at most 256, W a
+       multiple of 32, H even
 
 The descriptor check is made when a descriptor is taken from the queue. It
 fails when any limit above is broken, when a stride is smaller than the bytes
@@ -521,7 +542,9 @@ the scratch region wraps (``D_SCRATCH_BASE`` + ``D_SCRATCH_STRIDE`` x (H -
 1) + 16W above 2^32) or overlaps the span of either image, either mesh, the
 map or the histogram. The span of a region is the bytes from its base up to
 its wrap-check end, and two spans overlap when each starts below the other's
-end. In four-path mode the scratch fields are not checked. A descriptor that
+end. In 384-level mode the same wrap and overlap checks apply to the guide
+region, whose wrap-check end is ``D_SCRATCH_BASE`` + ``D_SCRATCH_STRIDE`` x
+(H / 2 - 1) + W. In four-path mode the scratch fields are not checked. A descriptor that
 fails ends its job at once with cause ``BAD_DESC`` and no bus transaction.
 Regions other than the scratch region that overlap are not detected, and the
 map then written is unspecified, but the job still ends with exactly one
@@ -641,7 +664,7 @@ stride + 2x. Histogram bin b is the 32-bit little-endian word at histogram
 base + 4b, for b from 0 to 255.
 
 Each source image, each mesh and the map is accessed exactly once per job in
-rows (the images and meshes once per pass in eight-path mode). Image rows and
+rows (the images and meshes once per pass in eight-path and 384-level mode). Image rows and
 mesh rows are read in increasing row order per stream, except in the reverse
 pass of Eight-path mode. Each map row is written in increasing column order,
 and up to two map rows can be in progress at once. The histogram is written after the last map burst has
@@ -826,7 +849,8 @@ Output pixel and histogram
 
 A map pixel holds the code in bits 15:12 and the disparity field in bits
 11:0. Histogram bin b counts the valid map pixels (code 0 to 7) whose
-disparity field shifted right by 4 equals b.
+disparity field shifted right by 4 equals b. In 384-level mode the field is
+in 1/8 pixel, so a bin counts two integer disparities.
 
 Signatures
 ----------
@@ -1151,6 +1175,179 @@ size. The required figure is at most 6.4 cycles per output pixel for a
 1920x1280 frame pair takes about 35 ms, below 30 frame pairs per second,
 while 1920x1080 reaches 30. The 30 frame pairs per second of the block are
 met in four-path mode.
+
+384-level mode
+--------------
+
+A job with ``COARSE_FINE`` set searches 384 disparity levels, d = DMIN + a
+for the absolute level a from 0 to 383, by coarse-to-fine search. It runs the
+frame twice. The coarse pass matches the rectified images averaged over 2x2
+blocks over 192 levels and writes one 16-bit guide pixel per coarse pixel
+into the scratch region. The fine pass matches the full-size rectified
+images, and each pixel searches three of the six groups of 64 levels, placed
+by its guide pixel. The map, the histogram and the three CRC-32 signatures
+come from the fine pass only. A job with ``COARSE_FINE`` clear behaves as
+described in the sections above, bit for bit.
+
+Levels are counted in groups G = a >> 6 from 0 to 5. Every pixel of the fine
+pass has a window start s from 0 to 3 and searches the window of levels 64s
+to 64s + 191, the groups s, s + 1 and s + 2. The window start moves in whole
+groups, so a path step between two pixels with different windows changes
+which levels both pixels have, never the costs of a level.
+
+Coarse pass
+~~~~~~~~~~~
+
+Both images are rectified at full size W x H exactly as in a four-path job
+(Rectification) and then averaged over 2x2 blocks into coarse images of W / 2
+x H / 2. For coarse pixel (X, Y) with the four rectified pixels L(2X + i, 2Y +
+j), i and j 0 or 1,
+
+::
+
+   Lc(X, Y) = (L(2X, 2Y) + L(2X + 1, 2Y) + L(2X, 2Y + 1) + L(2X + 1, 2Y + 1) + 2) >> 2
+
+and likewise Rc from R. A coarse pixel is flagged, with value 0, when any of
+its four rectified pixels is flagged. For example rectified values 10, 11, 12
+and 12 give 11, and 10, 11, 12 and 13 give 12.
+
+The coarse pass then runs Matching, Aggregation and Selection and codes on Lc
+and Rc as a job of W / 2 x H / 2 with minimum disparity DMIN / 2, 192 levels
+and the descriptor's cost, penalty, ``UNIQ_EN``, ``UNIQ_RATIO``, ``LR_EN``,
+``LR_THRESH``, ``CONF_EN`` and ``CONF_SHIFT`` settings. ``SUBPIX_EN`` and
+``MEDIAN_EN`` do not apply to it. This gives each coarse pixel an integer
+disparity dc = DMIN / 2 + k* and a code, after the left-right check. A coarse
+pixel is valid when its code is 0 to 7, and its level in the fine pass is then
+a = 2 dc - DMIN = 2k*, an even level from 0 to 382.
+
+Guide rule
+~~~~~~~~~~
+
+The window start of coarse pixel (X, Y) is taken over its 3x3 neighbourhood
+with clamped coordinates, the window of the median. Let fit(v) = min(3,
+max(0, (v >> 6) - 1)), the start whose window is centred nearest to level v,
+so fit(127) is 0 and fit(128) is 1.
+
+1. When no pixel of the neighbourhood is valid, s is ``DEFAULT_START``.
+2. Otherwise let lo and hi be the lowest and highest level a of the valid
+   pixels of the neighbourhood, c = (lo + hi) >> 1 and s1 = fit(c). When lo
+   is at least 64 s1 + 16 (or s1 is 0) and hi is at most 64 s1 + 175 (or s1
+   is 3), the levels fit in the window of s1 with a margin of 16 levels, and s
+   is s1.
+3. Otherwise, when the centre pixel (X, Y) is valid, s is fit of its level.
+4. Otherwise s is fit(hi), because a near object must not be lost.
+
+For example, valid levels 100 to 140 give c = 120 and s = 0, whose window
+0 to 191 holds them with the margin. Levels 60 to 260 do not fit any window,
+so the centre's level 250 gives s = fit(250) = 2.
+
+The guide pixel of (X, Y) holds the window start in bits 1:0, zero in bits
+3:2, dc in bits 11:4 (zero when the coarse pixel is invalid) and the coarse
+pixel's code in bits 15:12, so software can read the coarse result.
+
+Fine pass
+~~~~~~~~~
+
+Pixel (x, y) of the fine pass has the window start s(x, y) in bits 1:0 of
+guide pixel (x >> 1, y >> 1) as it is read from the scratch region. Matching
+is as in a four-path job for d = DMIN + a, with a in the pixel's window, and
+the invalid rule is unchanged: a is invalid when x - DMIN - a < 0, when L(x,
+y) is flagged or when R(x - DMIN - a, y) is flagged. C'(p, a) is C(p, DMIN +
+a) for valid levels and 255 for invalid ones.
+
+A path's recurrence uses only the levels that its predecessor q searched.
+With W(q) the window of q and m the minimum of L_r(q, a) over a in W(q),
+
+::
+
+   L_r(p, a) = C'(p, a) + min(L_r(q, a), L_r(q, a - 1) + P1,
+                             L_r(q, a + 1) + P1, m + P2_r(p)) - m
+
+for every a in the window of p, where a term whose level is not in W(q) is
+left out of the minimum, not replaced by a value. The term m + P2_r(p) is
+always present, so L_r never exceeds 255 + P2. When q lies outside the image,
+L_r(p, a) = C'(p, a) as before. The sum S(p, a) of the four paths is defined
+for a in the window of p and fits in 11 bits.
+
+Selection and codes, the sub-pixel fit, the left-right check, confidence,
+median and histogram apply with the level a in place of k, over the levels of
+the pixel's window: V is the set of valid a in the window, a* the lowest a in
+V with the smallest S(p, a), dint = DMIN + a* (up to 511), the second cost
+the smallest S(p, a) over a in V with ``|a - a*| > 1``, and the sub-pixel fit
+needs a* - 1 and a* + 1 in V. The margin without a second cost is 2047. The
+right-view winner of right pixel xr takes the candidate pairs (x, a) with x =
+xr + DMIN + a, x at most W - 1 and a valid at (x, y), and dR(xr) is DMIN plus
+the lowest a among the candidates with the smallest S(x, a).
+
+The disparity field of the map is in 1/8 pixel in this mode. With off the
+sub-pixel offset in 1/16 pixel (0 without refinement) the field is
+
+::
+
+   field = (16 x dint + off + 1) >> 1
+
+so 8 x dint without refinement, and an offset of +1 rounds up to the next
+1/8 while -1 leaves 8 x dint. The median works on these fields.
+
+Guide region and traffic
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Guide pixel (X, j) is the 16-bit little-endian word at ``D_SCRATCH_BASE`` + j
+x ``D_SCRATCH_STRIDE`` + 2X, for coarse rows j from 0 to H / 2 - 1 and X from
+0 to W / 2 - 1, so a guide row is W bytes. The coarse pass writes each guide
+row exactly once on write ID 0, in increasing address order, with up to two
+rows in progress, in bursts that follow the map rules. It writes no map and
+no histogram. The fine pass reads every guide row twice, once for each lane:
+lane A works on the even rows 2j and reads guide row j on read ID 4, lane B
+on the odd rows 2j + 1 and reads guide row j on read ID 5, each ID in
+increasing address order and each row in bursts of at most 16 beats that do
+not cross a 256-byte boundary. Bytes of the scratch region outside the guide
+rows are never accessed. Images and meshes are read once per pass.
+
+Passes
+~~~~~~
+
+The coarse pass starts when the job starts. It ends when every guide write
+has its response and every read that was issued in it has its last beat. A
+read that was not issued by then is never issued. The datapath is then
+cleared and the fine pass starts, so no guide read is issued before every
+guide write of the job has its response. The fine pass ends as a four-path
+job does, and its end is the end of the job. The watchdog, the error log and
+the ECC counters run over the whole job, and ``S_CYCLES`` counts both passes.
+
+Every event of Jobs and status and Abort and errors ends a 384-level job with
+the same drain and exactly one status, whether it comes in the coarse pass,
+between the passes or in the fine pass, and the next job starts as after a
+four-path job. An error response on a guide read or write is an error
+response like any other, and ``S_ERR_ADDR`` holds the address of the failing
+guide beat or the start address of the failing guide burst.
+
+Guide signature
+~~~~~~~~~~~~~~~
+
+A guide beat is the 16 bytes of guide pixels 8n to 8n + 7 of one guide row
+j. For every guide beat let c be the CRC-32 of Signatures over 20 bytes: the
+16 beat bytes in address order, then 8n and j as 16-bit little-endian
+numbers. A signature adds c x c, the 64-bit square of c, into a 64-bit sum
+modulo 2^64, as the record signature does. The write sum covers the guide
+beats as the coarse pass writes them. Each lane has its own read sum over the
+guide beats it receives in the fine pass, with the coordinates of the address
+it read. A 384-level job that ends with cause ``OK`` and whose read sum of
+lane A or of lane B differs from the write sum gets ``GUIDE_MISMATCH`` and
+``CORRUPT`` in its status. With two read sums a damaged beat is found even
+when only one lane receives it. Every job with another cause and every job
+of another mode may have ``GUIDE_MISMATCH`` set or clear.
+``COARSE_FINE`` in ``S_WORD`` repeats the mode bit of the job's descriptor
+in every status, those with cause ``BAD_DESC`` and ``NOT_STARTED`` included.
+
+Performance in 384-level mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The coarse pass adds about a quarter of a four-path job to the fine pass.
+The required figure is at most 4.2 cycles per output pixel for a 1920x32 job
+in 384-level mode under the conditions of Performance, and at least 36 frame
+pairs per second at 1920x1280 derived from the 1920x32 and 1920x64 strips.
+Four-path and eight-path jobs keep their figures.
 
 Performance
 -----------

@@ -215,6 +215,7 @@ module tb_post;
         row: ROW_W'(row),
         col: COL_W'(col),
         group: GROUP_W'(group),
+        start: START_W'(0),
         left_flag: pixel_mem[pixel][FLAG_BIT],
         sum: group_sum,
         invalid: invalid_mem[pixel*groups+group]

@@ -233,6 +233,7 @@ module tb_rev;
         row: ROW_W'($urandom),
         col: COL_W'($urandom),
         group: GROUP_W'($urandom),
+        start: START_W'(0),
         left_flag: 1'($urandom),
         sum: noise,
         invalid: {$urandom, $urandom}
@@ -309,6 +310,7 @@ module tb_rev;
         row: ROW_W'(drive_row[slot]),
         col: COL_W'(drive_col[slot]),
         group: GROUP_W'(drive_group[slot]),
+        start: START_W'(0),
         left_flag: drive_flag[slot],
         sum: group_sum,
         invalid: drive_invalid[slot]

@@ -141,6 +141,7 @@ module tb_sel;
         row: ROW_W'($urandom),
         col: COL_W'($urandom),
         group: GROUP_W'($urandom),
+        start: START_W'(0),
         left_flag: 1'($urandom),
         sum: noise,
         invalid: {$urandom, $urandom}
@@ -164,6 +165,7 @@ module tb_sel;
         row: ROW_W'(row),
         col: COL_W'(col),
         group: GROUP_W'(group),
+        start: START_W'(0),
         left_flag: pixel_mem[pixel][FLAG_BIT],
         sum: group_sum,
         invalid: invalid_mem[pixel*groups+group]

@@ -69,6 +69,22 @@ package cnk_pkg;
   localparam int unsigned REV_CREDITS = 16;
   localparam int unsigned REV_LATENCY = 3;
 
+  // 384-level mode: absolute groups, window starts and guide pixels
+  localparam int unsigned WIDE_GROUPS = 6;
+  localparam int unsigned WIDE_LEVELS = GROUP_DISP * WIDE_GROUPS;
+  localparam int unsigned AGROUP_W = 3;
+  localparam int unsigned WIDE_LEVEL_W = 9;
+  localparam int unsigned START_W = 2;
+  localparam int unsigned MAX_START = WIDE_GROUPS - MAX_GROUPS;
+  localparam int unsigned WIDE_DINT_W = 9;
+  localparam int unsigned WIDE_DMIN_MAX = 128;
+  localparam int unsigned GUIDE_MARGIN = 16;
+  localparam int unsigned GUIDE_W = 16;
+  localparam int unsigned GUIDE_START_LSB = 0;
+  localparam int unsigned GUIDE_DINT_LSB = 4;
+  localparam int unsigned GUIDE_CODE_LSB = 12;
+  localparam int unsigned GUIDE_PER_BEAT = 128 / GUIDE_W;
+
   // Path indices, also the P2 index order
   localparam int unsigned PATH_LEFT = 0;
   localparam int unsigned PATH_UP_LEFT = 1;
@@ -159,8 +175,9 @@ package cnk_pkg;
   localparam int unsigned FEAT_MEDIAN = 3;
   localparam int unsigned FEAT_CONF = 4;
   localparam int unsigned FEAT_EIGHT_PATH = 5;
-  localparam int unsigned FEAT_W = 6;
-  localparam logic [FEAT_W-1:0] FEATURES_BUILT = 6'b111111;
+  localparam int unsigned FEAT_COARSE_FINE = 6;
+  localparam int unsigned FEAT_W = 7;
+  localparam logic [FEAT_W-1:0] FEATURES_BUILT = 7'b0111111;
 
   // ECC event sources, one counter pair each
   localparam int unsigned ECC_RECT_L = 0;
@@ -184,6 +201,14 @@ package cnk_pkg;
   typedef logic [AXI_ADDR_W-1:0] cnk_addr_t;
   typedef logic signed [COORD_W-1:0] cnk_coord_t;
   typedef logic [SAD_SIZE-1:0][PIX_W-1:0] cnk_sad_col_t;
+  typedef logic [START_W-1:0] cnk_start_t;
+  typedef logic [AGROUP_W-1:0] cnk_agroup_t;
+
+  // Absolute group of a window issued at a phase. The window of start s holds
+  // groups s to s + 2, one of each residue, and group G issues at phase G mod 3.
+  function automatic cnk_agroup_t abs_group(cnk_start_t start, logic [GROUP_W-1:0] phase);
+    return (AGROUP_W'(phase) >= AGROUP_W'(start)) ? AGROUP_W'(phase) : AGROUP_W'(phase) + 3'd3;
+  endfunction
 
   // Job descriptor as staged in the registers
   typedef struct packed {
@@ -220,6 +245,8 @@ package cnk_pkg;
     logic eight_path;
     cnk_addr_t scratch_base;
     cnk_addr_t scratch_stride;
+    logic coarse_fine;
+    cnk_start_t default_start;
   } cnk_desc_t;
 
   // One status queue entry
@@ -230,6 +257,8 @@ package cnk_pkg;
     logic abort_applied;
     logic rec_mismatch;
     logic eight_path;
+    logic coarse_fine;
+    logic guide_mismatch;
     cnk_addr_t err_addr;
     logic [31:0] crc_left;
     logic [31:0] crc_right;
@@ -295,13 +324,15 @@ package cnk_pkg;
     logic [P2_PIXELS-1:0][PIX_W-1:0] p2_pixels;
   } cnk_feat_t;
 
-  // One group of 64 costs, from cnk_dsi to cnk_sgm
+  // One group of 64 costs, from cnk_dsi to cnk_sgm. The group field is the
+  // phase of the slot, and abs_group(start, group) the absolute group.
   typedef struct packed {
     logic valid;
     logic lane;
     cnk_row_t row;
     cnk_col_t col;
     logic [GROUP_W-1:0] group;
+    cnk_start_t start;
     logic left_flag;
     logic [GROUP_DISP-1:0][COST_W-1:0] cost;
     logic [GROUP_DISP-1:0] invalid;
@@ -315,6 +346,7 @@ package cnk_pkg;
     cnk_row_t row;
     cnk_col_t col;
     logic [GROUP_W-1:0] group;
+    cnk_start_t start;
     logic left_flag;
     logic [GROUP_DISP-1:0][SUM_W-1:0] sum;
     logic [GROUP_DISP-1:0] invalid;
@@ -327,6 +359,7 @@ package cnk_pkg;
     cnk_row_t row;
     cnk_col_t col;
     logic [GROUP_W-1:0] group;
+    cnk_start_t start;
     logic left_flag;
     logic [GROUP_DISP-1:0][TSUM_W-1:0] sum;
     logic [GROUP_DISP-1:0] invalid;
@@ -346,14 +379,15 @@ package cnk_pkg;
     logic [COL_W:0] cols;
   } cnk_wb_t;
 
-  // Left winner of one pixel, from cnk_sel to cnk_post
+  // Left winner of one pixel, from cnk_sel to cnk_post. disp16 is the map's
+  // disparity field, in 1/8 pixel in the fine pass of a 384-level job.
   typedef struct packed {
     logic valid;
     logic lane;
     cnk_row_t row;
     cnk_col_t col;
     logic [DISP16_W-1:0] disp16;
-    logic [DINT_W-1:0] dint;
+    logic [WIDE_DINT_W-1:0] dint;
     logic [CODE_W-1:0] code;
   } cnk_disp_t;
 
@@ -365,7 +399,7 @@ package cnk_pkg;
     cnk_row_t row;
     cnk_col_t col;
     logic found;
-    logic [DINT_W-1:0] dint;
+    logic [WIDE_DINT_W-1:0] dint;
   } cnk_rwin_t;
 
   // Output pixel, from cnk_post to cnk_wdma

@@ -174,6 +174,8 @@ module cnk_csr
 
   assign stat_head = cnk_status_t'(stat_head_bits);
   assign s_word_value = (APB_DATA_W'(1'b1) << S_WORD_VALID) |
+      (APB_DATA_W'(stat_head.guide_mismatch) << S_WORD_GUIDE_MISMATCH) |
+      (APB_DATA_W'(stat_head.coarse_fine) << S_WORD_COARSE_FINE) |
       (APB_DATA_W'(stat_head.eight_path) << S_WORD_EIGHT_PATH) |
       (APB_DATA_W'(stat_head.rec_mismatch) << S_WORD_REC_MISMATCH) |
       (APB_DATA_W'(stat_head.abort_applied) << S_WORD_ABORTED) |

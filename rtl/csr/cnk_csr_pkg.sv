@@ -87,6 +87,8 @@ package cnk_csr_pkg;
   localparam int unsigned S_WORD_ABORTED = 13;
   localparam int unsigned S_WORD_REC_MISMATCH = 14;
   localparam int unsigned S_WORD_EIGHT_PATH = 15;
+  localparam int unsigned S_WORD_COARSE_FINE = 16;
+  localparam int unsigned S_WORD_GUIDE_MISMATCH = 17;
   localparam int unsigned S_WORD_VALID = 31;
 
   // Staging field positions

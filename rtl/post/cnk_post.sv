@@ -94,7 +94,7 @@ module cnk_post
         .i_lr_thresh  (i_desc.lr_thresh),
         .i_push       (push[lane]),
         .i_pix        (in_pix),
-        .i_dint       (i_disp.dint),
+        .i_dint       (i_disp.dint[DINT_W-1:0]),
         .i_row        (i_disp.row),
         .i_col        (i_disp.col),
         .i_rwin       (i_rwin[lane]),

@@ -70,7 +70,7 @@ module cnk_post_lr
   // Winner ring
   always_ff @(posedge i_clk) begin
     if (i_rwin.valid) begin
-      ring_r[i_rwin.col[RING_W-1:0]] <= i_rwin.dint;
+      ring_r[i_rwin.col[RING_W-1:0]] <= i_rwin.dint[DINT_W-1:0];
     end
   end
 

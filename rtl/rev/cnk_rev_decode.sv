@@ -187,6 +187,7 @@ module cnk_rev_decode
     total.row       = sgm2_r.row;
     total.col       = sgm2_r.col;
     total.group     = sgm2_r.group;
+    total.start     = sgm2_r.start;
     total.left_flag = sgm2_r.left_flag;
     total.invalid   = sgm2_r.invalid;
     total.sum       = added;

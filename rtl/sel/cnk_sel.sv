@@ -19,7 +19,10 @@ module cnk_sel
     input logic      i_start,
     input logic      i_clear,
 
+    // The window start is zero until selection takes levels by absolute group
+    /* verilator lint_off UNUSEDSIGNAL */
     input  cnk_tsum_out_t i_sum,
+    /* verilator lint_on UNUSEDSIGNAL */
     output cnk_disp_t    o_disp,
     output cnk_rwin_t    [LANES-1:0] o_rwin,
     output cnk_ecc_evt_t o_ecc

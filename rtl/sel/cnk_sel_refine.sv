@@ -144,7 +144,7 @@ module cnk_sel_refine
       disp_r.lane   <= done.lane;
       disp_r.row    <= done.row;
       disp_r.col    <= done.col;
-      disp_r.dint   <= done.dint;
+      disp_r.dint   <= WIDE_DINT_W'(done.dint);
       disp_r.code   <= done.code;
       disp_r.disp16 <= (done.code < CODE_NO_MATCH) ? disp16 : '0;
     end

@@ -212,7 +212,7 @@ module cnk_sel_rwin
   a_winner_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_clear)
                    rwin_r.valid && rwin_r.found |->
-                   rwin_r.dint >= i_dmin && 32'(rwin_r.dint) <= 32'(i_dmin) + 32'(top));
+                   rwin_r.dint >= WIDE_DINT_W'(i_dmin) && 32'(rwin_r.dint) <= 32'(i_dmin) + 32'(top));
 `endif
 
 endmodule

@@ -110,6 +110,7 @@ module cnk_sgm
           row: i_dsi.row,
           col: i_dsi.col,
           group: i_dsi.group,
+          start: i_dsi.start,
           last: (i_dsi.group == last_group_r),
           left_flag: i_dsi.left_flag
       };
@@ -313,6 +314,7 @@ module cnk_sgm
     sgm_nxt.row       = ctrl_s.row;
     sgm_nxt.col       = ctrl_s.col;
     sgm_nxt.group     = ctrl_s.group;
+    sgm_nxt.start     = ctrl_s.start;
     sgm_nxt.left_flag = ctrl_s.left_flag;
     sgm_nxt.invalid   = invalid_r[STAGE_SUM];
     for (int unsigned k = 0; k < GROUP_DISP; k++) begin

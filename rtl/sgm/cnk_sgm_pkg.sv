@@ -43,6 +43,7 @@ package cnk_sgm_pkg;
     cnk_row_t row;
     cnk_col_t col;
     logic [GROUP_W-1:0] group;
+    cnk_start_t start;
     logic last;
     logic left_flag;
   } cnk_sgm_ctrl_t;
