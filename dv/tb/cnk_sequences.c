@@ -57,8 +57,8 @@ static const reg_info_t reg_table[] = {
     {CNK_REG_ERR_CLEAR, "ERR_CLEAR", ACCESS_WO, 0u},
     {CNK_REG_D_TAG, "D_TAG", ACCESS_RW, 0x000000FFu},
     {CNK_REG_D_SIZE, "D_SIZE", ACCESS_RW, 0x07FF07FFu},
-    {CNK_REG_D_DISP, "D_DISP", ACCESS_RW, 0x000300FFu},
-    {CNK_REG_D_MODE, "D_MODE", ACCESS_RW, 0x000F3F3Fu},
+    {CNK_REG_D_DISP, "D_DISP", ACCESS_RW, 0x003300FFu},
+    {CNK_REG_D_MODE, "D_MODE", ACCESS_RW, 0x000F3F7Fu},
     {CNK_REG_D_COST, "D_COST", ACCESS_RW, 0x00000FFFu},
     {CNK_REG_D_P1, "D_P1", ACCESS_RW, 0x000000FFu},
     {CNK_REG_D_P2_0, "D_P2_0", ACCESS_RW, 0xFFFFFFFFu},
@@ -145,7 +145,7 @@ static int seq_regmap(const char *arg) {
     const reg_info_t *reg = &reg_table[index];
     if (reg->offset == CNK_REG_FEATURES && !features_known) {
       uint32_t value = cnk_hal_read32(reg->offset);
-      printf("  note FEATURES = 0x%08x, only bits 31:6 checked\n", value);
+      printf("  note FEATURES = 0x%08x, only bits 31:7 checked\n", value);
       errors += cnk_check("FEATURES reserved bits", 0u, value & ~CNK_FEATURES_ALL_MASK);
       continue;
     }
@@ -224,7 +224,7 @@ static int seq_regmap(const char *arg) {
   errors += strobe_expect(CNK_REG_D_SIZE, "D_SIZE", 0u, 0xFFFFFFFFu, 0x4u, 0x00FF0000u);
   errors += strobe_expect(CNK_REG_D_SIZE, "D_SIZE", 0u, 0xFFFFFFFFu, 0x3u, 0x000007FFu);
   errors += strobe_expect(CNK_REG_D_MODE, "D_MODE", 0u, 0xFFFFFFFFu, 0x2u, 0x00003F00u);
-  errors += strobe_expect(CNK_REG_D_MODE, "D_MODE", 0u, 0xFFFFFFFFu, 0x1u, 0x0000003Fu);
+  errors += strobe_expect(CNK_REG_D_MODE, "D_MODE", 0u, 0xFFFFFFFFu, 0x1u, 0x0000007Fu);
   errors += strobe_expect(CNK_REG_D_SCRATCH_STRIDE, "D_SCRATCH_STRIDE", 0x11223344u, 0xAABBCCDDu,
                           0x6u, 0x11BBCC44u);
   errors += strobe_expect(CNK_REG_D_P2_2, "D_P2_2", 0x01020304u, 0xF0F0F0F0u, 0x9u, 0xF00203F0u);

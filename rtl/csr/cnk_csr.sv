@@ -152,13 +152,15 @@ module cnk_csr
   assign size_value = APB_DATA_W'(staging_r.width) |
       (APB_DATA_W'(staging_r.height) << SIZE_HEIGHT_LSB);
   assign disp_value = APB_DATA_W'(staging_r.dmin) |
-      (APB_DATA_W'(staging_r.groups) << DISP_GROUPS_LSB);
+      (APB_DATA_W'(staging_r.groups) << DISP_GROUPS_LSB) |
+      (APB_DATA_W'(staging_r.default_start) << DISP_DEFAULT_START_LSB);
   assign mode_value = (APB_DATA_W'(staging_r.subpix_en) << MODE_SUBPIX) |
       (APB_DATA_W'(staging_r.uniq_en) << MODE_UNIQ) |
       (APB_DATA_W'(staging_r.lr_en) << MODE_LR) |
       (APB_DATA_W'(staging_r.median_en) << MODE_MEDIAN) |
       (APB_DATA_W'(staging_r.conf_en) << MODE_CONF) |
       (APB_DATA_W'(staging_r.eight_path) << MODE_EIGHT_PATH) |
+      (APB_DATA_W'(staging_r.coarse_fine) << MODE_COARSE_FINE) |
       (APB_DATA_W'(staging_r.uniq_ratio) << MODE_UNIQ_RATIO_LSB) |
       (APB_DATA_W'(staging_r.lr_thresh) << MODE_LR_THRESH_LSB) |
       (APB_DATA_W'(staging_r.conf_shift) << MODE_CONF_SHIFT_LSB);
@@ -266,6 +268,7 @@ module cnk_csr
           merged = merge(disp_value, i_pwdata, strobe_mask);
           staging_nxt.dmin = merged[DINT_W-1:0];
           staging_nxt.groups = merged[DISP_GROUPS_LSB+:GROUP_W];
+          staging_nxt.default_start = merged[DISP_DEFAULT_START_LSB+:START_W];
         end
         REG_D_MODE: begin
           merged = merge(mode_value, i_pwdata, strobe_mask);
@@ -275,6 +278,7 @@ module cnk_csr
           staging_nxt.median_en = merged[MODE_MEDIAN];
           staging_nxt.conf_en = merged[MODE_CONF];
           staging_nxt.eight_path = merged[MODE_EIGHT_PATH];
+          staging_nxt.coarse_fine = merged[MODE_COARSE_FINE];
           staging_nxt.uniq_ratio = merged[MODE_UNIQ_RATIO_LSB+:4];
           staging_nxt.lr_thresh = merged[MODE_LR_THRESH_LSB+:2];
           staging_nxt.conf_shift = merged[MODE_CONF_SHIFT_LSB+:4];

@@ -178,6 +178,7 @@ module cnk_csr_desc_check
   assign feature_enables[FEAT_MEDIAN] = i_desc.median_en;
   assign feature_enables[FEAT_CONF] = i_desc.conf_en;
   assign feature_enables[FEAT_EIGHT_PATH] = i_desc.eight_path;
+  assign feature_enables[FEAT_COARSE_FINE] = i_desc.coarse_fine;
   assign feature_ok = (feature_enables & ~FEATURES_BUILT) == '0;
 
   assign watchdog_ok = i_desc.watchdog != '0;

@@ -94,12 +94,14 @@ package cnk_csr_pkg;
   // Staging field positions
   localparam int unsigned SIZE_HEIGHT_LSB = 16;
   localparam int unsigned DISP_GROUPS_LSB = 16;
+  localparam int unsigned DISP_DEFAULT_START_LSB = 20;
   localparam int unsigned MODE_SUBPIX = 0;
   localparam int unsigned MODE_UNIQ = 1;
   localparam int unsigned MODE_LR = 2;
   localparam int unsigned MODE_MEDIAN = 3;
   localparam int unsigned MODE_CONF = 4;
   localparam int unsigned MODE_EIGHT_PATH = 5;
+  localparam int unsigned MODE_COARSE_FINE = 6;
   localparam int unsigned MODE_UNIQ_RATIO_LSB = 8;
   localparam int unsigned MODE_LR_THRESH_LSB = 12;
   localparam int unsigned MODE_CONF_SHIFT_LSB = 16;

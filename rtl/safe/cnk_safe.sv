@@ -40,6 +40,8 @@ module cnk_safe
     output logic      o_clear,
     output logic      o_stop_issue,
     output logic      o_rev,
+    output cnk_desc_t o_core_desc,
+    output logic      o_coarse,
 
     // DMA state
     input logic         i_rd_idle,
@@ -288,6 +290,7 @@ module cnk_safe
       o_stat_entry.abort_applied = aborted_r | abort_match;
       o_stat_entry.rec_mismatch = rec_flag;
       o_stat_entry.eight_path = desc_r.eight_path;
+      o_stat_entry.coarse_fine = desc_r.coarse_fine;
       o_stat_entry.err_addr = err_addr_now;
       o_stat_entry.crc_left = crc_left;
       o_stat_entry.crc_right = crc_right;
@@ -297,6 +300,7 @@ module cnk_safe
       o_stat_entry.tag = i_head_desc.tag;
       o_stat_entry.cause = (state_r == ST_HALT) ? CAUSE_NOT_STARTED : CAUSE_BAD_DESC;
       o_stat_entry.eight_path = i_head_desc.eight_path;
+      o_stat_entry.coarse_fine = i_head_desc.coarse_fine;
     end
   end
 
@@ -310,6 +314,11 @@ module cnk_safe
   assign o_stop_issue = (state_r == ST_DRAIN) || (state_r == ST_HALT) ||
       (state_r == ST_SWITCH) || (state_r == ST_TURN);
   assign o_rev = rev_r;
+
+  // Pass descriptor of the core units. Only one pass is sequenced so far,
+  // so it is the job's descriptor.
+  assign o_core_desc = desc_r;
+  assign o_coarse = 1'b0;
   assign o_busy = running;
   assign o_idle = ~running & i_rd_idle & i_wr_idle;
   assign o_halted = state_r == ST_HALT;

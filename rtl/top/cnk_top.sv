@@ -98,6 +98,10 @@ module cnk_top
   logic                                            clear;
   logic                                            stop_issue;
   logic                                            rev;
+  cnk_desc_t                                       core_desc;
+  /* verilator lint_off UNUSEDSIGNAL */  // taken up unit by unit with the 384-level mode
+  logic                                            coarse;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // DMA state
   logic                                            rd_idle;
@@ -117,6 +121,9 @@ module cnk_top
   cnk_rowcnt_t                                     rmesh_rows_allowed;
   cnk_beat_t    [      LANES-1:0]                  rec_beat;
   logic         [      LANES-1:0][REC_BURST_CNT_W-1:0] rec_allowed;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [      LANES-1:0][REC_BURST_CNT_W-1:0] guide_allowed;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Rectification
   logic                                            left_bounds_valid;
@@ -161,6 +168,9 @@ module cnk_top
   logic                                            opix_valid;
   logic                                            opix_ready;
   cnk_opix_t                                       opix;
+
+  // Guide credits of the fine pass, none granted yet
+  assign guide_allowed = '0;
 
   // Fixed AXI attributes
   assign o_axi_arlock  = 1'b0;
@@ -228,6 +238,8 @@ module cnk_top
       .o_clear           (clear),
       .o_stop_issue      (stop_issue),
       .o_rev             (rev),
+      .o_core_desc       (core_desc),
+      .o_coarse          (coarse),
       .i_rd_idle         (rd_idle),
       .i_rd_err          (rd_err),
       .i_wr_idle         (wr_idle),
@@ -363,7 +375,7 @@ module cnk_top
   cnk_cost u_cost (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_desc       (desc),
+      .i_desc       (core_desc),
       .i_start      (start),
       .i_clear      (clear),
       .i_rev        (rev),
@@ -382,7 +394,7 @@ module cnk_top
   cnk_dsi u_dsi (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_desc       (desc),
+      .i_desc       (core_desc),
       .i_start      (start),
       .i_clear      (clear),
       .i_rev        (rev),
@@ -398,7 +410,7 @@ module cnk_top
   cnk_sgm u_sgm (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_desc (desc),
+      .i_desc (core_desc),
       .i_start(start),
       .i_clear(clear),
       .i_dsi  (dsi),
@@ -410,7 +422,7 @@ module cnk_top
   cnk_rev u_rev (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_desc        (desc),
+      .i_desc        (core_desc),
       .i_start       (start),
       .i_clear       (clear),
       .i_rev         (rev),
@@ -433,7 +445,7 @@ module cnk_top
   cnk_sel u_sel (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_desc (desc),
+      .i_desc (core_desc),
       .i_start(start),
       .i_clear(clear),
       .i_sum  (tsum),
@@ -445,7 +457,7 @@ module cnk_top
   cnk_post u_post (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_desc      (desc),
+      .i_desc      (core_desc),
       .i_start     (start),
       .i_clear     (clear),
       .i_disp      (disp),
@@ -460,7 +472,7 @@ module cnk_top
   cnk_wdma u_wdma (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_desc      (desc),
+      .i_desc      (core_desc),
       .i_start     (start),
       .i_clear     (clear),
       .i_stop_issue(stop_issue),
