@@ -641,9 +641,11 @@ changes only into a start cycle or an idle one, and in those cycles every
 output it reaches is held low by a run flag that the clear or the reset left
 low. The block SDC gives these paths two cycles (``set_multicycle_path -setup
 2``, hold at the launch edge) in the blocks and ports of the table.
-``a_desc_stable`` checks that the fields hold still from the cycle after
-``i_start`` to the clear, and ``a_idle_outside_job`` that the outputs stay low
-outside a job and in its start cycle. The read slots and the bank are not
+Each of these modules instantiates the checker ``cnk_held_job_check`` with
+its fields and outputs. Its ``a_desc_stable`` checks that the fields hold
+still from the cycle after ``i_start`` to the clear, and its
+``a_idle_outside_job`` that the outputs stay low outside a job and in its
+start cycle. The read slots and the bank are not
 gated, but they are only used with their request.
 
 ============ ============================= ================================= =================

@@ -334,28 +334,17 @@ module cnk_cost_lane
 
   // Assertions
 `ifndef SYNTHESIS
-  logic sva_job_r;
-
-  // Job from start to clear
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      sva_job_r <= 1'b0;
-    end else if (i_start) begin
-      sva_job_r <= 1'b1;
-    end
-  end
-
-  // The block SDC gives the paths from i_height to the read requests two
-  // cycles. That holds only while the height stays put for the whole job and
-  // no request leaves outside a job or in its start cycle.
-  a_desc_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_job_r && !i_start |-> $stable(
-      i_height
-  ));
-
-  a_idle_outside_job :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !sva_job_r || i_start |-> !o_left_read.req && !o_right_read.req);
+  // The block SDC gives the paths from i_height to the read requests two cycles
+  cnk_held_job_check #(
+      .HELD_W($bits(i_height))
+  ) u_held_job_check (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_start (i_start),
+      .i_clear (i_clear),
+      .i_held  (i_height),
+      .i_active(o_left_read.req || o_right_read.req)
+  );
 
   a_left_word_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -308,27 +308,17 @@ module cnk_post_emit
 
   // Assertions
 `ifndef SYNTHESIS
-  logic sva_job_r;
-
-  // Job from start to clear
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      sva_job_r <= 1'b0;
-    end else if (i_start) begin
-      sva_job_r <= 1'b1;
-    end
-  end
-
-  // The block SDC gives the paths from i_height and i_median_en to the row
-  // array read two cycles. That holds only while both stay put for the whole
-  // job and no read leaves outside a job or in its start cycle.
-  a_desc_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_job_r && !i_start |-> $stable(
-      {i_height, i_median_en}
-  ));
-
-  a_idle_outside_job :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !sva_job_r || i_start |-> !o_read);
+  // The block SDC gives the paths from i_height and i_median_en to the row array read two cycles
+  cnk_held_job_check #(
+      .HELD_W($bits({i_height, i_median_en}))
+  ) u_held_job_check (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_start (i_start),
+      .i_clear (i_clear),
+      .i_held  ({i_height, i_median_en}),
+      .i_active(o_read)
+  );
 
   for (genvar queue = 0; queue < PARTS; queue++) begin : g_queue_sva
     a_queue_room :

@@ -178,28 +178,17 @@ module cnk_post_fill
   cnk_row_t sva_row_r;
   cnk_col_t sva_col_r;
   logic [INBUF_COUNT_W:0] sva_held_r;
-  logic sva_job_r;
-
-  // Job from start to clear
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      sva_job_r <= 1'b0;
-    end else if (i_start) begin
-      sva_job_r <= 1'b1;
-    end
-  end
-
-  // The block SDC gives the paths from i_height to the credit and the claim
-  // two cycles. That holds only while the height stays put for the whole job
-  // and neither output is raised outside a job or in its start cycle.
-  a_desc_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_job_r && !i_start |-> $stable(
-      i_height
-  ));
-
-  a_idle_outside_job :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !sva_job_r || i_start |-> !o_credit && !o_claim);
+  // The block SDC gives the paths from i_height to the credit and the claim two cycles
+  cnk_held_job_check #(
+      .HELD_W($bits(i_height))
+  ) u_held_job_check (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_start (i_start),
+      .i_clear (i_clear),
+      .i_held  (i_height),
+      .i_active(o_credit || o_claim)
+  );
 
   // Expected input order and pixels held against credits
   always_ff @(posedge i_clk) begin

@@ -169,8 +169,8 @@ output_delays $soc_outputs $soc_share
 # in those cycles the outputs it reaches are held idle by a run flag that the
 # clear or the reset left low. Its paths into those outputs get two cycles,
 # which keeps them timed in the floorplan without the doubled port budget. The
-# assertions a_desc_stable and a_idle_outside_job of each module check both
-# rules in simulation.
+# checker cnk_held_job_check, instantiated in each module, asserts both rules
+# in simulation.
 set held_paths [dict create]
 
 # The height clamps the census rows of a read and ends the lane's walk. A read
