@@ -59,7 +59,10 @@ FEAT_LR = 1 << 2
 FEAT_MEDIAN = 1 << 3
 FEAT_CONF = 1 << 4
 FEAT_EIGHT_PATH = 1 << 5
+FEAT_COARSE_FINE = 1 << 6
 FEATURES_ALL = 0x3F
+# FEATURES of a build that also implements 384-level mode
+FEATURES_COARSE_FINE = FEATURES_ALL | FEAT_COARSE_FINE
 
 # ECC sources of the error counters
 ECC_RECT_L = 0
@@ -83,6 +86,24 @@ PATHS = 4
 # A sum that can never win, above every 11-bit sum
 _NEVER = 1 << 20
 
+# 384-level mode
+WIDE_GROUPS = 6
+WIDE_LEVELS = GROUP_DISP * WIDE_GROUPS
+MAX_START = WIDE_GROUPS - MAX_GROUPS
+WIDE_DMIN_MAX = 128
+WIDTH_STEP_WIDE = 32
+GUIDE_MARGIN = 16
+GUIDE_BITS = 16
+GUIDE_BYTES = GUIDE_BITS // 8
+GUIDE_START_LSB = 0
+GUIDE_DINT_LSB = 4
+GUIDE_CODE_LSB = 12
+GUIDE_PER_BEAT = BEAT_BYTES // GUIDE_BYTES
+
+# Path cost and sum of a level outside a pixel's window. It is above every
+# path cost plus P1, so a recurrence never takes it.
+ABSENT = 1 << 12
+
 DEFAULT_P2 = [64, 56, 48, 44, 40, 36, 32, 32, 28, 28, 24, 24, 24, 20, 20, 20]
 
 
@@ -100,6 +121,8 @@ class Desc:
     median_en: int = 0
     conf_en: int = 0
     eight_path: int = 0
+    coarse_fine: int = 0
+    default_start: int = 0
     uniq_ratio: int = 0
     lr_thresh: int = 1
     conf_shift: int = 0
@@ -146,6 +169,10 @@ FIELD_BITS = {
     "watchdog": 32, "scratch_base": 32, "scratch_stride": 32,
 }
 
+# Fields of 384-level mode. They are kept apart because the job files of the
+# top-level testbench list exactly the fields of FIELD_BITS.
+WIDE_FIELD_BITS = {"coarse_fine": 1, "default_start": 2}
+
 ADDRESS_FIELDS = [
     "left_base", "left_stride", "right_base", "right_stride",
     "lmesh_base", "lmesh_stride", "rmesh_base", "rmesh_stride",
@@ -155,7 +182,7 @@ ADDRESS_FIELDS = [
 
 def check_fields(desc: Desc) -> None:
     """Raise ValueError when a field does not fit its register field."""
-    for name, bits in FIELD_BITS.items():
+    for name, bits in {**FIELD_BITS, **WIDE_FIELD_BITS}.items():
         value = getattr(desc, name)
         if not 0 <= int(value) < (1 << bits):
             raise ValueError(f"{name}={value} does not fit in {bits} bits")
@@ -171,12 +198,12 @@ def desc_registers(desc: Desc) -> dict:
     check_fields(desc)
     mode = (desc.subpix_en | desc.uniq_en << 1 | desc.lr_en << 2
             | desc.median_en << 3 | desc.conf_en << 4 | desc.eight_path << 5
-            | desc.uniq_ratio << 8
+            | desc.coarse_fine << 6 | desc.uniq_ratio << 8
             | desc.lr_thresh << 12 | desc.conf_shift << 16)
     regs = {
         0x040: desc.tag,
         0x044: desc.width | desc.height << 16,
-        0x048: desc.dmin | desc.groups << 16,
+        0x048: desc.dmin | desc.groups << 16 | desc.default_start << 20,
         0x04C: mode,
         0x050: desc.weight_census | desc.weight_sad << 4 | desc.cost_shift << 8,
         0x054: desc.p1,
@@ -207,20 +234,29 @@ def descriptor_errors(desc: Desc, features: int = FEATURES_ALL) -> list:
     errors = []
     width, height = desc.width, desc.height
 
+    wide = bool(desc.coarse_fine)
+
     # Size and range
-    if width % WIDTH_STEP or not MIN_WIDTH <= width <= MAX_WIDTH:
+    step = WIDTH_STEP_WIDE if wide else WIDTH_STEP
+    if width % step or not MIN_WIDTH <= width <= MAX_WIDTH:
         errors.append("width")
-    if not 1 <= height <= MAX_HEIGHT:
+    if not 1 <= height <= MAX_HEIGHT or (wide and height % 2):
         errors.append("height")
-    if not 1 <= desc.groups <= MAX_GROUPS:
+    if not 1 <= desc.groups <= MAX_GROUPS or (wide and desc.groups != MAX_GROUPS):
         errors.append("groups")
+    elif wide:
+        if desc.dmin % 2 or desc.dmin > WIDE_DMIN_MAX:
+            errors.append("dmin")
     elif desc.dmin + desc.levels > DISP_LIMIT:
         errors.append("dmin")
+    if wide and desc.eight_path:
+        errors.append("coarse_fine with eight_path")
 
     # Features of this build
     for enable, bit in (("subpix_en", FEAT_SUBPIX), ("uniq_en", FEAT_UNIQUE),
                         ("lr_en", FEAT_LR), ("median_en", FEAT_MEDIAN),
-                        ("conf_en", FEAT_CONF), ("eight_path", FEAT_EIGHT_PATH)):
+                        ("conf_en", FEAT_CONF), ("eight_path", FEAT_EIGHT_PATH),
+                        ("coarse_fine", FEAT_COARSE_FINE)):
         if getattr(desc, enable) and not features & bit:
             errors.append(enable)
 
@@ -246,14 +282,14 @@ def descriptor_errors(desc: Desc, features: int = FEATURES_ALL) -> list:
     if desc.hist_base + HIST_BYTES > ADDR_SPACE:
         errors.append("hist wrap")
 
-    # Scratch region, checked only in eight-path mode
-    if desc.eight_path:
+    # Scratch region, checked only in eight-path and 384-level mode
+    if desc.eight_path or wide:
         scratch = scratch_span(desc)
         if desc.scratch_base % SCRATCH_ALIGN:
             errors.append("scratch_base alignment")
         if desc.scratch_stride % SCRATCH_ALIGN:
             errors.append("scratch_stride alignment")
-        if desc.scratch_stride < REC_BYTES * width:
+        if desc.scratch_stride < _scratch_row_bytes(desc):
             errors.append("scratch stride")
         if scratch[1] > ADDR_SPACE:
             errors.append("scratch wrap")
@@ -269,9 +305,26 @@ def descriptor_errors(desc: Desc, features: int = FEATURES_ALL) -> list:
     return errors
 
 
+def _scratch_row_bytes(desc: Desc) -> int:
+    """Bytes of one record row, or of one guide row in 384-level mode."""
+    if desc.coarse_fine and not desc.eight_path:
+        return GUIDE_BYTES * (desc.width // 2)
+    return REC_BYTES * desc.width
+
+
+def _scratch_rows(desc: Desc) -> int:
+    if desc.coarse_fine and not desc.eight_path:
+        return desc.height // 2
+    return desc.height
+
+
 def scratch_span(desc: Desc) -> tuple:
-    """First byte and end of the scratch region as the descriptor check sees it."""
-    end = desc.scratch_base + desc.scratch_stride * max(desc.height - 1, 0) + REC_BYTES * desc.width
+    """First byte and end of the scratch region as the descriptor check sees it.
+
+    In 384-level mode the region holds H / 2 guide rows of W bytes.
+    """
+    end = (desc.scratch_base + desc.scratch_stride * max(_scratch_rows(desc) - 1, 0)
+           + _scratch_row_bytes(desc))
     return desc.scratch_base, end
 
 
@@ -283,8 +336,8 @@ def layout(desc: Desc, base: int = 0x0010_0000, gap: int = 0) -> Desc:
     """Copy of desc with every region placed one after the other from base.
 
     Strides are the row sizes rounded up to 16 bytes plus gap. An eight-path
-    descriptor also gets a scratch region after the histogram, with base and
-    stride rounded up to 256 bytes.
+    or 384-level descriptor also gets a scratch region after the histogram,
+    with base and stride rounded up to 256 bytes.
     """
     out = desc.copy()
     node_rows, _ = mesh_dims(desc)
@@ -301,10 +354,10 @@ def layout(desc: Desc, base: int = 0x0010_0000, gap: int = 0) -> Desc:
         setattr(out, name + "_stride", stride)
         cursor = _round16(cursor + stride * rows)
     out.hist_base = cursor
-    if desc.eight_path:
+    if desc.eight_path or desc.coarse_fine:
         cursor += HIST_BYTES
         out.scratch_base = _round_up(cursor, SCRATCH_ALIGN)
-        out.scratch_stride = _round_up(REC_BYTES * desc.width + gap, SCRATCH_ALIGN)
+        out.scratch_stride = _round_up(_scratch_row_bytes(desc) + gap, SCRATCH_ALIGN)
     return out
 
 
@@ -581,10 +634,13 @@ def census(img: np.ndarray) -> np.ndarray:
     return out
 
 
-def invalid_mask(desc: Desc, lflag: np.ndarray, rflag: np.ndarray) -> np.ndarray:
-    """Invalid disparities (H x W x R): past the left edge or flagged."""
+def invalid_mask(desc: Desc, lflag: np.ndarray, rflag: np.ndarray, levels: int = None) -> np.ndarray:
+    """Invalid disparities (H x W x R): past the left edge or flagged.
+
+    levels replaces R, so that 384-level mode gets every absolute level.
+    """
     height, width = lflag.shape
-    d = desc.dmin + np.arange(desc.levels)
+    d = desc.dmin + np.arange(desc.levels if levels is None else levels)
     x = np.arange(width)
     xr = x[:, None] - d[None, :]
     past_edge = xr < 0
@@ -593,23 +649,25 @@ def invalid_mask(desc: Desc, lflag: np.ndarray, rflag: np.ndarray) -> np.ndarray
 
 
 def cost_volume(desc: Desc, lpix, lflag, rpix, rflag, rows: tuple = None,
-                left_census=None, right_census=None) -> tuple:
+                left_census=None, right_census=None, levels: int = None) -> tuple:
     """Blended costs C' (H x W x R, 255 where invalid) and the invalid mask.
 
     rows (y0, y1) limits the result to those image rows. The censuses can be
-    passed in so that a strip does not recompute them.
+    passed in so that a strip does not recompute them. levels replaces R, and
+    WIDE_LEVELS gives the costs of every absolute level of 384-level mode.
     """
     lpix = np.asarray(lpix, np.uint8)
     rpix = np.asarray(rpix, np.uint8)
     height, width = lpix.shape
     y0, y1 = (0, height) if rows is None else rows
     count = y1 - y0
-    levels = desc.levels
+    levels = desc.levels if levels is None else levels
     left_census = census(lpix) if left_census is None else left_census
     right_census = census(rpix) if right_census is None else right_census
     left_census = left_census[y0:y1]
     right_census = right_census[y0:y1]
-    invalid = invalid_mask(desc, np.asarray(lflag, bool)[y0:y1], np.asarray(rflag, bool)[y0:y1])
+    invalid = invalid_mask(desc, np.asarray(lflag, bool)[y0:y1], np.asarray(rflag, bool)[y0:y1],
+                           levels)
 
     # SAD window rows, clamped to the image
     window_rows = np.clip(np.arange(y0 - 2, y1 + 2), 0, height - 1)
@@ -663,11 +721,17 @@ def _recur(prev: np.ndarray, cost: np.ndarray, p1: int, p2: np.ndarray) -> np.nd
 
 
 def _aggregate(desc: Desc, cost, invalid, lpix, y0: int = 0, above: dict = None,
-               keep_paths: bool = False) -> tuple:
+               keep_paths: bool = False, window: np.ndarray = None) -> tuple:
     """Path sums of image rows y0 onwards, given the upper paths' row y0 - 1.
 
     Returns (sums, paths or None, the upper paths' last row for the next strip).
+    window, in 384-level mode, marks the absolute levels each pixel searches.
+    Path costs and sums of the other levels are ABSENT, so the next step
+    leaves them out of its minimum.
     """
+    def trim(values, rows, columns=slice(None)):
+        return values if window is None else np.where(window[rows, columns], values, ABSENT)
+
     cost = np.where(invalid, COST_MAX, np.asarray(cost, np.int32)).astype(np.int32)
     count, width, levels = cost.shape
     table = np.asarray(desc.p2, np.int32)
@@ -678,10 +742,11 @@ def _aggregate(desc: Desc, cost, invalid, lpix, y0: int = 0, above: dict = None,
 
     # Left to right
     values = np.empty((count, width, levels), np.int16)
-    current = cost[:, 0, :]
+    current = trim(cost[:, 0, :], slice(None), 0)
     values[:, 0, :] = current
     for x in range(1, width):
         current = _recur(current, cost[:, x, :], p1, table[index[PATH_LEFT, :, x]])
+        current = trim(current, slice(None), x)
         values[:, x, :] = current
     sums = values.astype(np.int32)
     if keep_paths:
@@ -702,12 +767,13 @@ def _aggregate(desc: Desc, cost, invalid, lpix, y0: int = 0, above: dict = None,
                     line = _recur(prev, cost[row], p1, p2)
                 else:
                     line[:-1] = _recur(prev[1:], cost[row, :-1], p1, p2[:-1])
+            line = trim(line, row)
             sums[row] += line
             if keep_paths:
                 paths[path, row] = line
             prev = line
         last[path] = prev
-    return sums, paths, last
+    return trim(sums, slice(None)), paths, last
 
 
 def path_costs(desc: Desc, cost, invalid, lpix) -> np.ndarray:
@@ -1082,6 +1148,157 @@ def record_sum(records) -> int:
     return sum(record_term(int(value)) for value in record_crcs(records).reshape(-1)) % (1 << 64)
 
 
+# 384-level mode: coarse pass and guide
+def coarse_desc(desc: Desc) -> Desc:
+    """Descriptor of the coarse pass of a 384-level job, as the core units see it."""
+    return desc.copy(width=desc.width // 2, height=desc.height // 2, dmin=desc.dmin // 2,
+                     groups=MAX_GROUPS, subpix_en=0, median_en=0, eight_path=0, coarse_fine=0,
+                     map_base=desc.scratch_base, map_stride=desc.scratch_stride)
+
+
+def decimate(pix, flag) -> tuple:
+    """2x2 averages (sum of four + 2) >> 2 and their flags, value 0 where flagged."""
+    pix = np.asarray(pix, np.int32)
+    flag = np.asarray(flag, bool)
+    height, width = pix.shape
+    if height % 2 or width % 2:
+        raise ValueError("decimation needs an even width and height")
+    total = pix[0::2, 0::2] + pix[0::2, 1::2] + pix[1::2, 0::2] + pix[1::2, 1::2]
+    coarse_flag = flag[0::2, 0::2] | flag[0::2, 1::2] | flag[1::2, 0::2] | flag[1::2, 1::2]
+    coarse = np.where(coarse_flag, 0, (total + 2) >> 2).astype(np.uint8)
+    return coarse, coarse_flag
+
+
+def fit_start(level):
+    """Window start whose window is centred nearest to absolute level a."""
+    level = np.asarray(level, np.int64)
+    return np.clip((level >> 6) - 1, 0, MAX_START)
+
+
+def guide_starts(level, valid, default_start: int) -> np.ndarray:
+    """Window start of every coarse pixel by the guide rule over its 3x3 neighbourhood.
+
+    level holds the full-resolution level a = 2 k* of every coarse pixel and
+    valid says which pixels have one. Coordinates are clamped at the edges.
+    """
+    level = np.asarray(level, np.int64)
+    valid = np.asarray(valid, bool)
+    height, width = level.shape
+    padded = np.pad(level, 1, mode="edge")
+    padded_valid = np.pad(valid, 1, mode="edge")
+    lo = np.full(level.shape, _NEVER, np.int64)
+    hi = np.full(level.shape, -1, np.int64)
+    for dy in range(3):
+        for dx in range(3):
+            value = padded[dy:dy + height, dx:dx + width]
+            ok = padded_valid[dy:dy + height, dx:dx + width]
+            lo = np.where(ok, np.minimum(lo, value), lo)
+            hi = np.where(ok, np.maximum(hi, value), hi)
+    any_valid = hi >= 0
+
+    # Rule 2, the window centred on the spread of the neighbourhood
+    centred = fit_start((lo + hi) >> 1)
+    low_fits = (lo >= GROUP_DISP * centred + GUIDE_MARGIN) | (centred == 0)
+    high_fits = ((hi <= GROUP_DISP * centred + MAX_GROUPS * GROUP_DISP - 1 - GUIDE_MARGIN)
+                 | (centred == MAX_START))
+
+    # Rules 3 and 4, the centre's own level, else the nearest level
+    fallback = np.where(valid, fit_start(level), fit_start(hi))
+    start = np.where(low_fits & high_fits, centred, fallback)
+    return np.where(any_valid, start, default_start).astype(np.int64)
+
+
+def guide_pixels(start, dc, code) -> np.ndarray:
+    """Guide pixels: start in 1:0, dc in 11:4 (0 when invalid), code in 15:12."""
+    start = np.asarray(start, np.int64)
+    code = np.asarray(code, np.int64)
+    dc = np.where(code < CODE_FIRST_INVALID, np.asarray(dc, np.int64), 0)
+    return (start << GUIDE_START_LSB | dc << GUIDE_DINT_LSB | code << GUIDE_CODE_LSB).astype(np.uint16)
+
+
+def guide_fields(guide) -> tuple:
+    """(start, dc, code) of guide pixels."""
+    guide = np.asarray(guide, np.int64)
+    return ((guide >> GUIDE_START_LSB) & MAX_START, (guide >> GUIDE_DINT_LSB) & 0xFF,
+            (guide >> GUIDE_CODE_LSB) & 0xF)
+
+
+def window_starts(guide_lane_a, guide_lane_b=None) -> np.ndarray:
+    """Window start s(x, y) of every fine pixel from the guide rows as each lane read them.
+
+    Even rows take guide row y >> 1 from lane A's reads and odd rows from
+    lane B's. Without guide_lane_b both lanes read the same guide.
+    """
+    guide_lane_a = np.asarray(guide_lane_a, np.int64)
+    guide_lane_b = guide_lane_a if guide_lane_b is None else np.asarray(guide_lane_b, np.int64)
+    rows, cols = guide_lane_a.shape
+    starts = np.empty((2 * rows, 2 * cols), np.int64)
+    starts[0::2] = np.repeat(guide_lane_a & MAX_START, 2, axis=1)
+    starts[1::2] = np.repeat(guide_lane_b & MAX_START, 2, axis=1)
+    return starts
+
+
+def window_mask(starts) -> np.ndarray:
+    """Levels of every pixel's window (..., 384): a from 64 s to 64 s + 191."""
+    starts = np.asarray(starts, np.int64)
+    level = np.arange(WIDE_LEVELS)
+    first = GROUP_DISP * starts[..., None]
+    return (level >= first) & (level < first + GROUP_DISP * MAX_GROUPS)
+
+
+def wide_recur(prev, prev_start, cost, start, p1: int, p2) -> np.ndarray:
+    """One path step of 384-level mode for a batch of N pixels.
+
+    prev (N, 384) holds the predecessors' path costs, prev_start and start
+    (N) the two window starts, cost (N, 384) C' and p2 (N) the penalty. Levels
+    outside either window are ABSENT in the input and the result.
+    """
+    prev = np.where(window_mask(prev_start), np.asarray(prev, np.int64), ABSENT)
+    step = _recur(prev, np.asarray(cost, np.int64), int(p1), np.asarray(p2, np.int64))
+    return np.where(window_mask(start), step, ABSENT)
+
+
+def fine_path_costs(desc: Desc, cost, invalid, starts, lpix) -> np.ndarray:
+    """Path costs (4 x H x W x 384) of the fine pass, ABSENT outside each window."""
+    window = window_mask(starts)
+    return _aggregate(desc, cost, invalid, lpix, keep_paths=True, window=window)[1]
+
+
+def fine_path_sum(desc: Desc, cost, invalid, starts, lpix) -> np.ndarray:
+    """Sum of the four fine-pass path costs (H x W x 384), ABSENT outside each window."""
+    return _aggregate(desc, cost, invalid, lpix, window=window_mask(starts))[0]
+
+
+def eighth_field(disp16) -> np.ndarray:
+    """Disparity field in 1/8 pixel from 16 dint + off, 0 staying 0."""
+    return (np.asarray(disp16, np.int32) + 1) >> 1
+
+
+def guide_beats(guide) -> np.ndarray:
+    """Guide rows (H/2, W/2) as beats (H/2, W/16, 16) of little-endian bytes."""
+    guide = np.ascontiguousarray(np.asarray(guide, np.uint16).astype("<u2"))
+    rows, cols = guide.shape
+    if cols % GUIDE_PER_BEAT:
+        raise ValueError("a guide row must be whole beats")
+    return guide.view(np.uint8).reshape(rows, cols // GUIDE_PER_BEAT, BEAT_BYTES)
+
+
+def guide_beat_crc(beat, n: int, j: int) -> int:
+    """CRC-32 of guide beat n of guide row j, followed by 8n and j."""
+    return crc32(bytes(beat) + struct.pack("<HH", GUIDE_PER_BEAT * n, j))
+
+
+def guide_sum(guide) -> int:
+    """Guide signature of guide rows (H/2, W/2): squared beat CRCs summed mod 2^64."""
+    beats = guide_beats(guide)
+    total = 0
+    for j in range(beats.shape[0]):
+        for n in range(beats.shape[1]):
+            crc = guide_beat_crc(beats[j, n].tobytes(), n, j)
+            total += crc * crc
+    return total % (1 << 64)
+
+
 # Whole job
 @dataclass
 class Status:
@@ -1092,13 +1309,16 @@ class Status:
     err_addr: int = 0
     rec_mismatch: int = 0
     eight_path: int = 0
+    coarse_fine: int = 0
+    guide_mismatch: int = 0
 
     @property
     def word(self) -> int:
         """S_WORD with VALID set."""
         return (self.tag | self.cause << 8 | self.corrupt << 12
                 | self.aborted << 13 | self.rec_mismatch << 14
-                | self.eight_path << 15 | 1 << 31)
+                | self.eight_path << 15 | self.coarse_fine << 16
+                | self.guide_mismatch << 17 | 1 << 31)
 
 
 @dataclass
@@ -1130,6 +1350,14 @@ class JobResult:
     sums_rev: np.ndarray = None
     expanded: np.ndarray = None
     sums_forward: np.ndarray = None
+    # 384-level mode
+    coarse: CoarsePass = None
+    guide: np.ndarray = None
+    guide_write_sum: int = 0
+    guide_read_sums: tuple = (0, 0)
+    starts: np.ndarray = None
+    cost: np.ndarray = None
+    paths: np.ndarray = None
 
 
 def read_inputs(desc: Desc, memory: Memory) -> tuple:
@@ -1192,8 +1420,124 @@ def reverse_pass(desc: Desc, left, right, lmesh, rmesh, keep: bool = False) -> d
     return out
 
 
+class CoarsePass(NamedTuple):
+    desc: Desc
+    left: np.ndarray
+    left_flag: np.ndarray
+    right: np.ndarray
+    right_flag: np.ndarray
+    selection: Selection
+    found: np.ndarray
+    d_right: np.ndarray
+    code: np.ndarray
+    level: np.ndarray
+    start: np.ndarray
+    guide: np.ndarray
+    sums: np.ndarray
+    invalid: np.ndarray
+
+
+def coarse_pass(desc: Desc, left_rect: Rectified, right_rect: Rectified,
+                keep: bool = False) -> CoarsePass:
+    """Coarse pass of a 384-level job from the full-size rectified images.
+
+    The coarse images run as an ordinary 192-level job of W/2 x H/2 from
+    DMIN/2, integer disparities and no median, and the guide rule turns its
+    codes and winners into guide pixels. keep holds on to the sums and the
+    invalid mask.
+    """
+    coarse = coarse_desc(desc)
+    left, left_flag = decimate(left_rect.pix, left_rect.flag)
+    right, right_flag = decimate(right_rect.pix, right_rect.flag)
+    left_census = census(left)
+    right_census = census(right)
+    strip = _strip_rows(coarse)
+
+    names = Selection._fields + ("found", "d_right", "sums", "invalid")
+    parts = {name: [] for name in names}
+    above = None
+    for y0 in range(0, coarse.height, strip):
+        y1 = min(y0 + strip, coarse.height)
+        cost, invalid = cost_volume(coarse, left, left_flag, right, right_flag, rows=(y0, y1),
+                                    left_census=left_census, right_census=right_census)
+        sums, _, above = _aggregate(coarse, cost, invalid, left, y0, above)
+        del cost
+        chosen = select_detail(coarse, sums, invalid, left_flag[y0:y1])
+        found, d_right = right_winners(coarse, sums, invalid)
+        for name, value in zip(Selection._fields, chosen):
+            parts[name].append(value)
+        parts["found"].append(found)
+        parts["d_right"].append(d_right)
+        if keep:
+            parts["sums"].append(sums)
+            parts["invalid"].append(invalid)
+    joined = {name: np.concatenate(value) for name, value in parts.items() if value}
+    chosen = Selection(*(joined[name] for name in Selection._fields))
+
+    _, code = lr_check(coarse, chosen.disp16, chosen.dint, chosen.code,
+                       joined["found"], joined["d_right"])
+    valid = code < CODE_FIRST_INVALID
+    level = np.where(valid, 2 * chosen.kstar, 0)
+    start = guide_starts(level, valid, desc.default_start)
+    guide = guide_pixels(start, chosen.dint, code)
+    return CoarsePass(coarse, left, left_flag, right, right_flag, chosen, joined["found"],
+                      joined["d_right"], code, level, start, guide, joined.get("sums"),
+                      joined.get("invalid"))
+
+
+def fine_pass(desc: Desc, left_rect: Rectified, right_rect: Rectified, starts,
+              keep: bool = False) -> dict:
+    """Fine pass of a 384-level job with window starts s(x, y) (H x W).
+
+    Costs, path costs and sums are kept over all 384 absolute levels, with
+    ABSENT outside each pixel's window. Returns the selection with dint =
+    DMIN + a*, the right-view winners, the checked 1/8-pixel fields and
+    codes, the map and, with keep set, the costs, invalid mask, path costs
+    and sums.
+    """
+    height, width = desc.height, desc.width
+    starts = np.asarray(starts, np.int64)
+    left_census = census(left_rect.pix)
+    right_census = census(right_rect.pix)
+    strip = max(1, STRIP_ELEMENTS // (width * WIDE_LEVELS))
+
+    names = Selection._fields + ("found", "d_right", "cost", "invalid", "paths", "sums")
+    parts = {name: [] for name in names}
+    above = None
+    for y0 in range(0, height, strip):
+        y1 = min(y0 + strip, height)
+        cost, invalid = cost_volume(desc, left_rect.pix, left_rect.flag, right_rect.pix,
+                                    right_rect.flag, rows=(y0, y1), left_census=left_census,
+                                    right_census=right_census, levels=WIDE_LEVELS)
+        window = window_mask(starts[y0:y1])
+        sums, paths, above = _aggregate(desc, cost, invalid, left_rect.pix, y0, above,
+                                        keep_paths=keep, window=window)
+        usable = invalid | ~window
+        chosen = select_detail(desc, sums, usable, left_rect.flag[y0:y1])
+        found, d_right = right_winners(desc, sums, usable)
+        for name, value in zip(Selection._fields, chosen):
+            parts[name].append(value)
+        parts["found"].append(found)
+        parts["d_right"].append(d_right)
+        if keep:
+            parts["cost"].append(cost)
+            parts["invalid"].append(invalid)
+            parts["paths"].append(paths)
+            parts["sums"].append(sums)
+        del cost, window, usable
+    joined = {name: np.concatenate(value, axis=1 if name == "paths" else 0)
+              for name, value in parts.items() if value}
+    chosen = Selection(*(joined[name] for name in Selection._fields))
+
+    field, code = lr_check(desc, eighth_field(chosen.disp16), chosen.dint, chosen.code,
+                           joined["found"], joined["d_right"])
+    out = dict(joined, selection=chosen, field=field, code=code,
+               map=pack_map(median(desc, field, code), code))
+    return out
+
+
 def run_images(desc: Desc, left, right, lmesh, rmesh, keep: bool = False,
-               records: np.ndarray = None) -> JobResult:
+               records: np.ndarray = None, guide=None) -> JobResult:
     """Process one job from arrays. The descriptor must pass the check.
 
     The cost volume is built and aggregated in strips of rows, carrying the
@@ -1204,7 +1548,12 @@ def run_images(desc: Desc, left, right, lmesh, rmesh, keep: bool = False,
     An eight-path job writes records from its reverse pass. records, when
     given, replaces what the forward pass reads back, as if the scratch
     region had been changed between the passes.
+
+    A 384-level job goes to run_coarse_fine, which takes guide in the same
+    way.
     """
+    if desc.coarse_fine:
+        return run_coarse_fine(desc, left, right, lmesh, rmesh, keep, guide)
     height, width = desc.height, desc.width
     eight = bool(desc.eight_path)
     reverse = reverse_pass(desc, left, right, lmesh, rmesh, keep) if eight else None
@@ -1272,6 +1621,73 @@ def run_images(desc: Desc, left, right, lmesh, rmesh, keep: bool = False,
     return result
 
 
+def run_coarse_fine(desc: Desc, left, right, lmesh, rmesh, keep: bool = False,
+                    guide=None) -> JobResult:
+    """Process one 384-level job from arrays. The descriptor must pass the check.
+
+    guide, when given, replaces the guide rows that the fine pass reads back:
+    one array (H/2, W/2) for both lanes, or a pair (lane A, lane B) for
+    damage that only one lane receives. The read sums then cover what each
+    lane read.
+    """
+    left_rect = rectify(desc, left, lmesh)
+    right_rect = rectify(desc, right, rmesh)
+    coarse = coarse_pass(desc, left_rect, right_rect, keep)
+    if guide is None:
+        lane_a = lane_b = coarse.guide
+    elif isinstance(guide, (tuple, list)):
+        lane_a, lane_b = (np.asarray(value, np.uint16) for value in guide)
+    else:
+        lane_a = lane_b = np.asarray(guide, np.uint16)
+    starts = window_starts(lane_a, lane_b)
+    fine = fine_pass(desc, left_rect, right_rect, starts, keep)
+
+    out_map = fine["map"]
+    status = Status(desc.tag, CAUSE_OK, coarse_fine=1)
+    result = JobResult(
+        desc=desc, status=status, map=out_map, hist=histogram(out_map),
+        crc_left=crc32(left_rect.pix.tobytes()), crc_right=crc32(right_rect.pix.tobytes()),
+        crc_map=crc_of_map(out_map), left=left_rect, right=right_rect,
+        selection=fine["selection"], found=fine["found"], d_right=fine["d_right"],
+        disp_checked=fine["field"], code=fine["code"], sums=fine.get("sums"),
+        invalid=fine.get("invalid"), coarse=coarse, guide=coarse.guide, starts=starts,
+        cost=fine.get("cost"), paths=fine.get("paths"))
+    result.guide_write_sum = guide_sum(coarse.guide)
+    result.guide_read_sums = (guide_sum(lane_a), guide_sum(lane_b))
+    if any(value != result.guide_write_sum for value in result.guide_read_sums):
+        status.guide_mismatch = 1
+        status.corrupt = 1
+    return result
+
+
+def read_guide(desc: Desc, memory: Memory) -> np.ndarray:
+    """Guide rows (H/2, W/2) as they stand in the scratch region."""
+    rows = memory.read_rows(desc.scratch_base, desc.scratch_stride, desc.height // 2,
+                            GUIDE_BYTES * (desc.width // 2))
+    return rows.view("<u2").astype(np.uint16)
+
+
+def write_guide(desc: Desc, memory: Memory, guide: np.ndarray) -> None:
+    rows = np.ascontiguousarray(np.asarray(guide, np.uint16).astype("<u2")).view(np.uint8)
+    memory.write_rows(desc.scratch_base, desc.scratch_stride, rows)
+
+
+def guide_status(result: JobResult, lane_a, lane_b=None) -> Status:
+    """Status of a 384-level job whose guide rows read back as lane_a and lane_b.
+
+    Only the status follows the damage. The map that the damaged window
+    starts give comes from run_images with guide set.
+    """
+    status = dataclasses.replace(result.status)
+    if result.status.cause != CAUSE_OK or not result.desc.coarse_fine:
+        return status
+    lane_b = lane_a if lane_b is None else lane_b
+    if any(guide_sum(value) != result.guide_write_sum for value in (lane_a, lane_b)):
+        status.guide_mismatch = 1
+        status.corrupt = 1
+    return status
+
+
 def read_records(desc: Desc, memory: Memory) -> np.ndarray:
     """Records (H, W, 16) as they stand in the scratch region."""
     rows = memory.read_rows(desc.scratch_base, desc.scratch_stride, desc.height,
@@ -1303,15 +1719,19 @@ def run_job(desc: Desc, memory: Memory, features: int = FEATURES_ALL,
             write: bool = True, keep: bool = False) -> JobResult:
     """Run one job against a memory image, writing map and histogram back.
 
-    An eight-path job also leaves its records in the scratch region.
+    An eight-path job also leaves its records in the scratch region, and a
+    384-level job its guide rows.
     """
     if not check_descriptor(desc, features):
         return JobResult(desc=desc, status=Status(desc.tag, CAUSE_BAD_DESC,
-                                                  eight_path=desc.eight_path))
+                                                  eight_path=desc.eight_path,
+                                                  coarse_fine=desc.coarse_fine))
     result = run_images(desc, *read_inputs(desc, memory), keep=keep)
     if write:
         if desc.eight_path:
             write_records(desc, memory, result.records)
+        if desc.coarse_fine:
+            write_guide(desc, memory, result.guide)
         memory.write_rows(desc.map_base, desc.map_stride, result.map.astype("<u2").view(np.uint8))
         memory.write(desc.hist_base, result.hist.astype("<u4").tobytes())
     return result
