@@ -1539,3 +1539,601 @@ def test_record_constants_match_package():
     table = re.search(r"REC_BIN_TABLE = \{([^}]*)\}", text).group(1)
     entries = [int(v) for v in re.findall(r"'d(\d+)", table)]
     assert tuple(reversed(entries)) == m.REC_BIN_TABLE
+
+
+# 384-level mode
+def wide_desc(**changes):
+    desc = m.Desc(width=64, height=8, dmin=4, groups=3, coarse_fine=1)
+    return m.layout(desc.copy(**changes))
+
+
+def scalar_fit(level):
+    return min(3, max(0, level // 64 - 1))
+
+
+def scalar_decimate(pix, flag):
+    h, w = len(pix) // 2, len(pix[0]) // 2
+    out = [[0] * w for _ in range(h)]
+    out_flag = [[False] * w for _ in range(h)]
+    for y in range(h):
+        for x in range(w):
+            samples = [(2 * y + j, 2 * x + i) for j in range(2) for i in range(2)]
+            if any(flag[yy][xx] for yy, xx in samples):
+                out_flag[y][x] = True
+            else:
+                out[y][x] = (sum(pix[yy][xx] for yy, xx in samples) + 2) >> 2
+    return out, out_flag
+
+
+def scalar_guide_start(level, valid, x, y, default_start):
+    h, w = len(level), len(level[0])
+    found = []
+    for yy in range(y - 1, y + 2):
+        for xx in range(x - 1, x + 2):
+            cy, cx = scalar_clamp(yy, 0, h - 1), scalar_clamp(xx, 0, w - 1)
+            if valid[cy][cx]:
+                found.append(level[cy][cx])
+    if not found:
+        return default_start
+    lo, hi = min(found), max(found)
+    s1 = scalar_fit((lo + hi) >> 1)
+    if (lo >= 64 * s1 + 16 or s1 == 0) and (hi <= 64 * s1 + 175 or s1 == 3):
+        return s1
+    if valid[y][x]:
+        return scalar_fit(level[y][x])
+    return scalar_fit(hi)
+
+
+def scalar_wide_paths(desc, cost, lpix, starts):
+    """Path costs as one dict a -> L per pixel, holding the levels of its window only."""
+    h, w = len(cost), len(cost[0])
+    paths = []
+    for dx, dy in BF_STEPS:
+        lr = [[None] * w for _ in range(h)]
+        for y in range(h):
+            for x in range(w):
+                window = range(64 * starts[y][x], 64 * starts[y][x] + 192)
+                qx, qy = x + dx, y + dy
+                if not (0 <= qx < w and 0 <= qy < h):
+                    lr[y][x] = {a: cost[y][x][a] for a in window}
+                    continue
+                prev = lr[qy][qx]
+                low = min(prev.values())
+                p2 = desc.p2[abs(lpix[y][x] - lpix[qy][qx]) >> 4]
+                here = {}
+                for a in window:
+                    terms = [low + p2]
+                    if a in prev:
+                        terms.append(prev[a])
+                    if a - 1 in prev:
+                        terms.append(prev[a - 1] + desc.p1)
+                    if a + 1 in prev:
+                        terms.append(prev[a + 1] + desc.p1)
+                    here[a] = cost[y][x][a] + min(terms) - low
+                lr[y][x] = here
+        paths.append(lr)
+    return paths
+
+
+def scalar_checked(desc, sums, inv, lflag, no_second=2047):
+    """Selection and left-right check of every pixel, (sel, disp16, code)."""
+    h, w = len(sums), len(sums[0])
+    sel = [[scalar_select_pixel(desc, sums[y][x], inv[y][x], lflag[y][x], no_second)
+            for x in range(w)] for y in range(h)]
+    disp = [[sel[y][x][0] for x in range(w)] for y in range(h)]
+    code = [[sel[y][x][2] for x in range(w)] for y in range(h)]
+    if desc.lr_en:
+        for y in range(h):
+            for x in range(w):
+                if code[y][x] < 8:
+                    dint = sel[y][x][1]
+                    found, d_right = scalar_right_winner(desc, sums, inv, y, x - dint)
+                    assert found
+                    if abs(dint - d_right) > desc.lr_thresh:
+                        code[y][x], disp[y][x] = 11, 0
+    return sel, disp, code
+
+
+def scalar_median(desc, disp, code):
+    h, w = len(disp), len(disp[0])
+    final = [row[:] for row in disp]
+    if desc.median_en:
+        for y in range(h):
+            for x in range(w):
+                if code[y][x] >= 8:
+                    continue
+                window = []
+                for yy in range(y - 1, y + 2):
+                    for xx in range(x - 1, x + 2):
+                        cy, cx = scalar_clamp(yy, 0, h - 1), scalar_clamp(xx, 0, w - 1)
+                        window.append(disp[cy][cx] if code[cy][cx] < 8 else disp[y][x])
+                final[y][x] = sorted(window)[4]
+    return final
+
+
+def scalar_wide_job(desc, left, right, lmesh, rmesh):
+    """Whole 384-level job with plain loops, both passes."""
+    w, h = desc.width, desc.height
+    lpix, lflag = scalar_rectify(desc, left.tolist(), lmesh.tolist())[:2]
+    rpix, rflag = scalar_rectify(desc, right.tolist(), rmesh.tolist())[:2]
+
+    # Coarse pass as a 192-level job of half size
+    coarse = desc.copy(width=w // 2, height=h // 2, dmin=desc.dmin // 2, subpix_en=0, median_en=0,
+                       coarse_fine=0)
+    lc, lcf = scalar_decimate(lpix, lflag)
+    rc, rcf = scalar_decimate(rpix, rflag)
+    cost, inv = scalar_costs(coarse, lc, lcf, rc, rcf)
+    paths = scalar_paths(coarse, cost, lc)
+    sums = [[[sum(p[y][x][k] for p in paths) for k in range(192)] for x in range(w // 2)]
+            for y in range(h // 2)]
+    sel, _, code = scalar_checked(coarse, sums, inv, lcf)
+    valid = [[c < 8 for c in row] for row in code]
+    level = [[2 * (sel[y][x][1] - coarse.dmin) if valid[y][x] else 0 for x in range(w // 2)]
+             for y in range(h // 2)]
+    guide = [[0] * (w // 2) for _ in range(h // 2)]
+    for y in range(h // 2):
+        for x in range(w // 2):
+            s = scalar_guide_start(level, valid, x, y, desc.default_start)
+            dc = sel[y][x][1] if valid[y][x] else 0
+            guide[y][x] = s | dc << 4 | code[y][x] << 12
+
+    # Fine pass over the windows of the guide
+    starts = [[guide[y >> 1][x >> 1] & 3 for x in range(w)] for y in range(h)]
+    cost, inv = scalar_costs(desc.copy(groups=6), lpix, lflag, rpix, rflag)
+    paths = scalar_wide_paths(desc, cost, lpix, starts)
+    sums = [[[0] * 384 for _ in range(w)] for _ in range(h)]
+    usable = [[[True] * 384 for _ in range(w)] for _ in range(h)]
+    for y in range(h):
+        for x in range(w):
+            for a in paths[0][y][x]:
+                sums[y][x][a] = sum(p[y][x][a] for p in paths)
+                usable[y][x][a] = inv[y][x][a]
+    sel, disp, code = scalar_checked(desc, sums, usable, lflag)
+    field = [[(value + 1) >> 1 for value in row] for row in disp]
+    final = scalar_median(desc, field, code)
+    out_map = [[(code[y][x] << 12) | final[y][x] for x in range(w)] for y in range(h)]
+    hist = [0] * 256
+    for row in out_map:
+        for value in row:
+            if (value >> 12) < 8:
+                hist[(value & 0xFFF) >> 4] += 1
+    return dict(coarse=(lc, lcf, rc, rcf), guide=guide, starts=starts, cost=cost, paths=paths,
+                sums=sums, sel=sel, map=out_map, hist=hist,
+                crc_left=scalar_crc32([v for row in lpix for v in row]))
+
+
+def test_decimation_examples():
+    pix = np.array([[10, 11, 10, 11, 7, 7], [12, 12, 12, 13, 9, 9]], np.uint8)
+    flag = np.zeros(pix.shape, bool)
+    flag[1, 5] = True
+    coarse, coarse_flag = m.decimate(pix, flag)
+    assert coarse.tolist() == [[11, 12, 0]]
+    assert coarse_flag.tolist() == [[False, False, True]]
+
+
+def test_decimation_against_scalar():
+    rng = np.random.default_rng(40)
+    pix = rng.integers(0, 256, (6, 10)).astype(np.uint8)
+    flag = rng.random((6, 10)) < 0.1
+    pix[flag] = 0
+    coarse, coarse_flag = m.decimate(pix, flag)
+    expect, expect_flag = scalar_decimate(pix.tolist(), flag.tolist())
+    assert coarse.tolist() == expect and coarse_flag.tolist() == expect_flag
+
+
+def test_fit_start():
+    assert m.fit_start(127) == 0 and m.fit_start(128) == 1
+    assert [int(m.fit_start(v)) for v in (0, 191, 192, 255, 256, 382, 383)] == [0, 1, 2, 2, 3, 3, 3]
+
+
+def guide_case(levels, centre=None):
+    """3x3 coarse levels holding the given levels, centre valid only if given."""
+    level = np.zeros((3, 3), np.int64)
+    valid = np.zeros((3, 3), bool)
+    cells = [(0, 0), (0, 2), (2, 0), (2, 2), (0, 1), (1, 0), (1, 2), (2, 1)]
+    for (y, x), value in zip(cells, levels):
+        level[y, x], valid[y, x] = value, True
+    if centre is not None:
+        level[1, 1], valid[1, 1] = centre, True
+    return level, valid
+
+
+def test_guide_rule_examples():
+    level, valid = guide_case([100, 140, 120])
+    assert m.guide_starts(level, valid, 3)[1, 1] == 0
+    level, valid = guide_case([60, 260], centre=250)
+    assert m.guide_starts(level, valid, 0)[1, 1] == 2
+    level, valid = guide_case([60, 260])
+    assert m.guide_starts(level, valid, 0)[1, 1] == m.fit_start(260) == 3
+    level, valid = guide_case([])
+    assert m.guide_starts(level, valid, 2)[1, 1] == 2
+
+    # The margin of 16 levels at both ends of the window, else the nearest level
+    for lo, hi, expect in ((80, 200, 1), (79, 200, 2), (80, 239, 1), (80, 240, 2)):
+        level, valid = guide_case([lo, hi])
+        got = m.guide_starts(level, valid, 0)[1, 1]
+        assert got == scalar_guide_start(level.tolist(), valid.tolist(), 1, 1, 0) == expect
+
+
+def test_guide_rule_against_scalar():
+    rng = np.random.default_rng(41)
+    for trial in range(20):
+        h, w = int(rng.integers(1, 6)), int(rng.integers(1, 8))
+        level = 2 * rng.integers(0, 192, (h, w))
+        if trial % 3 == 0:
+            level = np.clip(level // 8 + int(rng.integers(0, 380)), 0, 382) // 2 * 2
+        valid = rng.random((h, w)) < [0.1, 0.5, 0.9][trial % 3]
+        default = int(rng.integers(4))
+        got = m.guide_starts(level, valid, default)
+        for y in range(h):
+            for x in range(w):
+                assert got[y, x] == scalar_guide_start(level.tolist(), valid.tolist(), x, y, default)
+
+
+def test_guide_pixel_layout():
+    guide = m.guide_pixels(np.array([2, 1, 3]), np.array([200, 17, 99]), np.array([5, 10, 0]))
+    assert guide.tolist() == [2 | 200 << 4 | 5 << 12, 1 | 10 << 12, 3 | 99 << 4]
+    assert [v.tolist() for v in m.guide_fields(guide)] == [[2, 1, 3], [200, 0, 99], [5, 10, 0]]
+
+
+def random_starts(rng, h, w):
+    """Window starts with every neighbour pattern, starts 0 and 3 side by side included."""
+    kind = int(rng.integers(4))
+    if kind == 0:
+        return rng.integers(0, 4, (h, w))
+    if kind == 1:
+        return 3 * ((np.arange(h)[:, None] + np.arange(w)[None, :]) % 2)
+    if kind == 2:
+        return np.repeat(rng.integers(0, 4, (h, 1)), w, axis=1)
+    return np.repeat(rng.choice([0, 3], (1, w)), h, axis=0)
+
+
+def test_windowed_recurrence_against_scalar():
+    rng = np.random.default_rng(42)
+    for trial in range(8):
+        h, w = int(rng.integers(1, 5)), int(rng.integers(2, 7))
+        desc = wide_desc(p1=int(rng.integers(0, 64)), p2=[int(v) for v in rng.integers(0, 256, 16)])
+        cost = rng.integers(0, 256, (h, w, 384))
+        if trial % 2:
+            cost = rng.integers(0, 40, (h, w, 384))
+        invalid = rng.random((h, w, 384)) < 0.1
+        lpix = rng.integers(0, 256, (h, w))
+        starts = random_starts(rng, h, w)
+        paths = m.fine_path_costs(desc, cost, invalid, starts, lpix)
+        sums = m.fine_path_sum(desc, cost, invalid, starts, lpix)
+        used = np.where(invalid, 255, cost).tolist()
+        expect = scalar_wide_paths(desc, used, lpix.tolist(), starts.tolist())
+        for path in range(4):
+            for y in range(h):
+                for x in range(w):
+                    window = expect[path][y][x]
+                    got = paths[path, y, x]
+                    assert {a: int(got[a]) for a in window} == window
+                    assert np.all(np.delete(got, list(window)) == m.ABSENT)
+        for y in range(h):
+            for x in range(w):
+                for a in expect[0][y][x]:
+                    assert sums[y, x, a] == sum(expect[p][y][x][a] for p in range(4))
+                assert (sums[y, x] == m.ABSENT).sum() == 192
+
+
+def test_wide_recur_step():
+    # Starts 0 and 3 share no level, so only m + P2 is left
+    rng = np.random.default_rng(43)
+    prev = rng.integers(0, 300, (1, 384))
+    cost = rng.integers(0, 256, (1, 384))
+    step = m.wide_recur(prev, [0], cost, [3], 10, [70])
+    low = prev[0, :192].min()
+    assert step[0, :192].tolist() == [m.ABSENT] * 192
+    assert step[0, 192:].tolist() == (cost[0, 192:] + 70).tolist()
+
+    # Starts 1 and 2: level 127 has its lower neighbour 127 - 1, level 320 has none above
+    step = m.wide_recur(prev, [1], cost, [2], 10, [70])
+    low = prev[0, 64:256].min()
+    best = min(prev[0, 128], prev[0, 127] + 10, prev[0, 129] + 10, low + 70)
+    assert step[0, 128] == cost[0, 128] + best - low
+    best = min(prev[0, 255], prev[0, 254] + 10, low + 70)
+    assert step[0, 255] == cost[0, 255] + best - low
+    assert step[0, 256] == cost[0, 256] + min(prev[0, 255] + 10, low + 70) - low
+    assert step[0, 300] == cost[0, 300] + 70
+
+
+def test_windowed_path_bound():
+    rng = np.random.default_rng(44)
+    for trial in range(4):
+        h, w = 6, 24
+        desc = wide_desc(p1=int(rng.integers(256)), p2=[int(v) for v in rng.integers(0, 256, 16)])
+        cost = rng.integers(0, 256, (h, w, 384))
+        invalid = rng.random((h, w, 384)) < 0.05
+        lpix = rng.integers(0, 256, (h, w))
+        starts = random_starts(rng, h, w)
+        paths = m.fine_path_costs(desc, cost, invalid, starts, lpix).astype(np.int64)
+        present = paths != m.ABSENT
+        limit = 255 + np.asarray(desc.p2)[m.p2_indices(desc, lpix)]
+        assert np.all(np.where(present, paths, 0) <= limit[..., None])
+        assert present.sum() == 4 * h * w * 192
+        sums = m.fine_path_sum(desc, cost, invalid, starts, lpix)
+        assert sums[sums != m.ABSENT].max() <= 2047
+
+
+def test_eighth_field_rounding():
+    dint = 300
+    fields = [int(m.eighth_field(16 * dint + off)) for off in range(-8, 9)]
+    assert fields[8] == 8 * dint
+    assert fields[9] == 8 * dint + 1 and fields[7] == 8 * dint
+    assert fields == [(16 * dint + off + 1) // 2 for off in range(-8, 9)]
+    assert m.eighth_field(0) == 0 and m.eighth_field(16 * 511 + 8) == 4092
+
+
+def test_fine_core_with_start_zero_is_the_four_path_core():
+    for seed in (45, 46, 47):
+        desc, left, right, lmesh, rmesh = random_case(seed, groups=3)
+        desc = desc.copy(dmin=2 * (desc.dmin // 2))
+        four = m.run_images(desc, left, right, lmesh, rmesh, keep=True)
+        starts = np.zeros((desc.height, desc.width), np.int64)
+        fine = m.fine_pass(desc.copy(coarse_fine=1), four.left, four.right, starts, keep=True)
+        assert np.array_equal(fine["cost"][..., :192], m.cost_volume(
+            desc, four.left.pix, four.left.flag, four.right.pix, four.right.flag)[0])
+        assert np.array_equal(fine["sums"][..., :192], four.sums)
+        assert np.all(fine["sums"][..., 192:] == m.ABSENT)
+        cost, invalid = m.cost_volume(desc, four.left.pix, four.left.flag, four.right.pix,
+                                      four.right.flag)
+        assert np.array_equal(fine["paths"][..., :192], m.path_costs(desc, cost, invalid,
+                                                                      four.left.pix))
+        for name in m.Selection._fields:
+            assert np.array_equal(getattr(fine["selection"], name), getattr(four.selection, name))
+        assert np.array_equal(fine["d_right"], four.d_right)
+        assert np.array_equal(fine["code"], four.code)
+        assert np.array_equal(fine["map"] >> 12, four.map >> 12)
+        assert np.array_equal(fine["map"] & 0xFFF, ((four.map & 0xFFF) + 1) >> 1)
+
+
+def layered_pair(rng, width, height, steps):
+    """Left and right images of 2x2-block texture whose disparity steps up along x.
+
+    steps lists (first column, disparity) pairs. Left columns whose match
+    falls off the right image keep their own texture.
+    """
+    blocks = rng.integers(20, 236, (height // 2, width // 2))
+    right = np.repeat(np.repeat(blocks, 2, axis=0), 2, axis=1)
+    right = np.clip(right + rng.integers(-2, 3, right.shape), 0, 255)
+    left = np.clip(np.repeat(np.repeat(rng.integers(20, 236, (height // 2, width // 2)), 2, axis=0),
+                             2, axis=1), 0, 255)
+    for x in range(width):
+        d = [disp for first, disp in steps if x >= first][-1]
+        if x - d >= 0:
+            left[:, x] = right[:, x - d]
+    left = np.clip(left + rng.integers(-2, 3, left.shape), 0, 255)
+    return left.astype(np.uint8), right.astype(np.uint8)
+
+
+WIDE_CASES = [
+    # seed, width, height, dmin, default start, disparity steps
+    (50, 256, 4, 0, 3, [(0, 40), (128, 170)]),
+    (51, 320, 2, 0, 1, [(0, 20), (100, 110), (200, 300)]),
+    (52, 192, 4, 128, 2, [(0, 140), (150, 150)]),
+]
+
+
+@pytest.fixture(scope="module")
+def wide_cases():
+    cases = []
+    for seed, width, height, dmin, default, steps in WIDE_CASES:
+        rng = np.random.default_rng(seed)
+        desc = m.Desc(width=width, height=height, dmin=dmin, groups=3, coarse_fine=1,
+                      default_start=default, subpix_en=1, uniq_en=1, lr_en=1,
+                      median_en=1, conf_en=1, uniq_ratio=1, lr_thresh=1, conf_shift=2,
+                      weight_census=3, weight_sad=1, cost_shift=3, p1=12,
+                      p2=[56, 48, 42, 37, 34, 31, 28, 26, 24, 22, 21, 20, 19, 18, 17, 16])
+        desc = m.layout(desc)
+        left, right = layered_pair(rng, width, height, steps)
+        lmesh = m.identity_mesh(width, height)
+        rmesh = m.random_mesh(width, height, rng, jitter=0.3) if seed == 52 else lmesh
+        cases.append((desc, left, right, lmesh, rmesh,
+                      scalar_wide_job(desc, left, right, lmesh, rmesh)))
+    return cases
+
+
+def test_wide_job_against_scalar(wide_cases):
+    for desc, left, right, lmesh, rmesh, scalar in wide_cases:
+        result = m.run_images(desc, left, right, lmesh, rmesh, keep=True)
+        coarse = result.coarse
+        assert [coarse.left.tolist(), coarse.left_flag.tolist(), coarse.right.tolist(),
+                coarse.right_flag.tolist()] == list(scalar["coarse"])
+        assert result.guide.tolist() == scalar["guide"]
+        assert result.starts.tolist() == scalar["starts"]
+        assert result.cost.tolist() == scalar["cost"]
+        sums = result.sums
+        for y in range(desc.height):
+            for x in range(desc.width):
+                for a in scalar["paths"][0][y][x]:
+                    assert sums[y, x, a] == scalar["sums"][y][x][a]
+        assert result.selection.dint.tolist() == [[s[1] for s in row] for row in scalar["sel"]]
+        assert result.map.tolist() == scalar["map"]
+        assert result.hist.tolist() == scalar["hist"]
+        assert result.crc_left == scalar["crc_left"]
+        assert result.status.word == desc.tag | 1 << 16 | 1 << 31
+
+
+def test_wide_cases_reach_every_window(wide_cases):
+    # The scalar comparison proves little unless the windows and codes vary
+    starts = set()
+    codes = set()
+    highest = 0
+    for desc, left, right, lmesh, rmesh, scalar in wide_cases:
+        starts |= {s for row in scalar["starts"] for s in row}
+        codes |= {v >> 12 for row in scalar["map"] for v in row}
+        highest = max(highest, max(((v & 0xFFF) >> 3) - desc.dmin for row in scalar["map"]
+                                   for v in row if v >> 12 < 8))
+    assert starts == {0, 1, 2, 3} and highest >= 256
+    assert {7, 8, 10, 11}.issubset(codes) and min(codes) < 7
+
+
+@pytest.mark.parametrize("strip_rows", [1, 3])
+def test_wide_strips(wide_cases, monkeypatch, strip_rows):
+    for desc, left, right, lmesh, rmesh, scalar in wide_cases[:2]:
+        monkeypatch.setattr(m, "STRIP_ELEMENTS", strip_rows * desc.width * m.WIDE_LEVELS)
+        result = m.run_images(desc, left, right, lmesh, rmesh)
+        assert result.map.tolist() == scalar["map"]
+        assert result.guide.tolist() == scalar["guide"]
+
+
+def test_wide_job_in_memory(wide_cases):
+    desc, left, right, lmesh, rmesh, scalar = wide_cases[1]
+    memory = m.Memory()
+    memory.place_job(desc, left, right, lmesh, rmesh)
+    assert m.run_job(desc, memory).status.cause == m.CAUSE_BAD_DESC
+    result = m.run_job(desc, memory, features=m.FEATURES_COARSE_FINE)
+    assert result.status.cause == m.CAUSE_OK and result.status.coarse_fine == 1
+    assert memory.read_map(desc).tolist() == scalar["map"]
+    total = 0
+    for j in range(desc.height // 2):
+        for x in range(desc.width // 2):
+            value = scalar["guide"][j][x]
+            addr = desc.scratch_base + j * desc.scratch_stride + 2 * x
+            assert memory.read(addr, 2) == bytes([value & 255, value >> 8])
+        for n in range(desc.width // 16):
+            beat = memory.read(desc.scratch_base + j * desc.scratch_stride + 16 * n, 16)
+            crc = scalar_crc32(beat + bytes([8 * n & 255, 8 * n >> 8, j & 255, j >> 8]))
+            total += crc * crc
+    assert result.guide_write_sum == total % (1 << 64)
+    assert result.guide_read_sums == (result.guide_write_sum, result.guide_write_sum)
+    # Nothing is written past the W bytes of each guide row
+    gap = desc.scratch_base + desc.width
+    assert not memory.written(gap, desc.scratch_stride - desc.width).any()
+
+
+def test_guide_signature_catches_damage(wide_cases):
+    desc, left, right, lmesh, rmesh, scalar = wide_cases[0]
+    result = m.run_images(desc, left, right, lmesh, rmesh)
+    guide = result.guide
+    clean = m.guide_sum(guide)
+    assert m.guide_status(result, guide).word == result.status.word
+
+    def beats_of(value):
+        return m.guide_beats(value).copy()
+
+    def from_beats(beats):
+        return beats.reshape(beats.shape[0], -1).view("<u2").astype(np.uint16)
+
+    # Two different beats of a row trade places
+    beats = beats_of(guide)
+    first = 0
+    second = next(n for n in range(beats.shape[1]) if not np.array_equal(beats[0, n], beats[0, 0]))
+    beats[0, [first, second]] = beats[0, [second, first]]
+    swapped = from_beats(beats)
+
+    # A beat moved to another row
+    beats = beats_of(guide)
+    beats[1, 2] = beats[0, 2]
+    moved = from_beats(beats)
+
+    # The same bit flipped in two beats, which an XOR of CRCs would miss
+    beats = beats_of(guide)
+    beats[0, 3, 4] ^= 0x10
+    beats[1, 5, 4] ^= 0x10
+    flipped = from_beats(beats)
+    xor_clean = xor_flipped = 0
+    for j in range(beats.shape[0]):
+        for n in range(beats.shape[1]):
+            xor_clean ^= m.guide_beat_crc(m.guide_beats(guide)[j, n].tobytes(), n, j)
+            xor_flipped ^= m.guide_beat_crc(beats[j, n].tobytes(), n, j)
+    assert xor_clean == xor_flipped
+
+    for damaged in (swapped, moved, flipped):
+        assert not np.array_equal(damaged, guide)
+        assert m.guide_sum(damaged) != clean
+        status = m.guide_status(result, damaged)
+        assert status.guide_mismatch == 1 and status.corrupt == 1
+
+    # Damage that only lane B reads: the fine pass uses it on odd rows only
+    lane_b = flipped
+    damaged = m.run_images(desc, left, right, lmesh, rmesh, guide=(guide, lane_b))
+    assert damaged.guide_read_sums == (clean, m.guide_sum(lane_b))
+    assert damaged.status.guide_mismatch == 1 and damaged.status.corrupt == 1
+    assert damaged.status.word == desc.tag | 1 << 12 | 1 << 16 | 1 << 17 | 1 << 31
+    assert np.array_equal(damaged.starts[0::2], result.starts[0::2])
+    assert m.guide_status(result, guide, lane_b).guide_mismatch == 1
+
+
+def test_wide_descriptor_check():
+    desc = wide_desc()
+    features = m.FEATURES_COARSE_FINE
+    assert m.descriptor_errors(desc, features) == []
+    assert m.descriptor_errors(desc) == ["coarse_fine"]
+    assert "coarse_fine with eight_path" in m.descriptor_errors(desc.copy(eight_path=1), features)
+    for groups in (1, 2):
+        assert m.descriptor_errors(desc.copy(groups=groups), features) == ["groups"]
+    for dmin, ok in ((126, True), (127, False), (128, True), (130, False), (64, True), (66, True)):
+        assert m.check_descriptor(m.layout(desc.copy(dmin=dmin)), features) == ok, dmin
+        assert m.check_descriptor(m.layout(desc.copy(dmin=dmin, coarse_fine=0))) == (dmin <= 64)
+    assert m.descriptor_errors(m.layout(desc.copy(width=48)), features) == ["width"]
+    assert m.descriptor_errors(m.layout(desc.copy(width=96)), features) == []
+    assert m.descriptor_errors(m.layout(desc.copy(height=7)), features) == ["height"]
+
+    # Guide region alignment, stride and wrap
+    assert desc.scratch_stride == 256 and desc.scratch_base % 256 == 0
+    assert "scratch_base alignment" in m.descriptor_errors(
+        desc.copy(scratch_base=desc.scratch_base + 16), features)
+    assert "scratch_stride alignment" in m.descriptor_errors(desc.copy(scratch_stride=272),
+                                                             features)
+    wide = m.layout(desc.copy(width=512))
+    assert m.descriptor_errors(wide.copy(scratch_stride=512), features) == []
+    assert m.descriptor_errors(wide.copy(scratch_stride=256), features) == ["scratch stride"]
+    rows = desc.height // 2
+    top = (1 << 32) - 256 * (rows - 1) - desc.width
+    at_top = desc.copy(scratch_base=top // 256 * 256)
+    assert m.scratch_span(at_top)[1] <= 1 << 32
+    assert m.descriptor_errors(at_top, features) == []
+    assert m.descriptor_errors(at_top.copy(scratch_base=at_top.scratch_base + 256),
+                               features) == ["scratch wrap"]
+
+    # Overlap with the map, using the span end base + stride (H/2 - 1) + W
+    below_map = desc.map_base - 256 * (rows - 1) - desc.width
+    assert "scratch overlaps map" not in m.descriptor_errors(
+        desc.copy(scratch_base=below_map // 256 * 256), features)
+    assert "scratch overlaps map" in m.descriptor_errors(
+        desc.copy(scratch_base=desc.map_base // 256 * 256), features)
+    assert "scratch overlaps hist" in m.descriptor_errors(
+        desc.copy(scratch_base=desc.hist_base // 256 * 256), features)
+
+
+def test_wide_registers_and_status():
+    desc = wide_desc(default_start=3, dmin=100)
+    regs = m.desc_registers(desc)
+    assert regs[0x048] == 100 | 3 << 16 | 3 << 20
+    assert regs[0x04C] == 1 << 6 | 1 << 12
+    assert m.FEAT_COARSE_FINE == 1 << 6 and m.FEATURES_COARSE_FINE == 0x7F
+    with pytest.raises(ValueError):
+        m.desc_registers(desc.copy(default_start=4))
+    status = m.Status(tag=9, cause=m.CAUSE_OK, corrupt=1, coarse_fine=1, guide_mismatch=1)
+    assert status.word == 9 | 1 << 12 | 1 << 16 | 1 << 17 | 1 << 31
+    refused = m.run_job(desc.copy(height=7), m.Memory(), features=m.FEATURES_COARSE_FINE)
+    assert refused.status.cause == m.CAUSE_BAD_DESC
+    assert refused.status.word == 9 - 8 | m.CAUSE_BAD_DESC << 8 | 1 << 16 | 1 << 31
+
+
+def test_coarse_desc():
+    desc = wide_desc(width=128, height=10, dmin=40, subpix_en=1, median_en=1, uniq_en=1)
+    coarse = m.coarse_desc(desc)
+    assert (coarse.width, coarse.height, coarse.dmin, coarse.groups) == (64, 5, 20, 3)
+    assert (coarse.subpix_en, coarse.median_en, coarse.eight_path, coarse.coarse_fine) == (0, 0, 0, 0)
+    assert (coarse.map_base, coarse.map_stride) == (desc.scratch_base, desc.scratch_stride)
+    assert coarse.uniq_en == 1 and coarse.p2 == desc.p2
+
+
+def test_wide_constants_match_package():
+    import re
+    text = (Path(__file__).resolve().parents[2] / "rtl" / "common" / "cnk_pkg.sv").read_text()
+
+    def value(name):
+        match = re.search(rf"localparam int unsigned {name} = (\d+);", text)
+        assert match, name
+        return int(match.group(1))
+
+    assert value("WIDE_GROUPS") == m.WIDE_GROUPS and value("WIDE_DMIN_MAX") == m.WIDE_DMIN_MAX
+    assert value("GUIDE_MARGIN") == m.GUIDE_MARGIN and value("GUIDE_W") == m.GUIDE_BITS
+    assert value("GUIDE_START_LSB") == m.GUIDE_START_LSB
+    assert value("GUIDE_DINT_LSB") == m.GUIDE_DINT_LSB
+    assert value("GUIDE_CODE_LSB") == m.GUIDE_CODE_LSB
+    assert value("FEAT_COARSE_FINE") == m.FEAT_COARSE_FINE.bit_length() - 1
