@@ -14,10 +14,17 @@ In eight-path mode the four reverse paths (right to left, down-right, down
 and down-left) are added to the sum. Without a line-cache window the reverse
 pass sees the same images and costs as the forward one, and its sums are
 added exactly, with no record in between.
+
+384-level mode keeps its two passes: the coarse pass runs on 2x2 means of
+the real rectified images, and its integer winners go through the guide
+rule of the specification. The fine pass then aggregates over each pixel's
+window and leaves the levels outside a predecessor's window out of the
+minimum. run_full_range is the plain SGM over all 384 levels instead.
 """
 
 from __future__ import annotations
 
+import copy
 from typing import NamedTuple
 
 import numpy as np
@@ -31,6 +38,11 @@ SAD_RADIUS = 2
 P2_STEP = 16
 OFF_BY = 1.0
 CODE_FIRST_INVALID = 8
+GROUP_LEVELS = 64
+WINDOW_GROUPS = 3
+WIDE_GROUPS = 6
+MAX_START = WIDE_GROUPS - WINDOW_GROUPS
+GUIDE_MARGIN = 16
 
 _POPCOUNT = np.array([bin(value).count("1") for value in range(256)], np.uint8)
 
@@ -270,11 +282,18 @@ def median3(disparity, valid):
 
 def run(desc, left_source, right_source, lmesh, rmesh):
     """The whole job in floating point."""
+    if getattr(desc, "coarse_fine", 0):
+        return run_coarse_fine(desc, left_source, right_source, lmesh, rmesh)
     left, lout = rectify(desc, left_source, lmesh)
     right, rout = rectify(desc, right_source, rmesh)
     cost, invalid = cost_volume(desc, left, lout, right, rout)
     total = aggregate(desc, cost, left)
     del cost
+    return _finish(desc, total, invalid, lout)
+
+
+def _finish(desc, total, invalid, lout):
+    """Selection, left-right check and median of summed path costs."""
     k, winner, refined, valid, found = select(desc, total, invalid, lout)
     if desc.lr_en:
         d_right, _ = right_winners(desc, total, invalid)
@@ -285,6 +304,131 @@ def run(desc, left_source, right_source, lmesh, rmesh):
     disparity = median3(refined, valid) if desc.median_en else refined
     disparity = np.where(found & ~lout, disparity, np.nan)
     return FloatResult(disparity=disparity, valid=valid, winner=winner, outside=lout)
+
+
+# 384-level mode
+def _changed(desc, **fields):
+    out = copy.copy(desc)
+    for name, value in fields.items():
+        setattr(out, name, value)
+    return out
+
+
+def decimate(image, outside):
+    """Means of 2x2 blocks, 0 where any of the four pixels is outside."""
+    mean = (image[0::2, 0::2] + image[0::2, 1::2] + image[1::2, 0::2] + image[1::2, 1::2]) / 4
+    out = outside[0::2, 0::2] | outside[0::2, 1::2] | outside[1::2, 0::2] | outside[1::2, 1::2]
+    return np.where(out, 0.0, mean), out
+
+
+def fit_start(level):
+    """Window start centred nearest to level a."""
+    return np.clip((np.asarray(level, np.int64) >> 6) - 1, 0, MAX_START)
+
+
+def guide_starts(level, valid, default_start):
+    """Window starts of the guide rule from coarse levels a = 2k and their validity."""
+    height, width = level.shape
+    rows = np.clip(np.arange(height)[:, None] + np.array([-1, 0, 1])[None, :], 0, height - 1)
+    cols = np.clip(np.arange(width)[:, None] + np.array([-1, 0, 1])[None, :], 0, width - 1)
+    neighbours = level[rows[:, :, None, None], cols[None, None, :, :]]
+    ok = valid[rows[:, :, None, None], cols[None, None, :, :]]
+    neighbours = neighbours.transpose(0, 2, 1, 3).reshape(height, width, 9)
+    ok = ok.transpose(0, 2, 1, 3).reshape(height, width, 9)
+    lo = np.where(ok, neighbours, np.iinfo(np.int64).max).min(axis=-1)
+    hi = np.where(ok, neighbours, -1).max(axis=-1)
+    first = fit_start((lo + hi) // 2)
+    window = GROUP_LEVELS * WINDOW_GROUPS
+    fits = (((lo >= GROUP_LEVELS * first + GUIDE_MARGIN) | (first == 0))
+            & ((hi <= GROUP_LEVELS * first + window - 1 - GUIDE_MARGIN) | (first == MAX_START)))
+    start = np.where(fits, first, np.where(valid, fit_start(level), fit_start(hi)))
+    return np.where(ok.any(axis=-1), start, default_start)
+
+
+def aggregate_windowed(desc, cost, left, window):
+    """Four-path sums over each pixel's window, inf outside it.
+
+    A predecessor's levels outside its own window are inf, so they drop out
+    of the minimum of the next step.
+    """
+    height, width, _ = cost.shape
+    table = np.asarray(desc.p2, np.float64)
+    p1 = float(desc.p1)
+
+    def penalty(a, b):
+        return table[np.minimum(len(table) - 1, (np.abs(a - b) // P2_STEP).astype(np.int64))]
+
+    def keep(values, mask):
+        return np.where(mask, values, np.inf)
+
+    total = np.zeros_like(cost)
+    path = keep(cost[:, 0], window[:, 0])
+    total[:, 0] += path
+    for x in range(1, width):
+        path = keep(_step(path, cost[:, x], p1, penalty(left[:, x], left[:, x - 1])), window[:, x])
+        total[:, x] += path
+
+    columns = np.arange(width)
+    for dx in (-1, 0, 1):
+        source = columns + dx
+        inside = (source >= 0) & (source < width)
+        path = keep(cost[0], window[0])
+        total[0] += path
+        for y in range(1, height):
+            row = cost[y].copy()
+            row[inside] = _step(path[source[inside]], cost[y, inside], p1,
+                                penalty(left[y, inside], left[y - 1, source[inside]]))
+            path = keep(row, window[y])
+            total[y] += path
+    return total
+
+
+class CoarseFineResult(NamedTuple):
+    result: FloatResult
+    coarse: FloatResult
+    starts: np.ndarray
+
+
+def coarse_fine(desc, left_source, right_source, lmesh, rmesh):
+    """Both passes of a 384-level job in floating point, with the coarse result and starts."""
+    left, lout = rectify(desc, left_source, lmesh)
+    right, rout = rectify(desc, right_source, rmesh)
+
+    # Coarse pass, integer winners
+    coarse = _changed(desc, width=desc.width // 2, height=desc.height // 2, dmin=desc.dmin // 2,
+                      groups=WINDOW_GROUPS, subpix_en=0, median_en=0, eight_path=0, coarse_fine=0)
+    cleft, clout = decimate(left, lout)
+    cright, crout = decimate(right, rout)
+    cost, invalid = cost_volume(coarse, cleft, clout, cright, crout)
+    total = aggregate_forward(coarse, cost, cleft)
+    del cost
+    coarse_result = _finish(coarse, total, invalid, clout)
+    del total, invalid
+    level = 2 * (coarse_result.winner.astype(np.int64) - coarse.dmin)
+    start = guide_starts(level, coarse_result.valid, desc.default_start)
+    starts = np.repeat(np.repeat(start, 2, axis=0), 2, axis=1)
+
+    # Fine pass over the windows
+    fine = _changed(desc, groups=WIDE_GROUPS, coarse_fine=0, eight_path=0)
+    cost, invalid = cost_volume(fine, left, lout, right, rout)
+    level = np.arange(GROUP_LEVELS * WIDE_GROUPS)
+    window = ((level >= GROUP_LEVELS * starts[..., None])
+              & (level < GROUP_LEVELS * (starts[..., None] + WINDOW_GROUPS)))
+    total = aggregate_windowed(fine, cost, left, window)
+    del cost
+    result = _finish(fine, total, invalid | ~window, lout)
+    return CoarseFineResult(result, coarse_result, starts)
+
+
+def run_coarse_fine(desc, left_source, right_source, lmesh, rmesh):
+    """384-level job with the coarse pass and guide rule, in floating point."""
+    return coarse_fine(desc, left_source, right_source, lmesh, rmesh).result
+
+
+def run_full_range(desc, left_source, right_source, lmesh, rmesh):
+    """Plain four-path SGM over all 384 levels at full resolution."""
+    wide = _changed(desc, groups=WIDE_GROUPS, coarse_fine=0, eight_path=0)
+    return run(wide, left_source, right_source, lmesh, rmesh)
 
 
 def disparity(desc, left_source, right_source, lmesh, rmesh):
@@ -298,20 +442,23 @@ def disparity(desc, left_source, right_source, lmesh, rmesh):
 
 
 # Metrics
-def map_disparity(out_map):
-    """Disparity in pixels of every valid map pixel, NaN elsewhere."""
+def map_disparity(out_map, subpixel=SUBPIXEL):
+    """Disparity in pixels of every valid map pixel, NaN elsewhere.
+
+    subpixel is the steps per pixel of the field, 8 in 384-level mode.
+    """
     out_map = np.asarray(out_map, np.uint16)
     valid = (out_map >> 12) < CODE_FIRST_INVALID
-    return np.where(valid, (out_map & 0xFFF) / 16.0, np.nan)
+    return np.where(valid, (out_map & 0xFFF) / float(subpixel), np.nan)
 
 
-def bad_pixel_rate(out_map, truth, nonoccluded):
+def bad_pixel_rate(out_map, truth, nonoccluded, subpixel=SUBPIXEL):
     """Bad pixels among non-occluded pixels.
 
     Returns (rate with invalid pixels counted as bad, rate over valid
     pixels only, share of non-occluded pixels that are valid).
     """
-    got = map_disparity(out_map)
+    got = map_disparity(out_map, subpixel)
     mask = np.asarray(nonoccluded, bool) & np.isfinite(truth)
     valid = mask & np.isfinite(got)
     off = valid & (np.abs(np.where(valid, got, 0.0) - np.where(mask, truth, 0.0)) > OFF_BY)
@@ -323,9 +470,9 @@ def bad_pixel_rate(out_map, truth, nonoccluded):
     return (bad / total, int(off.sum()) / max(valid_count, 1), valid_count / total)
 
 
-def float_agreement(out_map, float_disp):
+def float_agreement(out_map, float_disp, subpixel=SUBPIXEL):
     """Share of valid map pixels within one disparity of the float SGM."""
-    got = map_disparity(out_map)
+    got = map_disparity(out_map, subpixel)
     valid = np.isfinite(got)
     if not valid.any():
         raise ValueError("the map has no valid pixel")

@@ -307,8 +307,8 @@ def load_specs(path):
     specs = []
     for number, entry in enumerate(entries):
         levels = entry["levels"]
-        if levels not in (64, 128, 192):
-            raise ValueError(f"{entry}: levels must be 64, 128 or 192")
+        if levels not in (64, 128, 192, 384):
+            raise ValueError(f"{entry}: levels must be 64, 128, 192 or 384")
         seed = text["seed"] + number
         name = entry.get("name") or (f"{entry['geometry']}_n{entry['noise']:g}_{entry['pair']}"
                                      f"_{levels}")

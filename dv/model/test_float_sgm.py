@@ -158,3 +158,60 @@ def test_float_eight_path_plane():
     assert measured.sum() > 0.8 * measured.size
     assert np.mean(np.abs(result.disparity[measured] - scene.disparity[measured]) <= 1.0) > 0.98
     assert not np.array_equal(np.nan_to_num(result.disparity), np.nan_to_num(four.disparity))
+
+
+# 384-level mode
+def test_float_decimation():
+    image = np.array([[10.0, 11.0, 4.0, 4.0], [12.0, 13.0, 4.0, 4.0]])
+    outside = np.zeros(image.shape, bool)
+    outside[0, 3] = True
+    coarse, out = float_sgm.decimate(image, outside)
+    assert coarse.tolist() == [[11.5, 0.0]] and out.tolist() == [[False, True]]
+
+
+def test_float_guide_rule_examples():
+    def centre(levels, centre_level=None, default=0):
+        level = np.zeros((3, 3), np.int64)
+        valid = np.zeros((3, 3), bool)
+        for (y, x), value in zip([(0, 0), (0, 2), (2, 0), (2, 2)], levels):
+            level[y, x], valid[y, x] = value, True
+        if centre_level is not None:
+            level[1, 1], valid[1, 1] = centre_level, True
+        return float_sgm.guide_starts(level, valid, default)[1, 1]
+
+    assert centre([100, 140]) == 0
+    assert centre([60, 260], 250) == 2
+    assert centre([60, 260]) == 3
+    assert centre([], default=2) == 2
+    assert float_sgm.fit_start(127) == 0 and float_sgm.fit_start(128) == 1
+
+
+def test_windowed_float_sgm_with_start_zero():
+    # With every window at start 0 the windowed sums are the plain 192-level sums
+    spec = one_plane(20.0, noise=2.0)
+    scene = scenes.render(spec)
+    desc = settings(160, 40, groups=3)
+    left, lout = float_sgm.rectify(desc, scene.left, scene.lmesh)
+    right, rout = float_sgm.rectify(desc, scene.right, scene.rmesh)
+    wide = settings(160, 40, groups=6)
+    cost, invalid = float_sgm.cost_volume(wide, left, lout, right, rout)
+    window = np.zeros(cost.shape, bool)
+    window[..., :192] = True
+    windowed = float_sgm.aggregate_windowed(wide, cost, left, window)
+    plain = float_sgm.aggregate_forward(desc, cost[..., :192].copy(), left)
+    assert np.allclose(windowed[..., :192], plain)
+    assert np.all(np.isinf(windowed[..., 192:]))
+
+
+def test_float_coarse_fine_finds_a_near_plane():
+    # A plane at 300 levels lies outside any one 192-level job, the guide must place it
+    spec = scenes.SceneSpec(name="near", width=640, height=16, dmin=0, groups=6, noise=2.0,
+                            planes=[scenes.Plane(a=300.0, seed=3)], seed=5)
+    scene = scenes.render(spec)
+    desc = settings(640, 16, groups=3, coarse_fine=1, default_start=0, eight_path=0)
+    both = float_sgm.coarse_fine(desc, scene.left, scene.right, scene.lmesh, scene.rmesh)
+    seen = scene.nonoccluded
+    assert np.all(both.starts[seen] >= 2)
+    close = np.abs(both.result.disparity - scene.disparity) <= 1
+    assert close[seen & both.result.valid].mean() > 0.99
+    assert (seen & both.result.valid).sum() > 0.9 * seen.sum()

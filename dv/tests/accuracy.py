@@ -36,6 +36,15 @@ ALL_FEATURES = {"subpix_en": 1, "uniq_en": 1, "lr_en": 1, "median_en": 1, "conf_
 # Modes and their EIGHT_PATH bit. The float SGM of each mode is the reference.
 MODES = {"four": 0, "eight": 1}
 
+# 384-level mode runs on its own, wider scenes. Its reference is the float SGM
+# with the same coarse pass and guide rule, and the float SGM over all 384
+# levels at full resolution is reported beside it without a limit. A pixel
+# with no valid coarse neighbour searches the lowest window, where most of a
+# road scene lies.
+WIDE_MODE = "384"
+ALL_MODES = tuple(MODES) + (WIDE_MODE,)
+WIDE_DEFAULT_START = 0
+
 # Bin tables by code width for --record-layout. The 3-bit one is the
 # specification's. The 4-bit one keeps its ends and adds the half-octave
 # steps, with 4 and 6 below 8.
@@ -45,9 +54,11 @@ BIN_TABLES = {
 }
 
 
-def scene_desc(spec, tag=1, settings=None, eight_path=0):
+def scene_desc(spec, tag=1, settings=None, eight_path=0, coarse_fine=0):
+    groups = model.MAX_GROUPS if coarse_fine else spec.groups
     desc = model.Desc(tag=tag, width=spec.width, height=spec.height, dmin=spec.dmin,
-                      groups=spec.groups, eight_path=eight_path, **ALL_FEATURES)
+                      groups=groups, eight_path=eight_path, coarse_fine=coarse_fine,
+                      default_start=WIDE_DEFAULT_START if coarse_fine else 0, **ALL_FEATURES)
     for name, value in (settings or RECOMMENDED).items():
         setattr(desc, name, list(value) if isinstance(value, list) else value)
     return model.layout(desc)
@@ -94,20 +105,26 @@ def parse_settings(changes):
 class Counts:
     """Pixel counts of one map against its scene, summed over scenes for the total."""
 
-    def __init__(self, measured=0, bad=0, valid=0, off_valid=0, map_valid=0, close=0):
+    def __init__(self, measured=0, bad=0, valid=0, off_valid=0, map_valid=0, close=0,
+                 close_full=0):
         self.measured = measured
         self.bad = bad
         self.valid = valid
         self.off_valid = off_valid
         self.map_valid = map_valid
         self.close = close
+        self.close_full = close_full
 
     @classmethod
-    def of(cls, out_map, truth, nonoccluded, float_disp):
+    def of(cls, out_map, truth, nonoccluded, float_disp, subpixel=16, full_disp=None):
+        """Counts of one map, its field in 1/subpixel pixel.
+
+        full_disp, in 384-level mode, is the float SGM over all 384 levels.
+        """
         mask = np.asarray(nonoccluded, bool) & np.isfinite(truth)
         if not mask.any():
             raise ValueError("no non-occluded pixel to measure")
-        got = float_sgm.map_disparity(out_map)
+        got = float_sgm.map_disparity(out_map, subpixel)
         valid = mask & np.isfinite(got)
         off = valid & (np.abs(np.nan_to_num(got) - np.nan_to_num(truth)) > float_sgm.OFF_BY)
         map_valid = np.isfinite(got)
@@ -115,14 +132,21 @@ class Counts:
             raise ValueError("the map has no valid pixel")
         close = map_valid & np.isfinite(float_disp) & (
             np.abs(np.nan_to_num(got) - np.nan_to_num(float_disp)) <= float_sgm.OFF_BY)
+        close_full = 0
+        if full_disp is not None:
+            close_full = int((map_valid & np.isfinite(full_disp) & (
+                np.abs(np.nan_to_num(got) - np.nan_to_num(full_disp)) <= float_sgm.OFF_BY)).sum())
         counts = cls(int(mask.sum()), int(off.sum() + (mask & ~valid).sum()), int(valid.sum()),
-                     int(off.sum()), int(map_valid.sum()), int(close.sum()))
+                     int(off.sum()), int(map_valid.sum()), int(close.sum()), close_full)
 
         # Same figures through the metric functions, so the two cannot drift apart
-        rates = float_sgm.bad_pixel_rate(out_map, truth, nonoccluded)
-        agreement = float_sgm.float_agreement(out_map, float_disp)
+        rates = float_sgm.bad_pixel_rate(out_map, truth, nonoccluded, subpixel)
+        agreement = float_sgm.float_agreement(out_map, float_disp, subpixel)
         if (abs(rates[0] - counts.bad_rate) > 1e-12 or abs(rates[2] - counts.valid_share) > 1e-12
                 or abs(agreement - counts.agreement) > 1e-12):
+            raise ValueError("pixel counts and metric functions disagree")
+        if full_disp is not None and abs(float_sgm.float_agreement(out_map, full_disp, subpixel)
+                                         - counts.full_agreement) > 1e-12:
             raise ValueError("pixel counts and metric functions disagree")
         return counts
 
@@ -144,6 +168,10 @@ class Counts:
     @property
     def agreement(self):
         return self.close / self.map_valid
+
+    @property
+    def full_agreement(self):
+        return self.close_full / self.map_valid
 
     def misses(self):
         missed = []
@@ -167,14 +195,24 @@ def measure(spec, settings=None, modes=tuple(MODES), layout=None):
     scene = scenes.render(spec)
     counts = {}
     for mode in modes:
-        desc = scene_desc(spec, settings=settings, eight_path=MODES[mode])
-        problems = model.descriptor_errors(desc)
+        if mode == WIDE_MODE:
+            desc = scene_desc(spec, settings=settings, coarse_fine=1)
+            problems = model.descriptor_errors(desc, model.FEATURES_COARSE_FINE)
+        else:
+            desc = scene_desc(spec, settings=settings, eight_path=MODES[mode])
+            problems = model.descriptor_errors(desc)
         if problems:
             raise ValueError(f"{spec.name}: descriptor refused by the model: {problems}")
         result = model.run_images(desc, scene.left, scene.right, scene.lmesh, scene.rmesh)
         reference = float_sgm.run(desc, scene.left, scene.right, scene.lmesh, scene.rmesh)
-        counts[mode] = Counts.of(result.map, scene.disparity, scene.nonoccluded,
-                                 reference.disparity)
+        if mode == WIDE_MODE:
+            del result.sums
+            full = float_sgm.run_full_range(desc, scene.left, scene.right, scene.lmesh, scene.rmesh)
+            counts[mode] = Counts.of(result.map, scene.disparity, scene.nonoccluded,
+                                     reference.disparity, subpixel=8, full_disp=full.disparity)
+        else:
+            counts[mode] = Counts.of(result.map, scene.disparity, scene.nonoccluded,
+                                     reference.disparity)
     return spec.name, counts, time.time() - start
 
 
@@ -192,9 +230,10 @@ def describe(spec):
 
 
 def row(name, mode, shape, counts, verdict):
+    full = f" {100 * counts.full_agreement:7.2f}" if mode == WIDE_MODE else ""
     return (f"{name:24} {mode:>5} {shape[0]:>8} {shape[1]:>7} {shape[2]:>5} {shape[3]:>8} "
             f"{100 * counts.bad_rate:7.2f} {100 * counts.valid_share:7.2f} "
-            f"{100 * counts.bad_valid_rate:7.2f} {100 * counts.agreement:7.2f}  {verdict}")
+            f"{100 * counts.bad_valid_rate:7.2f} {100 * counts.agreement:7.2f}{full}  {verdict}")
 
 
 def read_dump(path, tag):
@@ -233,10 +272,14 @@ def main():
                         help="check the map dumped by the testbench in a test's folder")
     parser.add_argument("--scenes", default=os.path.join(REPO, "dv", "tests", "cases",
                                                          "accuracy_scenes.json"))
+    parser.add_argument("--wide-scenes", default=os.path.join(REPO, "dv", "tests", "cases",
+                                                              "accuracy_wide_scenes.json"),
+                        help="scenes of 384-level mode")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--only", help="run the scenes whose name contains this text")
-    parser.add_argument("--modes", default=",".join(MODES),
-                        help="comma-separated modes to run: four, eight or both")
+    parser.add_argument("--modes", default=",".join(ALL_MODES),
+                        help="comma-separated modes to run: four and eight on the scene set, "
+                             f"{WIDE_MODE} on the scenes of 384-level mode")
     parser.add_argument("--set", action="append", default=[], metavar="NAME=VALUE",
                         help="change one recommended setting, to compare settings")
     parser.add_argument("--record-layout", metavar="F,B[,TABLE][,ROUNDING]",
@@ -248,23 +291,27 @@ def main():
     settings = parse_settings(args.set)
     layout = parse_record_layout(args.record_layout)
     modes = tuple(mode for mode in args.modes.split(",") if mode)
-    if not modes or any(mode not in MODES for mode in modes):
-        raise SystemExit(f"accuracy: modes must be taken from {', '.join(MODES)}")
+    if not modes or any(mode not in ALL_MODES for mode in modes):
+        raise SystemExit(f"accuracy: modes must be taken from {', '.join(ALL_MODES)}")
     if args.record_layout and "eight" not in modes:
         raise SystemExit("accuracy: a record layout is only used in eight-path mode")
     if args.check:
         return check_dump(args.check)
 
     start = time.time()
-    specs = scenes.load_specs(args.scenes)
+    plain_modes = tuple(mode for mode in modes if mode in MODES)
+    specs = [(spec, plain_modes) for spec in scenes.load_specs(args.scenes)] if plain_modes else []
+    if WIDE_MODE in modes:
+        specs += [(spec, (WIDE_MODE,)) for spec in scenes.load_specs(args.wide_scenes)]
     if args.only:
-        specs = [spec for spec in specs if args.only in spec.name]
+        specs = [(spec, spec_modes) for spec, spec_modes in specs if args.only in spec.name]
     if not specs:
         raise SystemExit("accuracy: no scene selected")
     # A worker that dies breaks the pool, and the exception ends the run
     with concurrent.futures.ProcessPoolExecutor(max(1, args.jobs)) as pool:
         outcomes = list(pool.map(_measure_safely,
-                                 [(spec, settings, modes, layout) for spec in specs]))
+                                 [(spec, settings, spec_modes, layout)
+                                  for spec, spec_modes in specs]))
 
     if args.set:
         print("settings changed from the recommended ones: " + " ".join(args.set))
@@ -275,18 +322,24 @@ def main():
     print(f"limits: bad pixels at most {100 * BAD_PIXEL_LIMIT:.0f}% of non-occluded pixels "
           f"(invalid pixels counted as bad), at least {100 * FLOAT_AGREEMENT:.0f}% of valid "
           f"pixels within one disparity of the float SGM")
-    print(f"{'scene':24} {'mode':>5} {'size':>8} {'range':>7} {'noise':>5} {'meshes':>8} "
-          f"{'bad%':>7} {'valid%':>7} {'badv%':>7} {'float%':>7}  verdict")
+    header = (f"{'scene':24} {'mode':>5} {'size':>8} {'range':>7} {'noise':>5} {'meshes':>8} "
+              f"{'bad%':>7} {'valid%':>7} {'badv%':>7} {'float%':>7}")
+    if plain_modes:
+        print(header + "  verdict")
     failures = [problem for _, problem in outcomes if problem is not None]
     totals = {(mode, target): Counts() for mode in modes for target in (True, False)}
     missed = []
     measured_target = []
-    for spec, (measured, problem) in zip(specs, outcomes):
+    wide_header = False
+    for (spec, spec_modes), (measured, problem) in zip(specs, outcomes):
+        if spec_modes == (WIDE_MODE,) and not wide_header:
+            print(header + f" {'full%':>7}  verdict")
+            wide_header = True
         if problem is not None:
             print(f"{spec.name:24} ERROR {problem}")
             continue
         name, by_mode, _ = measured
-        for mode in modes:
+        for mode in spec_modes:
             counts = by_mode[mode]
             totals[mode, spec.target] += counts
             misses = counts.misses()
@@ -318,6 +371,15 @@ def main():
           "pixels that are valid, badv% is the bad share among those valid pixels, float% is "
           "the share of valid map pixels within one disparity of the float SGM of the same "
           "mode (four or eight paths)")
+    if WIDE_MODE in modes:
+        print(f"columns of {WIDE_MODE}: the disparity field is in 1/8 pixel, float% compares "
+              "with the float SGM with the same coarse pass and guide rule, full% (no limit) "
+              "with the float SGM over all 384 levels at full resolution")
+        scored = [counts for _, mode, counts in measured_target if mode == WIDE_MODE]
+        if scored:
+            lowest = min(counts.full_agreement for counts in scored)
+            print(f"target set ({WIDE_MODE}): lowest full% {100 * lowest:.2f}%, over the set "
+                  f"{100 * totals[WIDE_MODE, True].full_agreement:.2f}%")
     print(f"accuracy: {len(specs)} scenes in {len(modes)} modes, {len(missed)} missed"
           f"{' (' + ', '.join(missed) + ')' if missed else ''}, {len(failures)} errors, "
           f"wall time {time.time() - start:.0f} s with {args.jobs} processes")
