@@ -25,6 +25,8 @@ typedef struct cnk_job {
   uint8_t median_en;
   uint8_t conf_en;
   uint8_t eight_path;
+  uint8_t coarse_fine;
+  uint8_t default_start;
   uint8_t uniq_ratio;
   uint8_t lr_thresh;
   uint8_t conf_shift;
@@ -57,6 +59,8 @@ typedef struct cnk_status {
   uint8_t aborted;
   uint8_t rec_mismatch;
   uint8_t eight_path;
+  uint8_t coarse_fine;
+  uint8_t guide_mismatch;
   uint32_t err_addr;
   uint32_t crc_left;
   uint32_t crc_right;

@@ -98,21 +98,33 @@ module cnk_axi_mem #(
   } error_range_t;
 
   // Damage done to stored data once a number of write bursts of one ID have
-  // their responses: two byte ranges swapped, or one bit flipped in one or
-  // two places
+  // their responses, or just before the first read of chosen IDs inside an
+  // address range: two byte ranges swapped, or one bit flipped in one or
+  // two places. A read flip leaves memory alone and changes one beat only
+  // as the chosen read IDs receive it.
   typedef enum int {
     DAMAGE_SWAP,
-    DAMAGE_FLIP
+    DAMAGE_FLIP,
+    DAMAGE_READ_FLIP
   } damage_kind_e;
+
+  typedef enum int {
+    TRIGGER_RESPONSES,
+    TRIGGER_READ
+  } damage_trigger_e;
 
   typedef struct {
     damage_kind_e kind;
+    damage_trigger_e trigger;
     longint unsigned first;
     longint unsigned second;
     int unsigned bytes;
     int unsigned bit_index;
     logic [3:0] write_id;
     int unsigned after_bursts;
+    logic [15:0] read_ids;
+    longint unsigned low;
+    longint unsigned high;
     int unsigned responses;
     bit done;
     longint unsigned done_cycle;
@@ -288,10 +300,33 @@ module cnk_axi_mem #(
                             input longint unsigned second, input int unsigned bytes,
                             input int unsigned bit_index, input logic [3:0] write_id,
                             input int unsigned after_bursts, input logic [IDS-1:0] guarded_ids);
-    damages.push_back('{kind: flip ? DAMAGE_FLIP : DAMAGE_SWAP, first: first, second: second,
-                      bytes: bytes, bit_index: bit_index, write_id: write_id,
-                      after_bursts: after_bursts, responses: 0, done: 1'b0, done_cycle: 0});
+    damages.push_back('{kind: flip ? DAMAGE_FLIP : DAMAGE_SWAP, trigger: TRIGGER_RESPONSES,
+                      first: first, second: second, bytes: bytes, bit_index: bit_index,
+                      write_id: write_id, after_bursts: after_bursts, read_ids: '0, low: 0,
+                      high: 0, responses: 0, done: 1'b0, done_cycle: 0});
     damage_guarded_ids = damage_guarded_ids | guarded_ids;
+  endtask
+
+  // Swap or flip as above, done in the cycle of the first AR handshake of
+  // one of read_ids whose burst starts in [low, high)
+  task automatic add_damage_at_read(input bit flip, input longint unsigned first,
+                                    input longint unsigned second, input int unsigned bytes,
+                                    input int unsigned bit_index, input logic [IDS-1:0] read_ids,
+                                    input longint unsigned low, input longint unsigned high);
+    damages.push_back('{kind: flip ? DAMAGE_FLIP : DAMAGE_SWAP, trigger: TRIGGER_READ,
+                      first: first, second: second, bytes: bytes, bit_index: bit_index,
+                      write_id: '0, after_bursts: 0, read_ids: read_ids, low: low, high: high,
+                      responses: 0, done: 1'b0, done_cycle: 0});
+  endtask
+
+  // Bit bit_index of the beat at addr flipped in the data returned to one
+  // of read_ids, the first time such a beat is sent
+  task automatic add_read_flip(input longint unsigned addr, input int unsigned bit_index,
+                               input logic [IDS-1:0] read_ids);
+    damages.push_back('{kind: DAMAGE_READ_FLIP, trigger: TRIGGER_READ, first: addr,
+                      second: ~64'd0, bytes: BEAT_BYTES, bit_index: bit_index, write_id: '0,
+                      after_bursts: 0, read_ids: read_ids, low: addr, high: addr + BEAT_BYTES,
+                      responses: 0, done: 1'b0, done_cycle: 0});
   endtask
 
   function automatic int unsigned damages_done();
@@ -466,16 +501,46 @@ module cnk_axi_mem #(
   // Counts a write response against the damages of its ID
   function automatic void count_damage_response(input logic [3:0] id);
     foreach (damages[index]) begin
-      if (!damages[index].done && damages[index].write_id == id) begin
+      if (!damages[index].done && damages[index].trigger == TRIGGER_RESPONSES &&
+          damages[index].write_id == id) begin
         damages[index].responses++;
         if (damages[index].responses >= damages[index].after_bursts) apply_damage(index);
       end
     end
   endfunction
 
+  // Stored damage due at an AR of this ID and address
+  function automatic void damage_at_read(input logic [3:0] id, input longint unsigned addr);
+    foreach (damages[index]) begin
+      if (!damages[index].done && damages[index].trigger == TRIGGER_READ &&
+          damages[index].kind != DAMAGE_READ_FLIP && damages[index].read_ids[id] &&
+          addr >= damages[index].low && addr < damages[index].high)
+        apply_damage(index);
+    end
+  endfunction
+
+  // Beat data as read ID id receives it
+  function automatic logic [127:0] damage_read_beat(input logic [3:0] id,
+                                                   input longint unsigned addr,
+                                                   input logic [127:0] data);
+    logic [127:0] beat;
+    beat = data;
+    foreach (damages[index]) begin
+      if (!damages[index].done && damages[index].kind == DAMAGE_READ_FLIP &&
+          damages[index].read_ids[id] && addr == damages[index].first) begin
+        beat[damages[index].bit_index] = ~beat[damages[index].bit_index];
+        damages[index].done = 1'b1;
+        damages[index].done_cycle = cycle;
+        $display("cnk_axi_mem cycle %0d: bit %0d of the beat at 0x%08x flipped for read ID %0d",
+                 cycle, damages[index].bit_index, addr, id);
+      end
+    end
+    return beat;
+  endfunction
+
   function automatic bit damage_pending();
     foreach (damages[index]) begin
-      if (!damages[index].done) return 1'b1;
+      if (!damages[index].done && damages[index].trigger == TRIGGER_RESPONSES) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -595,6 +660,7 @@ module cnk_axi_mem #(
       // Address and data handshakes
       if (i_arvalid && o_arready) begin
         check_address("AR", i_araddr, i_arlen, i_arsize, i_arburst);
+        damage_at_read(i_arid, 64'(i_araddr));
         if (damage_guarded_ids[i_arid] && damage_pending()) begin
           violation(
               $sformatf(
@@ -670,6 +736,7 @@ module cnk_axi_mem #(
             data[8*lane+:8] = (beat_addr + 64'(lane) < MEM_SIZE) ?
                 mem[INDEX_W'(beat_addr+64'(lane))] : 8'h00;
           end
+          data = damage_read_beat(id, beat_addr, data);
           read_id_r = id;
           rvalid_q <= 1'b1;
           rid_q <= id;

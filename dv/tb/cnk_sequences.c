@@ -404,6 +404,8 @@ static int set_job_field(cnk_job_t *job, const char *name, uint32_t value) {
   FIELD(median_en)
   FIELD(conf_en)
   FIELD(eight_path)
+  FIELD(coarse_fine)
+  FIELD(default_start)
   FIELD(uniq_ratio)
   FIELD(lr_thresh)
   FIELD(conf_shift)

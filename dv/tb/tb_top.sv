@@ -9,6 +9,7 @@ module tb_top;
   localparam int unsigned IMAGE_IDS = 4;
   localparam int unsigned REC_BURST_BYTES = REC_W / 8 * MAX_BURST_BEATS;
   localparam int unsigned REC_BEAT_BYTES = REC_W / 8;
+  localparam int unsigned GUIDE_LANES = 2;
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned APB_WAIT_LIMIT = 16;
   localparam int unsigned IDLE_WAIT_LIMIT = 20000;
@@ -135,6 +136,20 @@ module tb_top;
     longint reverse_row[IMAGE_IDS];
     longint reverse_next[IMAGE_IDS];
 
+    // 384-level passes: the fine pass starts at switch_cycle. Guide bursts
+    // are written and answered in the coarse pass, and each lane reads
+    // every guide beat in the fine pass.
+    bit coarse_fine;
+    longint first_guide_aw;
+    longint last_guide_aw;
+    longint first_guide_ar;
+    int guide_bursts_written;
+    int guide_responses;
+    int guide_beats_written;
+    int guide_beats_read[GUIDE_LANES];
+    longint guide_row_next[int];
+    int guide_rows_open;
+
     // Events that end the job early
     bit race;
     longint abort_cycle;
@@ -168,6 +183,15 @@ module tb_top;
       rec_responses = 0;
       rec_beats_written = 0;
       rec_beats_read = 0;
+      coarse_fine = 1'b0;
+      first_guide_aw = -1;
+      last_guide_aw = -1;
+      first_guide_ar = -1;
+      guide_bursts_written = 0;
+      guide_responses = 0;
+      guide_beats_written = 0;
+      guide_rows_open = 0;
+      for (int lane = 0; lane < GUIDE_LANES; lane++) guide_beats_read[lane] = 0;
       for (int id = 0; id < READ_IDS; id++) begin
         region_low[id] = 0;
         region_high[id] = 0;
@@ -190,6 +214,7 @@ module tb_top;
     int height;
     longint offset;
     int pixel_bytes;
+    bit guide;
   } map_check_t;
 
   typedef struct {
@@ -214,6 +239,24 @@ module tb_top;
     int bit_index;
     int after_bursts;
   } damage_plan_t;
+
+  // Damage to the guide rows of a 384-level job: swapped or flipped in
+  // memory at the first guide read, or one bit flipped in what lane B reads
+  typedef enum int {
+    GUIDE_SWAP,
+    GUIDE_FLIP,
+    GUIDE_FLIP_LANE_B
+  } guide_damage_e;
+
+  typedef struct {
+    guide_damage_e kind;
+    longint first;
+    longint second;
+    int bytes;
+    int bit_index;
+    longint low;
+    longint high;
+  } guide_damage_t;
 
   // One planned bit flip in a stored RAM word. The flip goes into the word
   // of a write seen at the wrapper's ports, and counts only once that word
@@ -351,6 +394,7 @@ module tb_top;
   bit err_checks;
   error_range_t error_ranges[$];
   damage_plan_t damage_plans[$];
+  guide_damage_t guide_damages[$];
   flip_plan_t flips[$];
   logic rev_q;
   longint last_abort_cycle;
@@ -706,10 +750,14 @@ module tb_top;
       end
     end
 
-    // The forward pass of the running eight-path job starts again, with rev low
+    // The forward pass of the running eight-path job starts again, with rev
+    // low, and so does the fine pass of a 384-level job
     if (rst_n && u_dut.start && running != null && running.eight_path && !u_dut.rev &&
         int'(u_dut.desc.tag) == running.tag) begin
       $display("[%0d] job %0d: forward pass starts", cycle, running.tag);
+    end else if (rst_n && u_dut.start && running != null && running.coarse_fine &&
+                 running.switch_cycle < 0 && int'(u_dut.desc.tag) == running.tag) begin
+      start_fine_pass();
     end else if (rst_n && u_dut.start) begin
       job_record job;
       int tag;
@@ -803,6 +851,7 @@ module tb_top;
         if (aw_count != b_count || wlast_count != b_count)
           fail($sformatf("job %0d done with writes outstanding", tag));
         if (job.eight_path) check_record_traffic(job);
+        if (job.coarse_fine) check_guide_traffic(job);
       end
       if (job.starts > 0) report_job(job);
       // A refused descriptor is its own event, taken in the cycle of its pop
@@ -850,6 +899,69 @@ module tb_top;
 
   function automatic int record_bursts(job_record job);
     return job.width / int'(MAX_BURST_BEATS) * job.height;
+  endfunction
+
+  // Guide beats of a 384-level job: H / 2 rows of W bytes
+  function automatic int guide_beats(job_record job);
+    return job.width / int'(BEAT_BYTES) * (job.height / 2);
+  endfunction
+
+  // The coarse pass ends with every guide burst answered and nothing
+  // outstanding, and the image and mesh streams start again from row 0
+  function automatic void start_fine_pass();
+    running.switch_cycle = cycle;
+    $display("[%0d] job %0d: fine pass starts, %0d guide bursts written, %0d answered", cycle,
+             running.tag, running.guide_bursts_written, running.guide_responses);
+    if (job_event_cycle(running) >= 0)
+      fail($sformatf("job %0d: fine pass starts after an event", running.tag));
+    if (running.guide_beats_written != guide_beats(running) ||
+        running.guide_responses != running.guide_bursts_written)
+      fail($sformatf(
+           "job %0d: fine pass starts with %0d of %0d guide beats written, %0d of %0d bursts answered",
+           running.tag,
+           running.guide_beats_written,
+           guide_beats(running),
+           running.guide_responses,
+           running.guide_bursts_written
+           ));
+    if (aw_count != b_count || wlast_count != b_count)
+      fail($sformatf("job %0d: fine pass starts with writes outstanding", running.tag));
+    for (int id = 0; id < READ_IDS; id++) begin
+      if (reads_open[id] != 0)
+        fail($sformatf(
+             "job %0d: fine pass starts with %0d reads of ID %0d outstanding",
+             running.tag,
+             reads_open[id],
+             id
+             ));
+    end
+    for (int id = 0; id < IMAGE_IDS; id++) running.next_read_addr[id] = 0;
+  endfunction
+
+  // Every guide beat written once and read once by each lane
+  function automatic void check_guide_traffic(job_record job);
+    if (job.switch_cycle < 0) fail($sformatf("job %0d: 384-level job without a fine pass", job.tag));
+    if (job.guide_beats_written != guide_beats(job) ||
+        job.guide_responses != job.guide_bursts_written || job.guide_rows_open != 0)
+      fail($sformatf(
+           "job %0d: %0d guide beats written in %0d bursts, %0d answered, %0d rows open, expected %0d beats",
+           job.tag,
+           job.guide_beats_written,
+           job.guide_bursts_written,
+           job.guide_responses,
+           job.guide_rows_open,
+           guide_beats(job)
+           ));
+    for (int lane = 0; lane < GUIDE_LANES; lane++) begin
+      if (job.guide_beats_read[lane] != guide_beats(job))
+        fail($sformatf(
+             "job %0d: lane %0d read %0d guide beats, expected %0d",
+             job.tag,
+             lane,
+             job.guide_beats_read[lane],
+             guide_beats(job)
+             ));
+    end
   endfunction
 
   // Every record written once and read once in a job that completed
@@ -1017,6 +1129,8 @@ module tb_top;
           fail($sformatf("read beat with ID %0d, which has no burst outstanding", rid));
         else if (rlast) reads_open[rid]--;
         if (running != null && (rid == RID_REC_A || rid == RID_REC_B)) running.rec_beats_read++;
+        if (running != null && running.coarse_fine && (rid == RID_REC_A || rid == RID_REC_B))
+          running.guide_beats_read[int'(rid)-int'(RID_REC_A)]++;
         if (running != null && rresp != AXI_RESP_OKAY && running.error_cycle < 0)
           running.error_cycle = cycle;
         if (running != null) begin
@@ -1038,6 +1152,8 @@ module tb_top;
         if (running != null) running.write_beats++;
         else fail("W beat while no job runs");
         if (running != null && u_dut.rev) running.rec_beats_written++;
+        if (running != null && running.coarse_fine && running.switch_cycle < 0)
+          running.guide_beats_written++;
         if (wlast) begin
           wlast_count++;
           w_beat_in_burst = 0;
@@ -1048,6 +1164,8 @@ module tb_top;
       if (bvalid && bready) begin
         if (bid != WID_MAP && bid != WID_REC) fail($sformatf("write response with ID %0d", bid));
         if (running != null && bid == WID_REC) running.rec_responses++;
+        if (running != null && running.coarse_fine && running.switch_cycle < 0 && bid == WID_MAP)
+          running.guide_responses++;
         if (b_count >= aw_count || b_count >= wlast_count)
           fail("write response with no write burst outstanding");
         b_count++;
@@ -1181,7 +1299,8 @@ module tb_top;
     end
     low  = longint'(araddr);
     high = low + (longint'(arlen) + 1) * BEAT_BYTES;
-    if (id >= int'(IMAGE_IDS)) check_record_read(low, high);
+    if (id >= int'(IMAGE_IDS) && running.coarse_fine) check_guide_read(low, high);
+    else if (id >= int'(IMAGE_IDS)) check_record_read(low, high);
     if (u_dut.rev && id < int'(IMAGE_IDS)) begin
       check_reverse_read(id, low, high);
       return;
@@ -1277,6 +1396,72 @@ module tb_top;
       fail($sformatf("job %0d: record row %0d read on ID %0d", running.tag, row, arid));
   endfunction
 
+  // Guide reads: fine pass only, after every guide write response, lane A
+  // on ID 4 and lane B on ID 5, each inside the guide rows. The region and
+  // order checks of the caller cover the rest.
+  function automatic void check_guide_read(longint low, longint high);
+    longint row;
+    longint column_byte;
+    if (running.first_guide_ar < 0) running.first_guide_ar = cycle;
+    if (running.switch_cycle < 0)
+      fail($sformatf("job %0d: guide read at %h in the coarse pass", running.tag, low));
+    if (running.guide_responses != running.guide_bursts_written ||
+        running.guide_beats_written != guide_beats(running))
+      fail($sformatf(
+           "job %0d: guide read at %h with %0d of %0d guide beats written and %0d of %0d bursts answered",
+           running.tag,
+           low,
+           running.guide_beats_written,
+           guide_beats(running),
+           running.guide_responses,
+           running.guide_bursts_written
+           ));
+    if (low < running.scratch_base || running.scratch_stride <= 0) return;
+    row = (low - running.scratch_base) / running.scratch_stride;
+    column_byte = (low - running.scratch_base) % running.scratch_stride;
+    if (row >= longint'(running.height / 2) || column_byte + high - low > longint'(running.width))
+      fail($sformatf("job %0d: guide read at %h outside the guide rows", running.tag, low));
+  endfunction
+
+  // Guide bursts: coarse pass only, ID 0, each guide row once in increasing
+  // address order, with at most two rows in progress
+  function automatic void check_guide_write(longint low, longint high);
+    longint row;
+    longint column_byte;
+    if (running.first_guide_aw < 0) running.first_guide_aw = cycle;
+    running.last_guide_aw = cycle;
+    running.guide_bursts_written++;
+    if (low < running.scratch_base || running.scratch_stride <= 0) begin
+      fail($sformatf("job %0d: coarse pass write at %h below the guide rows", running.tag, low));
+      return;
+    end
+    row = (low - running.scratch_base) / running.scratch_stride;
+    column_byte = (low - running.scratch_base) % running.scratch_stride;
+    if (row >= longint'(running.height / 2) || column_byte + high - low > longint'(running.width))
+    begin
+      fail($sformatf("job %0d: coarse pass write at %h outside the guide rows", running.tag, low));
+      return;
+    end
+    if (!running.guide_row_next.exists(int'(row))) begin
+      running.guide_row_next[int'(row)] = running.scratch_base + row * running.scratch_stride;
+      running.guide_rows_open++;
+      if (running.guide_rows_open > 2)
+        fail($sformatf(
+             "job %0d: %0d guide rows in progress at once", running.tag, running.guide_rows_open));
+    end
+    if (low != running.guide_row_next[int'(row)])
+      fail($sformatf(
+           "job %0d: guide row %0d written at %h, expected the next column at %h",
+           running.tag,
+           row,
+           low,
+           running.guide_row_next[int'(row)]
+           ));
+    running.guide_row_next[int'(row)] = high;
+    if (high - running.scratch_base - row * running.scratch_stride == longint'(running.width))
+      running.guide_rows_open--;
+  endfunction
+
   // Record bursts: reverse pass only, ID 1, 16 beats at a burst of the
   // records, each written once
   function automatic void check_record_write(longint low, longint high);
@@ -1333,6 +1518,10 @@ module tb_top;
     if (u_dut.rev)
       fail($sformatf("job %0d: map or histogram write at %h in the reverse pass", running.tag, low
            ));
+    if (running.coarse_fine && running.switch_cycle < 0) begin
+      check_guide_write(low, high);
+      return;
+    end
     if (running.first_aw < 0) running.first_aw = cycle;
     if (low >= running.hist_base && high <= running.hist_base + longint'(HIST_BYTES)) begin
       if (running.hist_aw < 0) running.hist_aw = cycle;
@@ -1409,6 +1598,23 @@ module tb_top;
               job.first_rec_ar, job.desc_write
           ),
           job.rec_bursts_written
+      );
+    if (job.coarse_fine)
+      $write(
+          " coarse_fine=1 first_guide_aw=%0d last_guide_aw=%0d switch=%0d first_guide_ar=%0d guide_bursts=%0d",
+          relative(
+              job.first_guide_aw, job.desc_write
+          ),
+          relative(
+              job.last_guide_aw, job.desc_write
+          ),
+          relative(
+              job.switch_cycle, job.desc_write
+          ),
+          relative(
+              job.first_guide_ar, job.desc_write
+          ),
+          job.guide_bursts_written
       );
     $display(" push=%0d read_bursts=%0d write_bursts=%0d", from_write, job.read_bursts,
              job.write_bursts);
@@ -1886,6 +2092,8 @@ module tb_top;
   //   event     an error response, abort or watchdog expiry has happened
   //   reverse   its reverse pass has record bursts outstanding
   //   forward   its forward pass has read a record beat
+  //   coarse    its coarse pass has guide bursts outstanding
+  //   fine      its fine pass has read a guide beat
   task automatic wait_job(input int tag, input string point, output bit reached);
     int waited;
     waited  = 0;
@@ -1899,6 +2107,12 @@ module tb_top;
           "event": reached = job_event_cycle(running) >= 0;
           "reverse": reached = u_dut.rev && running.rec_bursts_written >= 2 && aw_count > b_count;
           "forward": reached = running.switch_cycle >= 0 && running.rec_beats_read > 0;
+          "coarse":
+          reached = running.coarse_fine && running.switch_cycle < 0 &&
+              running.guide_bursts_written >= 2 && aw_count > b_count;
+          "fine":
+          reached = running.coarse_fine && running.switch_cycle >= 0 &&
+              running.guide_beats_read[0] + running.guide_beats_read[1] > 0;
           "writes":
           reached = aw_count > b_count &&
               running.write_beats + int'(RACE_BEATS_LEFT) <= running.expected_write_beats;
@@ -2189,8 +2403,19 @@ module tb_top;
     wait_cycles(int'(value));
   endtask
 
-  // Every record burst of the job is out and the last responses are held, so
-  // the job waits at the end of its reverse pass when the abort lands
+  // Beats the first pass writes, and how many it has written so far: the
+  // records of an eight-path job or the guide rows of a 384-level job
+  function automatic int first_pass_beats(job_record job);
+    return job.coarse_fine ? guide_beats(job) : job.width * job.height;
+  endfunction
+
+  function automatic int first_pass_written(job_record job);
+    return job.coarse_fine ? job.guide_beats_written : job.rec_beats_written;
+  endfunction
+
+  // Every record or guide burst of the job is out and the last responses
+  // are held, so the job waits at the end of its first pass when the abort
+  // lands
   task automatic abort_at_switch(input int tag);
     job_record job;
     bit reached;
@@ -2199,22 +2424,25 @@ module tb_top;
     if (!reached) return;
     job = jobs_by_tag[tag];
     waited = 0;
-    while (job.rec_beats_written < job.width * job.height && job.pushes == 0 &&
+    while (first_pass_written(job) < first_pass_beats(job) && job.pushes == 0 &&
            waited < int'(JOB_WAIT_LIMIT)) begin
       @(negedge clk);
       waited++;
     end
-    if (job.rec_beats_written < job.width * job.height || job.pushes != 0) begin
-      fail($sformatf("abort at the switch: job %0d never sent its last record beat", tag));
+    if (first_pass_written(job) < first_pass_beats(job) || job.pushes != 0) begin
+      fail($sformatf("abort at the switch: job %0d never sent its last first-pass beat", tag));
       return;
     end
     hold_b = 1'b1;
     wait_cycles(B_HOLD_CYCLES);
-    if (!u_dut.rev || job.switch_cycle >= 0)
-      fail($sformatf("abort at the switch: job %0d left its reverse pass with responses held", tag
-           ));
-    $display("[%0d] abort at the switch: job %0d, %0d of %0d record responses taken", cycle, tag,
-             job.rec_responses, record_bursts(job));
+    if (job.switch_cycle >= 0 || !job.coarse_fine && !u_dut.rev)
+      fail($sformatf("abort at the switch: job %0d left its first pass with responses held", tag));
+    if (job.coarse_fine)
+      $display("[%0d] abort at the switch: job %0d, %0d of %0d guide responses taken", cycle, tag,
+               job.guide_responses, job.guide_bursts_written);
+    else
+      $display("[%0d] abort at the switch: job %0d, %0d of %0d record responses taken", cycle,
+               tag, job.rec_responses, record_bursts(job));
     apb_write(REG_ABORT, APB_DATA_W'(tag));
     wait_cycles(B_HOLD_CYCLES);
     hold_b = 1'b0;
@@ -2351,6 +2579,25 @@ module tb_top;
         check.height = int'(value[4]);
         check.offset = value[5];
         check.pixel_bytes = 2;
+        check.guide = 1'b0;
+        map_checks.push_back(check);
+      end else if (kind == "guide") begin
+        // Guide rows left in the scratch region, checked like a map
+        map_check_t check;
+        count = $fscanf(fd, "%d %d %d %d %d %d", value[0], value[1], value[2], value[3], value[4],
+                        value[5]);
+        if (count != 6) begin
+          fail($sformatf("%s: short guide line", path));
+          break;
+        end
+        check.tag = int'(value[0]);
+        check.base = value[1];
+        check.stride = value[2];
+        check.width = int'(value[3]);
+        check.height = int'(value[4]);
+        check.offset = value[5];
+        check.pixel_bytes = 2;
+        check.guide = 1'b1;
         map_checks.push_back(check);
       end else if (kind == "eight") begin
         // Scratch region of an eight-path job: tag, base, stride
@@ -2368,6 +2615,43 @@ module tb_top;
           job.region_high[id] = value[1] + value[2] * longint'(job.height - 1) +
               longint'(REC_BEAT_BYTES) * longint'(job.width);
         end
+      end else if (kind == "coarse") begin
+        // Guide region of a 384-level job: tag, base, stride
+        count = $fscanf(fd, "%d %d %d", value[0], value[1], value[2]);
+        if (count != 3) begin
+          fail($sformatf("%s: short coarse line", path));
+          break;
+        end
+        job = job_for_tag(int'(value[0]));
+        job.coarse_fine = 1'b1;
+        job.scratch_base = value[1];
+        job.scratch_stride = value[2];
+        for (int id = int'(IMAGE_IDS); id < READ_IDS; id++) begin
+          job.region_low[id] = value[1];
+          job.region_high[id] = value[1] + value[2] * longint'(job.height / 2 - 1) +
+              longint'(job.width);
+        end
+      end else if (kind == "guide_damage") begin
+        // kind (0 swap, 1 flip, 2 flip seen by lane B), first, second (-1
+        // for none), bytes, bit, and the guide region whose first read
+        // triggers it
+        guide_damage_t plan;
+        count = 0;
+        for (int field = 0; field < 7; field++) count += $fscanf(fd, "%d", value[field]);
+        if (count != 7 || value[0] < 0 || value[0] > 2) begin
+          fail($sformatf("%s: bad guide_damage line", path));
+          break;
+        end
+        plan = '{
+            kind: guide_damage_e'(value[0]),
+            first: value[1],
+            second: value[2],
+            bytes: int'(value[3]),
+            bit_index: int'(value[4]),
+            low: value[5],
+            high: value[6]
+        };
+        guide_damages.push_back(plan);
       end else if (kind == "rec") begin
         // Records left in the scratch region, checked like a map
         map_check_t check;
@@ -2384,6 +2668,7 @@ module tb_top;
         check.height = int'(value[4]);
         check.offset = value[5];
         check.pixel_bytes = int'(REC_BEAT_BYTES);
+        check.guide = 1'b0;
         map_checks.push_back(check);
       end else if (kind == "damage") begin
         // flip, first, second (-1 for none), bytes, bit, record bursts before it
@@ -2559,7 +2844,7 @@ module tb_top;
   //   w_switch <addr> <tag> <delta>   write the cycles from the take of job tag
   //                                   to the end of its reverse pass, plus delta
   //   wait_switch <tag> <delta>       wait as many cycles, plus delta
-  //   abort_switch <tag>              abort while the last record response is held
+  //   abort_switch <tag>              abort while the last record or guide response is held
   //   abort_rec_burst <tag>           abort while the last record burst is stalled
   task automatic run_apb_script(string path);
     int fd;
@@ -3092,7 +3377,7 @@ module tb_top;
       int step;
       check = map_checks[index];
       step  = check.pixel_bytes;
-      what  = (step == 2) ? "map" : "records";
+      what  = check.guide ? "guide" : (step == 2) ? "map" : "records";
       if (jobs_by_tag.exists(
               check.tag
           ) && jobs_by_tag[check.tag].race && jobs_by_tag[check.tag].cause != int'(CAUSE_OK)) begin
@@ -3216,7 +3501,7 @@ module tb_top;
     foreach (map_checks[index]) begin
       map_check_t check;
       check = map_checks[index];
-      if (check.pixel_bytes != 2) continue;
+      if (check.pixel_bytes != 2 || check.guide) continue;
       $fdisplay(fd, "map %0d %0d %0d", check.tag, check.width, check.height);
       for (longint y = 0; y < longint'(check.height); y++) begin
         string line;
@@ -3378,6 +3663,18 @@ module tb_top;
                        damage_plans[index].after_bursts,
                        16'(1 << int'(RID_REC_A)) | 16'(1 << int'(RID_REC_B)));
     end
+    foreach (guide_damages[index]) begin
+      guide_damage_t plan;
+      plan = guide_damages[index];
+      if (plan.kind == GUIDE_FLIP_LANE_B)
+        u_mem.add_read_flip(64'(plan.first), plan.bit_index, 16'(1 << int'(RID_REC_B)));
+      else
+        u_mem.add_damage_at_read(plan.kind == GUIDE_FLIP, 64'(plan.first),
+                                 (plan.second < 0) ? ~64'd0 : 64'(plan.second), plan.bytes,
+                                 plan.bit_index,
+                                 16'(1 << int'(RID_REC_A)) | 16'(1 << int'(RID_REC_B)),
+                                 64'(plan.low), 64'(plan.high));
+    end
     if (read_stream_pct > 0) begin
       u_mem.configure_read_streams(read_stream_pct);
       $display("%0d%% of read bursts sent back to back", read_stream_pct);
@@ -3410,11 +3707,11 @@ module tb_top;
         read_bursts_total, write_bursts_total, u_mem.max_reads_outstanding,
         u_mem.max_writes_outstanding);
 
-    if (u_mem.damages_done() != damage_plans.size())
+    if (u_mem.damages_done() != damage_plans.size() + guide_damages.size())
       fail($sformatf(
            "%0d of %0d planned scratch damages were applied",
            u_mem.damages_done(),
-           damage_plans.size()
+           damage_plans.size() + guide_damages.size()
            ));
 
     report_outstanding();
