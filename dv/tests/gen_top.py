@@ -10,6 +10,7 @@ import numpy as np
 REPO = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(REPO, "dv"))
 
+from model import cnk_inputs  # noqa: E402
 from model import cnk_model as model  # noqa: E402
 from model import scenes  # noqa: E402
 
@@ -35,6 +36,13 @@ EIGHT_PATH_BIT = model.FEAT_EIGHT_PATH
 RECORD_BYTES = model.REC_BYTES
 RECORD_BURST_BYTES = 16 * RECORD_BYTES
 SCRATCH_ALIGN = model.SCRATCH_ALIGN
+
+# 384-level mode: the guide layout of the specification (a 16-bit pixel per
+# coarse pixel, window start in bits 1:0 and code in bits 15:12), read here
+# from memory without the model
+GUIDE_START_MASK = 0x3
+GUIDE_CODE_SHIFT = 12
+WIDE_LEVELS = 384
 
 
 class Allocator:
@@ -84,7 +92,7 @@ def penalties(rng):
 
 def make_scene(job, seed):
     width, height = job.width, job.height
-    levels = 64 * job.groups
+    levels = WIDE_LEVELS if job.fields.get("coarse_fine") else 64 * job.groups
     if job.scene == "plane":
         return model.plane_scene(width, height, seed, dmin=job.dmin, levels=levels)
     if job.scene == "flat":
@@ -98,7 +106,25 @@ def make_scene(job, seed):
         return scene
     if job.scene == "edge":
         return model.left_edge_scene(width, height, job.dmin + 3, seed)
+    if job.scene == "bands":
+        return band_scene(width, height, seed, job.dmin)
+    if job.scene == "flatbox":
+        # A quarter of the background without texture, in both views
+        return model.plane_scene(width, height, seed, dmin=job.dmin, levels=levels, flat=True)
     raise SystemExit(f"unknown scene {job.scene}")
+
+
+def band_scene(width, height, seed, dmin):
+    """Fronto-parallel bands at levels 40, 150, 225, 40 and 335 from left to
+    right, whose windows start at 0, 1, 2, 0 and 3. The last band covers the
+    upper half only, so starts 0 and 3 meet across a column and across a row."""
+    plane = cnk_inputs.Plane
+    edges = [width * index / 5.0 for index in range(6)]
+    planes = [plane(a=dmin + 40.0),
+              plane(a=dmin + 150.0, x0=edges[1], x1=edges[2]),
+              plane(a=dmin + 225.0, x0=edges[2], x1=edges[3]),
+              plane(a=dmin + 335.0, x0=edges[4], x1=float(width), y0=0.0, y1=height / 2.0)]
+    return cnk_inputs.render_planes(width, height, planes, seed, noise=2.0)
 
 
 def make_mesh(kind, width, height):
@@ -169,6 +195,15 @@ def build_desc(job, rng, allocator, memory):
         desc.scratch_stride = stride
         memory.write(base, rng.integers(0, 256, stride * (job.height - 1) + RECORD_BYTES * job.width,
                                         dtype=np.uint8).tobytes())
+    if job.fields.get("coarse_fine"):
+        # Guide rows of W bytes, H / 2 of them
+        gap = SCRATCH_ALIGN * int(rng.integers(0, 2))
+        stride = -(-job.width // SCRATCH_ALIGN) * SCRATCH_ALIGN + gap
+        size = stride * (max(job.height // 2, 1) - 1) + job.width
+        base = -(-allocator.take(size + SCRATCH_ALIGN) // SCRATCH_ALIGN) * SCRATCH_ALIGN
+        desc.scratch_base = base
+        desc.scratch_stride = stride
+        memory.write(base, rng.integers(0, 256, size, dtype=np.uint8).tobytes())
     for name, value in job.fields.items():
         setattr(desc, name, value)
     return desc
@@ -190,7 +225,8 @@ def region_span(base, stride, rows, row_bytes):
 
 def job_lines(desc, result):
     lines = ["job"]
-    for name in model.FIELD_BITS:
+    # The 384-level fields sit in a table of their own in the model
+    for name in list(model.FIELD_BITS) + list(getattr(model, "WIDE_FIELD_BITS", {})):
         value = getattr(desc, name)
         lines.append(f"{name} {value:#x}" if name.endswith(("_base", "_stride")) or name == "watchdog"
                      else f"{name} {value}")
@@ -216,6 +252,8 @@ def start_line(desc):
     beats = 2 * desc.width * desc.height // model.BEAT_BYTES + model.HIST_BYTES // model.BEAT_BYTES
     if is_eight(desc):
         beats += desc.width * desc.height
+    if is_coarse(desc):
+        beats += guide_beat_count(desc)
     numbers = [desc.tag, desc.width, desc.height, desc.groups]
     for low, high in spans:
         numbers += [low, high]
@@ -225,6 +263,46 @@ def start_line(desc):
 
 def is_eight(desc):
     return bool(getattr(desc, "eight_path", 0))
+
+
+def is_coarse(desc):
+    return bool(getattr(desc, "coarse_fine", 0))
+
+
+def coarse_lines(desc):
+    """Check lines that follow the start line of a 384-level job."""
+    if not is_coarse(desc):
+        return []
+    return [f"coarse {desc.tag} {desc.scratch_base} {desc.scratch_stride}"]
+
+
+def guide_beat_count(desc):
+    return desc.width // model.BEAT_BYTES * (desc.height // 2)
+
+
+def guide_span(desc):
+    return region_span(desc.scratch_base, desc.scratch_stride, desc.height // 2, desc.width)
+
+
+def guide_rows(desc, memory):
+    """Guide pixels (H / 2, W / 2) as they stand in the scratch region."""
+    rows = memory.read_rows(desc.scratch_base, desc.scratch_stride, desc.height // 2, desc.width)
+    return np.ascontiguousarray(rows).view("<u2").astype(np.int64)
+
+
+def fine_starts(guide_a, guide_b):
+    """Window start of every fine pixel, even rows from lane A's guide and
+    odd rows from lane B's."""
+    rows, cols = guide_a.shape
+    starts = np.empty((2 * rows, 2 * cols), np.int64)
+    starts[0::2] = np.repeat(guide_a & GUIDE_START_MASK, 2, axis=1)
+    starts[1::2] = np.repeat(guide_b & GUIDE_START_MASK, 2, axis=1)
+    return starts
+
+
+def coarse_features():
+    """FEATURES of a build with 384-level mode, for the model's check."""
+    return model.FEATURES_COARSE_FINE
 
 
 def eight_lines(desc):
@@ -338,6 +416,111 @@ def apply_damage(memory, plan):
         memory.write(second, one)
 
 
+# 384-level damage: two guide beats of a row swapped, a guide burst swapped
+# with the same burst of the next guide row, the same window start bit
+# flipped in two guide beats, and a start bit flipped in a beat as lane B
+# receives it. The first three are made in memory at the first guide read.
+GUIDE_DAMAGE_CASES = ("swap_beats", "move_burst", "flip_two", "lane_b")
+GUIDE_DAMAGE_SWAP = 0
+GUIDE_DAMAGE_FLIP = 1
+GUIDE_DAMAGE_LANE_B = 2
+
+
+def guide_address(desc, beat, row):
+    return desc.scratch_base + row * desc.scratch_stride + model.BEAT_BYTES * beat
+
+
+def plan_guide_damage(desc, kind, memory, rng):
+    """Damage of one kind on the guide rows that memory holds after the
+    coarse pass, as (plan, lane A guide, lane B guide), the plan being
+    (kind, first, second, bytes, bit). Positions are drawn until the damage
+    changes a guide signature, and for the first 200 draws also a window
+    start, so that the map shows it too. The generator says how many draws
+    left the signatures unchanged."""
+    clean = guide_rows(desc, memory)
+    write_sum = model.guide_sum(clean.astype(np.uint16))
+    rows, beats = desc.height // 2, desc.width // model.BEAT_BYTES
+    skipped = 0
+    for draw in range(400):
+        # A bit of a window start, so the fine pass also changes
+        bit = 16 * int(rng.integers(0, 8)) + int(rng.integers(0, 2))
+        if kind == "swap_beats":
+            row = int(rng.integers(0, rows))
+            a, b = sorted(int(v) for v in rng.choice(beats, 2, replace=False))
+            plan = (GUIDE_DAMAGE_SWAP, guide_address(desc, a, row), guide_address(desc, b, row),
+                    model.BEAT_BYTES, 0)
+        elif kind == "move_burst":
+            if rows < 2:
+                raise SystemExit("moving a guide burst to another row needs two guide rows")
+            row = int(rng.integers(0, rows - 1))
+            burst = int(rng.integers(0, -(-beats // 16)))
+            size = min(16, beats - 16 * burst) * model.BEAT_BYTES
+            plan = (GUIDE_DAMAGE_SWAP, guide_address(desc, 16 * burst, row),
+                    guide_address(desc, 16 * burst, row + 1), size, 0)
+        elif kind == "flip_two":
+            first = guide_address(desc, int(rng.integers(0, beats)), int(rng.integers(0, rows)))
+            second = guide_address(desc, int(rng.integers(0, beats)), int(rng.integers(0, rows)))
+            if first == second:
+                continue
+            plan = (GUIDE_DAMAGE_FLIP, first, second, model.BEAT_BYTES, bit)
+        elif kind == "lane_b":
+            plan = (GUIDE_DAMAGE_LANE_B,
+                    guide_address(desc, int(rng.integers(0, beats)), int(rng.integers(0, rows))),
+                    -1, model.BEAT_BYTES, bit)
+        else:
+            raise SystemExit(f"unknown guide damage {kind}")
+        code, first, second, size, _ = plan
+        if code == GUIDE_DAMAGE_SWAP and memory.read(first, size) == memory.read(second, size):
+            continue
+        damaged = memory.copy()
+        apply_damage(damaged, (1 if code != GUIDE_DAMAGE_SWAP else 0, first, second, size, bit))
+        lane_b = guide_rows(desc, damaged)
+        lane_a = clean if code == GUIDE_DAMAGE_LANE_B else lane_b
+        sums = [model.guide_sum(lane.astype(np.uint16)) for lane in (lane_a, lane_b)]
+        if sums == [write_sum, write_sum]:
+            skipped += 1
+            continue
+        if draw < 200 and np.array_equal(fine_starts(lane_a, lane_b), fine_starts(clean, clean)):
+            continue
+        if skipped:
+            print(f"job {desc.tag}: {skipped} {kind} damages left the guide signatures unchanged")
+        return plan, lane_a.astype(np.uint16), lane_b.astype(np.uint16)
+    raise SystemExit(f"job {desc.tag}: no {kind} damage that changes a guide signature")
+
+
+def describe_guide(desc, memory, needs):
+    """Prints the window starts of a 384-level job from its guide rows and
+    stops when a need of the case is not met: every start from 0 to 3
+    (starts), fine neighbours whose starts differ by 3 along a row and down
+    a column (jumps), or guide pixels whose neighbourhood has no valid coarse
+    pixel (fallback)."""
+    guide = guide_rows(desc, memory)
+    starts = fine_starts(guide, guide)
+    counts = np.bincount(starts.ravel(), minlength=4)
+    across = int(np.count_nonzero(np.abs(np.diff(starts, axis=1)) == 3))
+    down = int(np.count_nonzero(np.abs(np.diff(starts, axis=0)) == 3))
+    valid = np.pad((guide >> GUIDE_CODE_SHIFT) < model.CODE_FIRST_INVALID, 1, mode="edge")
+    rows, cols = guide.shape
+    seen = np.zeros(guide.shape, bool)
+    for dy in range(3):
+        for dx in range(3):
+            seen |= valid[dy:dy + rows, dx:dx + cols]
+    fallback = int(np.count_nonzero(~seen))
+    default = int(getattr(desc, "default_start", 0))
+    print(f"job {desc.tag}: window starts 0..3 on {'/'.join(str(int(c)) for c in counts[:4])} "
+          f"fine pixels, {across} neighbours along a row and {down} down a column differ by 3, "
+          f"{fallback} guide pixels without a valid neighbour (DEFAULT_START {default})")
+    if fallback and np.any((guide[~seen] & GUIDE_START_MASK) != default):
+        raise SystemExit(f"job {desc.tag}: a guide pixel without a valid neighbour does not "
+                         "hold DEFAULT_START")
+    if "starts" in needs and np.any(counts[:4] == 0):
+        raise SystemExit(f"job {desc.tag}: not every window start occurs")
+    if "jumps" in needs and (across == 0 or down == 0):
+        raise SystemExit(f"job {desc.tag}: no neighbours whose windows do not overlap")
+    if "fallback" in needs and fallback == 0:
+        raise SystemExit(f"job {desc.tag}: no guide pixel falls back to DEFAULT_START")
+
+
 def enabled_features(desc):
     return [name for name in FEATURE_BITS if getattr(desc, name)]
 
@@ -349,7 +532,7 @@ def describe_result(desc, result, memory, need_effect=False, need_ties=False):
         return
     codes = np.bincount((result.map >> 12).astype(np.int64).ravel(), minlength=16)
     valid = result.map[(result.map >> 12) < model.CODE_FIRST_INVALID]
-    fraction = int(np.count_nonzero(valid & 15))
+    fraction = int(np.count_nonzero(valid & (7 if is_coarse(desc) else 15)))
     text = " ".join(f"{code}:{int(count)}" for code, count in enumerate(codes) if count)
     print(f"job {desc.tag}: codes {text}, {fraction} valid pixels with a fraction")
     enabled = enabled_features(desc)
@@ -456,7 +639,7 @@ def check_floors(desc, counts, floors):
 
 def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_kind="mid",
                   need_effect=False, need_ties=(), floors=None, apb_script=False, damage=None,
-                  reset_point=None, need_window_flags=()):
+                  reset_point=None, need_window_flags=(), guide_needs=None):
     """Run the jobs through the model and write the testbench files into out."""
     os.makedirs(out, exist_ok=True)
     rng = np.random.default_rng(seed)
@@ -479,14 +662,18 @@ def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_ki
     for desc in pre_descs:
         checks.append(start_line(desc))
         checks += eight_lines(desc)
+        checks += coarse_lines(desc)
         if reset_kind == "idle":
             # The spec, not the model, gives this one: an abort of the running job
             checks.append(f"status {desc.tag} {model.CAUSE_ABORT}")
     floors = floors or {}
     damage = damage or {}
+    guide_needs = guide_needs or {}
     bursts_before = 0
     for desc in job_descs:
-        counted = bool(enabled_features(desc)) and model.check_descriptor(desc, features)
+        # The feature counts read the sums of the 192 levels of other modes
+        counted = (bool(enabled_features(desc)) and not is_coarse(desc)
+                   and model.check_descriptor(desc, features))
         result = model.run_job(desc, final, features=features, keep=counted)
         if desc.tag in need_window_flags:
             # The two passes must flag different pixels, or the case shows nothing
@@ -513,6 +700,28 @@ def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_ki
                       f"{result.status.word:#010x}")
                 if not (result.status.corrupt and getattr(result.status, "rec_mismatch", 0)):
                     raise SystemExit(f"job {desc.tag}: the model does not see the {damage[desc.tag]} damage")
+        if is_coarse(desc) and result.status.cause == model.CAUSE_OK:
+            describe_guide(desc, final, guide_needs.get(desc.tag, ()))
+            if desc.tag in damage:
+                # The fine pass reads the damaged guide rows, and the map,
+                # histogram and status follow from what each lane read
+                clean = guide_rows(desc, final)
+                plan, lane_a, lane_b = plan_guide_damage(desc, damage[desc.tag], final,
+                                                         np.random.default_rng(seed + 77))
+                code, first, second, size, bit = plan
+                if code != GUIDE_DAMAGE_LANE_B:
+                    apply_damage(final, (code, first, second, size, bit))
+                result = model.run_images(desc, *model.read_inputs(desc, final), guide=(lane_a, lane_b))
+                final.write_rows(desc.map_base, desc.map_stride, result.map.astype("<u2").view(np.uint8))
+                final.write(desc.hist_base, result.hist.astype("<u4").tobytes())
+                low, high = guide_span(desc)
+                checks.append(f"guide_damage {code} {first} {second} {size} {bit} {low} {high}")
+                changed = int(np.count_nonzero(fine_starts(lane_a.astype(np.int64), lane_b.astype(np.int64))
+                                               != fine_starts(clean, clean)))
+                print(f"job {desc.tag}: {damage[desc.tag]} guide damage {plan}, {changed} window starts "
+                      f"change, status word {result.status.word:#010x}")
+                if not (result.status.corrupt and getattr(result.status, "guide_mismatch", 0)):
+                    raise SystemExit(f"job {desc.tag}: the model does not see the {damage[desc.tag]} damage")
         if result.status.cause != model.CAUSE_OK:
             print(f"job {desc.tag}: model status cause {result.status.cause}")
         describe_result(desc, result, final, need_effect, desc.tag in need_ties)
@@ -527,6 +736,13 @@ def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_ki
         if result.status.cause == model.CAUSE_OK:
             checks.append(start_line(desc))
             checks += eight_lines(desc)
+            checks += coarse_lines(desc)
+        if is_coarse(desc) and result.status.cause == model.CAUSE_OK:
+            low, high = guide_span(desc)
+            expect.write(offset, final.read(low, high - low))
+            checks.append(f"guide {desc.tag} {low} {desc.scratch_stride} {desc.width // 2} "
+                          f"{desc.height // 2} {offset}")
+            offset = (offset + high - low + 15) // 16 * 16
         if is_eight(desc) and result.status.cause == model.CAUSE_OK:
             low, high = region_span(desc.scratch_base, desc.scratch_stride, desc.height,
                                     RECORD_BYTES * desc.width)
@@ -1062,6 +1278,78 @@ def eight_case_jobs(case, seed, height_arg):
     return None
 
 
+def coarse(tag, width, height, dmin=0, **fields):
+    """A 384-level job."""
+    return Job(tag, width, height, groups=3, dmin=dmin, coarse_fine=1, **fields)
+
+
+def coarse_case_jobs(case, seed, height_arg):
+    """Jobs of a 384-level case as (jobs, pre_jobs, damage, reset point,
+    guide needs), or None for another case."""
+    rng = np.random.default_rng(seed + 9000)
+    none = {}
+    if case == "c384_feat_none":
+        return [coarse(0x10, 384, 8, lmesh="shift:0.25", **with_features(rng, none))], [], {}, None, {}
+    if case == "c384_feat_all":
+        return ([coarse(0x11, 384, 8, dmin=2, rmesh="shift:-0.25", **with_features(rng, ALL_FEATURES))],
+                [], {}, None, {})
+    if case == "c384_windows":
+        job = coarse(0x12, 512, 16, scene="bands")
+        return [job], [], {}, None, {job.tag: ("starts", "jumps")}
+    if case == "c384_windows_feat":
+        job = coarse(0x13, 512, 12, dmin=4, scene="bands", **with_features(rng, ALL_FEATURES))
+        return [job], [], {}, None, {job.tag: ("starts", "jumps")}
+    if case == "c384_dmin":
+        return [coarse(0x14, 448, 6, dmin=0, lmesh="shift"),
+                coarse(0x15, 512, 6, dmin=128, **with_features(rng, ALL_FEATURES))], [], {}, None, {}
+    if case == "c384_min_size":
+        return [coarse(0x16, 32, 2), coarse(0x17, 32, 2, dmin=6, **with_features(rng, ALL_FEATURES)),
+                coarse(0x18, 64, 4, dmin=2)], [], {}, None, {}
+    if case == "c384_textureless":
+        # The flat quarter has nearly tied costs, so uniqueness rejects it in
+        # the coarse pass and the guide falls back to DEFAULT_START there. A
+        # wholly flat frame ties at cost 0, which uniqueness never rejects.
+        patch = coarse(0x19, 256, 8, scene="flatbox", default_start=2, uniq_en=1, uniq_ratio=8,
+                       lr_en=1, lr_thresh=0)
+        flat = coarse(0x1A, 64, 4, scene="flat", default_start=3, uniq_en=1, uniq_ratio=1)
+        return [patch, flat], [], {}, None, {patch.tag: ("fallback",)}
+    if case == "c384_mesh_outside":
+        outside = coarse(0x1B, 128, 8, lmesh="outside", rmesh="outside:1.2", default_start=1,
+                         **with_features(rng, ALL_FEATURES))
+        return ([outside, coarse(0x1C, 96, 6, lmesh="far", rmesh="far:2", default_start=3),
+                 coarse(0x1D, 64, 4, lmesh="shift:-40", rmesh="shift:20")],
+                [], {}, None, {outside.tag: ("fallback",)})
+    if case == "c384_mixed_queue":
+        # 384-level, four-path and eight-path jobs of other sizes in a drawn
+        # order, pushed as fast as the queue takes them
+        jobs = [coarse(0x20, 128, 6, **random_features(rng)),
+                Job(0x21, 96, 5, groups=2, dmin=10, lmesh="shift", **random_features(rng)),
+                eight(0x22, 64, 4, groups=1, **random_features(rng)),
+                coarse(0x23, 64, 8, dmin=20, default_start=1, **random_features(rng)),
+                Job(0x24, 48, 6, groups=3, **random_features(rng)),
+                coarse(0x25, 32, 2, dmin=128, **random_features(rng)),
+                eight(0x26, 32, 3, groups=2, dmin=4, **random_features(rng)),
+                coarse(0x27, 160, 4, dmin=6, rmesh="rotate:0.5", **random_features(rng))]
+        order = [int(index) for index in rng.permutation(len(jobs))]
+        return [jobs[index] for index in order], [], {}, None, {}
+    if case.startswith("c384_damage_"):
+        kind = case[len("c384_damage_"):]
+        if kind not in GUIDE_DAMAGE_CASES:
+            raise SystemExit(f"unknown guide damage {kind}")
+        # Sub-pixel, median and confidence reject no coarse pixel, so the
+        # bands keep their window starts and a damage can move one
+        features = with_features(rng, {"subpix_en": 1, "median_en": 1, "conf_en": 1})
+        victim = coarse(0x28, 512, 8, scene="bands", lmesh="shift", **features)
+        return [victim, coarse(0x29, 64, 4)], [], {victim.tag: kind}, None, {}
+    if case in ("c384_reset_coarse", "c384_reset_fine"):
+        point = case[len("c384_reset_"):]
+        return [coarse(0x2B, 64, 4)], [coarse(0x2A, 256, 12)], {}, point, {}
+    if case == "c384_perf":
+        return ([coarse(0x2C, 1920, height_arg, lmesh="shift:0.25", rmesh="shift:-0.25")],
+                [], {}, None, {})
+    return None
+
+
 def case_jobs(case, height_arg):
     """The jobs of a case, and the jobs started before a mid-frame reset."""
     if case == "smoke":
@@ -1217,6 +1505,18 @@ def main():
         for desc in descs:
             print(f"job {desc.tag}: {desc.width}x{desc.height}, dmin {desc.dmin}, {desc.groups} groups, "
                   f"{'eight' if is_eight(desc) else 'four'}-path, features "
+                  f"{', '.join(enabled_features(desc)) or 'none'}")
+        return
+
+    coarse_case = coarse_case_jobs(args.case, args.seed, args.height)
+    if coarse_case is not None:
+        jobs, pre_jobs, damage, reset_point, needs = coarse_case
+        descs = write_vectors(args.out, jobs, args.seed, coarse_features(), pre_jobs, damage=damage,
+                              reset_point=reset_point, guide_needs=needs)
+        for desc in descs:
+            mode = "384-level" if is_coarse(desc) else "eight-path" if is_eight(desc) else "four-path"
+            print(f"job {desc.tag}: {desc.width}x{desc.height}, dmin {desc.dmin}, {desc.groups} groups, "
+                  f"{mode}, DEFAULT_START {getattr(desc, 'default_start', 0)}, features "
                   f"{', '.join(enabled_features(desc)) or 'none'}")
         return
 
