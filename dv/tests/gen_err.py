@@ -48,6 +48,8 @@ ERROR_WRITES = 2
 # S_WORD bit that an eight-path job ended by an event or with an
 # uncorrectable record buffer error may have set or clear
 REC_MISMATCH_BIT = 1 << 14
+# and the bit that a 384-level job ended by an event may have set or clear
+GUIDE_MISMATCH_BIT = 1 << 17
 
 # Watchdog limits around the end of the reference's reverse pass, and the
 # waits from the start to an abort before that end, of the switch case. The
@@ -65,10 +67,12 @@ STATUS_BUSY_IDLE_HALTED = 0x7
 STATUS_HALTED = 0x4
 
 
-def status_word(tag, cause, corrupt=0, aborted=0, eight=0):
+def status_word(tag, cause, corrupt=0, aborted=0, eight=0, coarse=0):
     status = model.Status(tag, cause, corrupt, aborted)
     if eight:
         status.eight_path = 1
+    if coarse:
+        status.coarse_fine = 1
     return status.word
 
 
@@ -172,6 +176,18 @@ class Plan:
         self.errors_dir.append((address, model.BEAT_BYTES, resp, ERROR_WRITES if write else ERROR_READS))
         return address
 
+    def guide_error(self, desc, resp, row, write, last=False):
+        """One failing guide beat, on a read or a write only. It sits on a
+        256-byte boundary of guide row row (the last one of the row with
+        last), so a failing write is the whole burst that starts there."""
+        low = desc.scratch_base + row * desc.scratch_stride
+        if last:
+            address = low + (desc.width - 1) // BOUNDARY * BOUNDARY
+        else:
+            address = aligned_inside(low, low + desc.width)
+        self.errors_dir.append((address, model.BEAT_BYTES, resp, ERROR_WRITES if write else ERROR_READS))
+        return address
+
     def flip(self, desc, target, bits, skip):
         number = FLIP_TARGETS.get(target, ECC_ONLY_TARGETS.get(target))
         self.flips.append((desc.tag, number, bits, skip))
@@ -186,9 +202,13 @@ class Plan:
         """Waits for the job's status, compares and pops it, and checks the
         interrupt and the error log."""
         eight = top.is_eight(desc)
-        word = status_word(desc.tag, cause, corrupt, aborted, eight)
-        if eight and (cause != model.CAUSE_OK or corrupt):
-            self.script.append(f"statusm {word:08x} {0xFFFFFFFF ^ REC_MISMATCH_BIT:08x} {err_addr:08x}")
+        coarse = top.is_coarse(desc)
+        word = status_word(desc.tag, cause, corrupt, aborted, eight, coarse)
+        free = 0
+        if cause != model.CAUSE_OK or corrupt:
+            free = (REC_MISMATCH_BIT if eight else 0) | (GUIDE_MISMATCH_BIT if coarse else 0)
+        if free:
+            self.script.append(f"statusm {word:08x} {0xFFFFFFFF ^ free:08x} {err_addr:08x}")
         else:
             self.script.append(f"status {word:08x} {err_addr:08x}")
         if check_crc:
@@ -231,7 +251,8 @@ class Plan:
         results = {}
         for tag, desc in self.descs.items():
             if self.outcome.get(tag) in ("ok", "race"):
-                results[tag] = model.run_job(desc, final, features=model.FEATURES_ALL)
+                features = top.coarse_features() if top.is_coarse(desc) else model.FEATURES_ALL
+                results[tag] = model.run_job(desc, final, features=features)
                 if results[tag].status.cause != model.CAUSE_OK:
                     raise SystemExit(f"job {tag}: the model gives cause {results[tag].status.cause}")
 
@@ -242,6 +263,7 @@ class Plan:
             if entry[0] == "start":
                 lines.append(top.start_line(self.descs[entry[1]]))
                 lines += top.eight_lines(self.descs[entry[1]])
+                lines += top.coarse_lines(self.descs[entry[1]])
             else:
                 lines.append(f"status {entry[1]} {entry[2]}")
         for tag in self.races:
@@ -261,6 +283,12 @@ class Plan:
                                             top.RECORD_BYTES * desc.width)
                 expect.write(offset, final.read(low, high - low))
                 lines.append(f"rec {tag} {low} {desc.scratch_stride} {desc.width} {desc.height} {offset}")
+                offset = (offset + high - low + 15) // 16 * 16
+            if top.is_coarse(desc):
+                low, high = top.guide_span(desc)
+                expect.write(offset, final.read(low, high - low))
+                lines.append(f"guide {tag} {low} {desc.scratch_stride} {desc.width // 2} "
+                             f"{desc.height // 2} {offset}")
                 offset = (offset + high - low + 15) // 16 * 16
         if offset > top.EXPECT_BYTES:
             raise SystemExit(f"expected data needs {offset} bytes")
@@ -889,6 +917,207 @@ def case_eight_ecc(plan, lane):
     plan.script.append("ecc_check")
 
 
+# 384-level cases
+def case_coarse_bus(plan):
+    """SLVERR and DECERR in the coarse pass (an image read and a guide
+    write), at the switch (the last guide burst, whose response is the last
+    one the coarse pass waits for) and in the fine pass (a guide read by
+    either lane and a map write), each job queued behind the one before. A
+    refused 384-level descriptor sits between them."""
+    width, height = 128, 12
+    events = [("left", RESP_SLVERR), ("guide_write", RESP_DECERR), ("switch", RESP_SLVERR),
+              ("guide_read", RESP_DECERR), ("map", RESP_SLVERR), ("guide_read", RESP_SLVERR)]
+    victims = []
+    for index, (where, resp) in enumerate(events):
+        desc = plan.job(0x30 + index, width, height, groups=3, dmin=2 * index, coarse_fine=1,
+                        lmesh="shift")
+        if where == "left":
+            address = plan.read_error(desc, "left", resp)
+        elif where == "guide_write":
+            address = plan.guide_error(desc, resp, height // 4, write=True)
+        elif where == "switch":
+            address = plan.guide_error(desc, resp, height // 2 - 1, write=True, last=True)
+        elif where == "guide_read":
+            address = plan.guide_error(desc, resp, 1 + index % 3, write=False)
+        else:
+            address = plan.write_error(desc, "map", resp)
+        victims.append((desc, CAUSE_OF_RESP[resp], address))
+    refused = plan.job(0x3E, 64, 4, groups=3, coarse_fine=1)
+    refused.height = 5
+    clean = plan.job(0x3F, 96, 8, groups=3, coarse_fine=1)
+    order = [desc for desc, _, _ in victims]
+    order.insert(3, refused)
+    plan.push(order[0])
+    for index, desc in enumerate(order):
+        plan.push(order[index + 1] if index + 1 < len(order) else clean)
+        if desc is refused:
+            plan.checks.append(("status", desc.tag, model.CAUSE_BAD_DESC))
+            plan.status(desc, model.CAUSE_BAD_DESC, log=False)
+            continue
+        cause, address = next((cause, address) for victim, cause, address in victims if victim is desc)
+        plan.started(desc, cause)
+        plan.status(desc, cause, address)
+    plan.started(clean, model.CAUSE_OK, "ok")
+    plan.status(clean, model.CAUSE_OK, check_crc=True)
+
+
+def case_coarse_watchdog(plan):
+    """A reference 384-level job, then the same job with watchdog limits in
+    its coarse pass (a tenth of the reference), at the cycle its fine pass
+    started and in its fine pass (three quarters), and one limit an eighth
+    above its length."""
+    reference = plan.job(0x70, 128, 16, groups=3, coarse_fine=1, lmesh="shift")
+    clones = [
+        (plan.clone(reference, 0x71), "w_cycles 094 1 10 0", model.CAUSE_WATCHDOG),
+        (plan.clone(reference, 0x72), f"w_switch 094 {reference.tag:x} 0", model.CAUSE_WATCHDOG),
+        (plan.clone(reference, 0x73), "w_cycles 094 3 4 0", model.CAUSE_WATCHDOG),
+        (plan.clone(reference, 0x74), "w_cycles 094 9 8 0", model.CAUSE_OK),
+    ]
+    plan.push(reference)
+    plan.started(reference, model.CAUSE_OK, "ok")
+    word = status_word(reference.tag, model.CAUSE_OK, coarse=1)
+    plan.script.append(f"status {word:08x} 00000000")
+    plan.script.append(f"crc {reference.tag}")
+    for desc, limit, _ in clones:
+        for address, value in sorted(model.desc_registers(desc).items()):
+            if address != 0x094:
+                plan.script.append(f"w {address:03x} {value:08x}")
+        plan.script.append(limit)
+        plan.script.append("w 0a0 00000001")
+    plan.script.append("w 118 00000001")
+    for desc, _, cause in clones:
+        plan.started(desc, cause, "ok" if cause == model.CAUSE_OK else None)
+        plan.status(desc, cause, check_crc=cause == model.CAUSE_OK, log=False)
+    log_word = 1 << 31 | clones[0][0].tag << 8 | model.CAUSE_WATCHDOG
+    plan.script.append(f"r 020 ffffffff {log_word:08x}")
+    plan.script.append(f"r 014 {IRQ_ERROR:08x} {IRQ_ERROR:08x}")
+
+
+def case_coarse_abort(plan):
+    """Aborts in the coarse pass, at the switch with the last guide
+    responses held and in the fine pass, and an abort with another tag that
+    the job ignores."""
+    victims = [
+        (plan.job(0x60, 128, 16, groups=3, coarse_fine=1), "wait_job 60 coarse\nw 01c 00000060"),
+        (plan.job(0x61, 96, 12, groups=3, coarse_fine=1, dmin=4), "abort_switch 61"),
+        (plan.job(0x62, 128, 16, groups=3, coarse_fine=1, lmesh="shift"),
+         "wait_job 62 fine\nw 01c 00000062"),
+    ]
+    wrong = plan.job(0x64, 64, 8, groups=3, coarse_fine=1)
+    plan.push(victims[0][0])
+    for index, (desc, action) in enumerate(victims):
+        plan.push(victims[index + 1][0] if index + 1 < len(victims) else wrong)
+        plan.script += action.split("\n")
+        plan.started(desc, model.CAUSE_ABORT)
+        plan.status(desc, model.CAUSE_ABORT, aborted=1)
+    plan.script.append("wait_job 64 coarse")
+    plan.script.append("w 01c 00000077")
+    plan.script.append("w 01c 00000062")
+    plan.started(wrong, model.CAUSE_OK, "ok")
+    plan.status(wrong, model.CAUSE_OK, check_crc=True)
+
+
+def case_coarse_switch(plan):
+    """Watchdog expiries and aborts aimed at the switch between the passes,
+    timed from the start of the reference job's fine pass as in the
+    eight-path switch case. Every copy runs alone and must end with its
+    event in whichever pass it lands."""
+    reference = plan.job(0x40, 32, 4, groups=3, coarse_fine=1)
+    plan.push(reference)
+    plan.started(reference, model.CAUSE_OK, "ok")
+    plan.status(reference, model.CAUSE_OK, check_crc=True)
+    tag = reference.tag + 1
+    for delta in SWITCH_WATCHDOG_DELTAS:
+        desc = plan.clone(reference, tag)
+        for address, value in sorted(model.desc_registers(desc).items()):
+            if address != 0x094:
+                plan.script.append(f"w {address:03x} {value:08x}")
+        plan.script.append(f"w_switch 094 {reference.tag:x} {delta}")
+        plan.script.append("w 0a0 00000001")
+        plan.started(desc, model.CAUSE_WATCHDOG)
+        plan.status(desc, model.CAUSE_WATCHDOG)
+        tag += 1
+    for delta in SWITCH_ABORT_DELTAS:
+        desc = plan.clone(reference, tag)
+        plan.push(desc)
+        plan.script += ["wait_start", f"wait_switch {reference.tag:x} {delta}", f"w 01c {tag:08x}"]
+        plan.started(desc, model.CAUSE_ABORT)
+        plan.status(desc, model.CAUSE_ABORT, aborted=1)
+        tag += 1
+
+
+def break_coarse(desc, rule):
+    """desc with one rule of 384-level mode set, the regions left in place."""
+    if rule.startswith("dmin "):
+        desc.dmin = int(rule.split()[1])
+    elif rule == "groups 2":
+        desc.groups = 2
+    elif rule == "eight_path":
+        desc.eight_path = 1
+    elif rule == "width 48":
+        desc.width = 48
+    elif rule == "height 5":
+        desc.height = 5
+    elif rule == "stride below W":
+        desc.scratch_stride = desc.width - model.BEAT_BYTES
+    elif rule == "wrap":
+        # Two guide rows, so the second one passes the top of the address space
+        desc.height = 4
+        desc.scratch_base = (1 << 32) - model.SCRATCH_ALIGN
+    elif rule.startswith("overlap "):
+        # The guide region starts on the last aligned address inside the other region
+        name = rule.split()[1]
+        if name == "hist":
+            low, high = desc.hist_base, desc.hist_base + model.HIST_BYTES
+        else:
+            rows = model.mesh_dims(desc)[0] if name in ("lmesh", "rmesh") else desc.height
+            row_bytes = {"left": desc.width, "right": desc.width, "map": 2 * desc.width}.get(
+                name, model.mesh_row_bytes(desc))
+            low, high = top.region_span(getattr(desc, name + "_base"), getattr(desc, name + "_stride"),
+                                        rows, row_bytes)
+        desc.scratch_base = (high - 1) // model.SCRATCH_ALIGN * model.SCRATCH_ALIGN
+        if desc.scratch_base + desc.width <= low:
+            raise SystemExit(f"no aligned guide base overlaps {name}")
+    else:
+        raise SystemExit(f"unknown rule {rule}")
+    return desc
+
+
+# Rules of the 384-level descriptor check: DMIN even and at most 128 in
+# place of DMIN + 192 at most 256, GROUPS 3, no EIGHT_PATH, W a multiple of
+# 32, H even, the scratch stride at least W, and a guide region that
+# neither wraps nor overlaps another region. DMIN 126 and 128 pass.
+COARSE_RULES = ("dmin 126", "dmin 127", "dmin 128", "dmin 130", "groups 2", "eight_path",
+                "width 48", "height 5", "stride below W", "wrap", "overlap left", "overlap right",
+                "overlap lmesh", "overlap rmesh", "overlap map", "overlap hist")
+COARSE_ACCEPTED = ("dmin 126", "dmin 128")
+
+
+def case_coarse_bad_desc(plan):
+    """One 384-level descriptor for each rule of the mode, each queued
+    behind the one before. The two that pass run bit-exact, the others end
+    with BAD_DESC, and every one gets exactly one status."""
+    descs = []
+    for number, rule in enumerate(COARSE_RULES):
+        desc = plan.job(0x50 + number, 192, 2, groups=3, coarse_fine=1)
+        break_coarse(desc, rule)
+        passes = model.check_descriptor(desc, top.coarse_features())
+        if passes != (rule in COARSE_ACCEPTED):
+            raise SystemExit(f"{rule}: the model's descriptor check {'passes' if passes else 'refuses'} it")
+        descs.append((desc, rule))
+    plan.push(descs[0][0])
+    for index, (desc, rule) in enumerate(descs):
+        if index + 1 < len(descs):
+            plan.push(descs[index + 1][0])
+        if rule in COARSE_ACCEPTED:
+            plan.started(desc, model.CAUSE_OK, "ok")
+            plan.status(desc, model.CAUSE_OK, check_crc=True, log=False)
+        else:
+            plan.checks.append(("status", desc.tag, model.CAUSE_BAD_DESC))
+            plan.status(desc, model.CAUSE_BAD_DESC, log=False)
+        print(f"job {desc.tag:#x}: {rule}, {'accepted' if rule in COARSE_ACCEPTED else 'refused'}")
+
+
 def break_descriptor(desc, rng):
     """One rule of the descriptor check broken, the regions left in place."""
     rule = int(rng.integers(0, 4))
@@ -1319,6 +1548,9 @@ def main():
          "switch": case_eight_switch,
          "switch_read": case_eight_switch_read, "ecc_a": lambda plan: case_eight_ecc(plan, "a"),
          "ecc_b": lambda plan: case_eight_ecc(plan, "b")}[argument](plan)
+    elif case == "coarse":
+        {"bus": case_coarse_bus, "watchdog": case_coarse_watchdog, "abort": case_coarse_abort,
+         "switch": case_coarse_switch, "bad_desc": case_coarse_bad_desc}[argument](plan)
     elif case == "phase":
         {"bus": case_phase_bus, "bus_queued": lambda plan: case_phase_bus(plan, queued=True),
          "watchdog": case_phase_watchdog, "abort": case_phase_abort}[argument](plan)
