@@ -18,6 +18,19 @@ FEATURE_TESTS = (("top_perf_feat_1920x32_r64", 1), ("top_perf_feat_1920x32_r128"
 EIGHT_TEST = "top_perf_8path_1920x32"
 TARGET_EIGHT_CYCLES_PER_PIXEL = 6.4
 EIGHT_FRAME_HEIGHTS = (1280, 1080)
+# 384-level strips and the limits of the specification
+COARSE_TESTS = ("top_perf_384_1920x32", "top_perf_384_1920x64")
+TARGET_COARSE_CYCLES_PER_PIXEL = 4.2
+TARGET_COARSE_FRAMES_PER_SECOND = 36.0
+
+# Budget lines of a 384-level job, each between two events of the PERF line
+COARSE_BUDGET = (
+    ("coarse start-up, to the first guide AW", "start", "first_guide_aw"),
+    ("coarse rows, to the last guide AW", "first_guide_aw", "last_guide_aw"),
+    ("coarse tail, last guide writes and clear", "last_guide_aw", "switch"),
+    ("fine pass, to the histogram AW", "switch", "hist_aw"),
+    ("fine-pass tail, to the status push", "hist_aw", "push"),
+)
 
 # Events of the PERF line, in cycles from the first descriptor write
 EVENTS = (
@@ -54,6 +67,53 @@ def read_perf(log):
         if key not in perf:
             raise SystemExit(f"{log}: PERF line has no {key}")
     return perf, verdict
+
+
+def strip_line(perf, rows):
+    """Width, height and levels of a PERF line, which must be a 1920-wide strip at 192."""
+    return (int(perf["width"]), int(perf["height"]), int(perf["groups"])) == (FRAME_WIDTH, rows, 3)
+
+
+def coarse_rates(out):
+    """384-level mode: budget lines of both strips, the 1920x32 rate and the
+    frame rate derived from the two strips as for four-path mode."""
+    failures = []
+    results = []
+    print()
+    for test, rows in zip(COARSE_TESTS, (32, 64)):
+        perf, verdict = read_perf(os.path.join(out, test, "run.log"))
+        if not strip_line(perf, rows) or perf.get("coarse_fine") != "1":
+            raise SystemExit(f"{test} did not run a 384-level 1920x{rows} job")
+        for _, first, last in COARSE_BUDGET:
+            if first not in perf or last not in perf or int(perf[first]) < 0 or int(perf[last]) < 0:
+                raise SystemExit(f"{test}: PERF line has no {first} or {last}")
+        print(f"{test}: {verdict}")
+        if "TEST PASSED" not in verdict:
+            failures.append(f"{test} failed its checks, so its figures are not a result")
+        if int(perf["cause"]) != 0:
+            failures.append(f"{test} ended with cause {perf['cause']}")
+        results.append(perf)
+    short, tall = results
+    print(f"{'384-level budget line, cycles':48} {'1920x32':>10} {'1920x64':>10}")
+    for label, first, last in COARSE_BUDGET:
+        print(f"{label:48} {int(short[last]) - int(short[first]):>10} "
+              f"{int(tall[last]) - int(tall[first]):>10}")
+    print(f"{'384-level cycles per output pixel':48} {float(short['cycles_per_pixel']):>10.3f} "
+          f"{float(tall['cycles_per_pixel']):>10.3f}")
+    per_row = (int(tall["cycles"]) - int(short["cycles"])) / (int(tall["height"]) - int(short["height"]))
+    fixed = int(short["cycles"]) - per_row * int(short["height"])
+    frame = fixed + per_row * FRAME_HEIGHT
+    rate = CLOCK_HZ / frame
+    print(f"{'384-level cycles per row (from the two strips)':48} {per_row:>10.1f}")
+    print(f"{'384-level 1920x1280 frame, cycles':48} {frame:>10.0f}")
+    print(f"{'384-level frame pairs per second at 425 MHz':48} {rate:>10.1f}")
+    if float(short["cycles_per_pixel"]) > TARGET_COARSE_CYCLES_PER_PIXEL:
+        failures.append(f"384-level 1920x32 strip at {float(short['cycles_per_pixel']):.3f} cycles per "
+                        f"pixel, required at most {TARGET_COARSE_CYCLES_PER_PIXEL}")
+    if rate < TARGET_COARSE_FRAMES_PER_SECOND:
+        failures.append(f"384-level {rate:.1f} frame pairs per second, required at least "
+                        f"{TARGET_COARSE_FRAMES_PER_SECOND:.0f}")
+    return failures
 
 
 def main():
@@ -144,6 +204,13 @@ def main():
     if per_pixel > TARGET_EIGHT_CYCLES_PER_PIXEL:
         failures.append(f"eight-path 1920x32 strip at {per_pixel:.3f} cycles per pixel, "
                         f"required at most {TARGET_EIGHT_CYCLES_PER_PIXEL}")
+
+    # A 384-level strip that did not run is a failure of its own, after the
+    # figures of the other modes
+    try:
+        failures += coarse_rates(args.out)
+    except SystemExit as problem:
+        failures.append(f"384-level strips: {problem}")
 
     for failure in failures:
         print(f"FAIL {failure}")
