@@ -1276,8 +1276,10 @@ V with the smallest S(p, a), dint = DMIN + a* (up to 511), the second cost
 the smallest S(p, a) over a in V with ``|a - a*| > 1``, and the sub-pixel fit
 needs a* - 1 and a* + 1 in V. The margin without a second cost is 2047. The
 right-view winner of right pixel xr takes the candidate pairs (x, a) with x =
-xr + DMIN + a, x at most W - 1 and a valid at (x, y), and dR(xr) is DMIN plus
-the lowest a among the candidates with the smallest S(x, a).
+xr + DMIN + a, x at most W - 1 and a in V of pixel (x, y), and dR(xr) is DMIN
+plus the lowest a among the candidates with the smallest S(x, a). A level
+outside the window of (x, y) is never a candidate, because S(x, a) is not
+defined there.
 
 The disparity field of the map is in 1/8 pixel in this mode. With off the
 sub-pixel offset in 1/16 pixel (0 without refinement) the field is

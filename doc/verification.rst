@@ -28,6 +28,20 @@ expected failure (Accuracy). Inputs come from fixed seeds through
 ``dv/model/cnk_inputs.py``, and scenes from ``dv/model/scenes.py`` and the
 parameters in ``dv/tests/cases``.
 
+In 384-level mode the model keeps costs, path costs and sums over all 384
+absolute levels, and a level outside a pixel's window holds 4096
+(``ABSENT``), which is above every path cost plus P1, so the next step of a
+path leaves it out of its minimum. The scalar implementation in
+``test_model.py`` runs both passes of a 384-level job on three cases of 192
+to 320 columns that reach every window start and levels up to 300, and a
+windowed recurrence on random costs and starts, among them neighbours at
+starts 0 and 3, which share no level. The file also checks the decimation
+and guide-rule examples of the specification, the path bound of 255 + P2,
+the 1/8-pixel rounding, that window starts of 0 reproduce the four-path core
+bit for bit, and that the guide signature changes for two swapped beats, a
+beat moved to another row, one bit flipped in two beats and damage that only
+lane B reads.
+
 Testbench components
 --------------------
 
@@ -438,6 +452,32 @@ the comparisons, which ``dv/tests/accuracy.py --set`` reruns.
 The model's self-check gives 7.6% bad pixels on a slanted plane with a
 textureless quarter, an expected failure, because the 4% figure of the
 requirements applies to textured scenes.
+
+384-level mode has its own scenes (``dv/tests/cases/accuracy_wide_scenes.json``),
+1600x48 pixels wide so that 76% of the pixels see all 384 levels. They cross
+four geometries with noise of 2 and 8 and identity and warped meshes, at DMIN
+0, and one more scene runs at DMIN 128:
+
+================ ================================================================
+geometry         planes, in levels
+================ ================================================================
+``near_far``     a far plane at about 38 and a near box at about 276 in the same
+                 rows, over 35% of the width
+``steps``        a far plane at 19 and four boxes at 115, 211, 307 and 376
+``slanted_wide`` one plane slanted from 31 to 353 across the width
+``near_wall``    one plane at 381
+================ ================================================================
+
+The map's field is in 1/8 pixel there, and the metric reads it as it reads the
+1/16 field of the other modes. The reference of the 99% figure is the float
+SGM with the same coarse pass and guide rule (``float_sgm.coarse_fine``): 2x2
+means of the real rectified images, a float 192-level job on them, its integer
+winners through the guide rule of the specification, and a fine pass whose
+recurrence leaves out the levels outside the predecessor's window. The
+agreement with a float SGM over all 384 levels at full resolution
+(``float_sgm.run_full_range``) is printed beside it with no limit.
+``DEFAULT_START`` is 0 in these runs, the lowest window, because the
+specification recommends no value.
 
 Mutants
 -------

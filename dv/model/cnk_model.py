@@ -1668,6 +1668,7 @@ def read_guide(desc: Desc, memory: Memory) -> np.ndarray:
 
 
 def write_guide(desc: Desc, memory: Memory, guide: np.ndarray) -> None:
+    """Write guide rows (H/2, W/2) into the scratch region."""
     rows = np.ascontiguousarray(np.asarray(guide, np.uint16).astype("<u2")).view(np.uint8)
     memory.write_rows(desc.scratch_base, desc.scratch_stride, rows)
 

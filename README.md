@@ -215,8 +215,12 @@ recommended settings over 36 synthetic scenes of 640x120 pixels, and one more
 outside the target set, in four-path and in eight-path mode. Each mode is
 compared with a floating-point SGM of the same paths. A pixel is bad when its disparity is more than one
 pixel from the truth. Only non-occluded pixels count, and an invalid one
-counts as bad. Verification (Accuracy) describes the scenes, the metric and
-the floating-point SGM.
+counts as bad. The model of 384-level mode runs on 17 scenes of 1600x48
+pixels of its own, against a floating-point SGM with the same coarse pass and
+guide rule, and the agreement with a floating-point SGM over all 384 levels
+is reported without a target. No RTL of 384-level mode has run these scenes.
+Verification (Accuracy) describes the scenes, the metric and the
+floating-point SGM.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -226,7 +230,7 @@ the floating-point SGM.
 | valid share of non-occluded pixels | | 96.97% to 99.99%, 99.34% overall | `make accuracy` |
 | valid pixels within one disparity of the float SGM | at least 99% | 99.97% to 100.00% per scene | `make accuracy` |
 | bad share among valid non-occluded pixels | | 0.00% to 1.59% per scene of the target set, 0.33% over the set | `make accuracy` |
-| wall time, two processes, 37 scenes in both modes, on a machine shared with CI and a layout | | 123 s | `make accuracy` |
+| wall time, two processes, 37 scenes in both modes and 17 scenes in 384-level mode, on a machine shared with seven other builds (load about 25 on 8 cores) | | 2,337 s | `make accuracy` |
 | both figures on the engine's own map, 160x32 at 64 levels | at most 4%, at least 99% | 2.49%, 100.00% | `make test` (`top_accuracy_ci`) |
 | eight-path mode: bad pixels per scene, invalid counted as bad | at most 4% | at most 2.70% (`planes_n8_warp_192`), every scene of the target set passes | `make accuracy` |
 | eight-path mode: bad pixels over the target set | | 0.56% | `make accuracy` |
@@ -234,6 +238,11 @@ the floating-point SGM.
 | eight-path mode: valid share of non-occluded pixels | | at least 97.92% per scene, 99.55% overall | `make accuracy` |
 | eight-path mode: valid pixels within one disparity of the eight-path float SGM | at least 99% | 99.94% to 100.00% per scene, 99.99% over the set | `make accuracy` |
 | eight-path mode: both figures on the engine's own map, 160x32 at 64 levels | at most 4%, at least 99% | 1.66%, 99.98% | `make test` (`top_accuracy_ci_eight`) |
+| 384-level mode, model: bad pixels per scene, invalid counted as bad | at most 4% | 0.02% to 2.79% on 12 scenes, 4.26% to 6.64% on five warped scenes (Known issues) | `make accuracy` |
+| 384-level mode, model: bad pixels over the 17 scenes | | 2.37% | `make accuracy` |
+| 384-level mode, model: valid share of non-occluded pixels | | 94.53% to 99.98% per scene, 97.99% overall | `make accuracy` |
+| 384-level mode, model: valid pixels within one disparity of the float SGM with the same coarse pass and guide rule | at least 99% | 99.50% to 100.00% per scene, 99.85% over the set | `make accuracy` |
+| 384-level mode, model: valid pixels within one disparity of the float SGM over all 384 levels | | 98.37% to 100.00% per scene, 99.48% over the set | `make accuracy` |
 
 The record layout (6-bit fine deltas, 3-bit bin codes, nearest rounding) was
 chosen by `make accuracy` from two splits and two roundings. The comparison
@@ -342,6 +351,27 @@ Verification (Eight-path tests):
   can move them off the switch, and `make coverage` then fails on that test.
   The record buffer points use the ports of cnk_rev and the AR channel, not
   the buffer's own storage (Cover points).
+
+384-level mode, detailed in Verification (Reference model and Accuracy):
+
+- The model misses the 4% bad-pixel limit on five of its 17 scenes, all with
+  warped meshes: `steps_n8_warp_384` (6.64%), `near_far_n8_warp_384`
+  (6.21%), `near_far_n2_warp_384` (4.47%), `steps_n2_warp_384` (4.32%) and
+  `slanted_wide_n8_warp_384` (4.26%), in `make accuracy`. Most of their bad
+  pixels are rejected by uniqueness or the left-right check, and 1.0% to 2.4%
+  of the non-occluded pixels of the three scenes examined have their true
+  level outside the window the guide gave them. The float SGM over all 384
+  levels at full resolution misses the limit on those three scenes as well
+  (5.88%, 4.54% and 4.49% on `near_far_n8_warp_384`, `near_far_n2_warp_384`
+  and `steps_n2_warp_384`, in a run of `float_sgm.run_full_range` outside
+  `make accuracy`), so the misses do not come from the coarse pass or the
+  fixed-point arithmetic alone. No other setting has been tried on them.
+- No RTL of 384-level mode has been compared with the model. The model is
+  checked against its own scalar implementation and the float SGM only.
+- The job files of the top-level testbench do not carry `COARSE_FINE` and
+  `DEFAULT_START` yet, so the model keeps them out of `FIELD_BITS`, and its
+  `FEATURES_ALL` stays this build's 0x3F. A 384-level job is run in the model
+  with `FEATURES_COARSE_FINE`.
 
 Verification, detailed in the section of Verification that each item names:
 
