@@ -502,6 +502,20 @@ on the group order. ``cnk_disp_t`` and ``cnk_rwin_t`` carry 9-bit integer
 disparities, and ``disp16`` of ``cnk_disp_t`` is the map's disparity field,
 in 1/8 pixel in the fine pass.
 
+In cnk_sel the merge of a pixel's groups compares the sum and the level
+together, so a later group wins a tie when its level is lower. With start 1,
+for example, group 3 issues first, and a tie between levels 200 and 70 goes to
+70 when group 1 arrives. The second pass masks and picks the winner's
+neighbours by absolute level too, and a neighbour in a group outside the
+window simply never matches. Each lane's right-view window has one entry per
+absolute level, 384 in all, and group G updates entries 64G to 64G + 63 in
+every mode. In the fine pass the top entry is level 383, so right column xr is
+given two cycles after the last group of left column xr + DMIN + 383, and a
+row end drains up to DMIN + 384 columns at one per cycle. Other jobs give a
+column after left column xr + DMIN + R - 1 as before. The drain still ends
+long before the lane's next row gives its first column, because that takes
+DMIN + 383 pixels of six cycles.
+
 New unit interfaces
 ~~~~~~~~~~~~~~~~~~~
 
@@ -527,7 +541,7 @@ array                                        organisation                   plac
 decimator row, per camera                    W / 2 pair sums with flag      SECDED RAM, (15,10) words
 guide buffer, per lane in cnk_dsi            two bursts of 16 beats         flops, 4,096 bits
 cnk_dsi right windows, per lane              388 columns                    flops, read at 64 places
-cnk_sel right-view winner windows            384 columns                    flops, updated along the diagonal
+cnk_sel right-view winner windows, per lane  384 x 22 bits, drain 384 x 10 flops, updated along the diagonal
 cnk_post left-right wait                     384 columns and more           per-lane queues
 row minimum, per upper path                  minimum and window start       as before, 2 bits wider
 ============================================ ============================== ================================

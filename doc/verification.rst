@@ -70,7 +70,7 @@ rect.tests       meshes (identity, shifted, rotated, zooming, barrel, outside), 
 dsi.tests        cost volume, invalid mask, priming, schedule, credits, reverse pass at DMIN 0 to 3
 sgm.tests        path sums with random empty and full slots, all ranges, widths 16 to 1920, ECC
 sel.tests        winners, codes, features and right-view winners from crafted sums, 12-bit sums above
-                 2047, the margin of 4095
+                 2047, the margin of 4095, fine passes of 384-level jobs with random window starts
 post.tests       cnk_sel with cnk_post, feature combinations, ``LR_THRESH`` 0 to 3, median at heights 1
                  and 2, row order, credits, long stalls, ECC
 rev.tests        records and signatures against the model, record RAM flips, and a model of cnk_wdma's

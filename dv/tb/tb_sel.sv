@@ -12,10 +12,11 @@ module tb_sel;
   localparam int unsigned DRAIN_CYCLES = 300;
   localparam int unsigned SLOT_CYCLES = 3;
   localparam int unsigned LANE_CYCLES = 2 * SLOT_CYCLES;
-  localparam int unsigned PIXEL_W = 25;
-  localparam int unsigned FLAG_BIT = 24;
-  localparam int unsigned RWIN_W = 9;
-  localparam int unsigned FOUND_BIT = 8;
+  localparam int unsigned PIXEL_W = 26;
+  localparam int unsigned FLAG_BIT = 25;
+  localparam int unsigned DINT_LSB = 16;
+  localparam int unsigned RWIN_W = 10;
+  localparam int unsigned FOUND_BIT = 9;
   localparam int unsigned RWIN_LATENCY = 24;
 
   logic clk;
@@ -45,6 +46,7 @@ module tb_sel;
   int unsigned height;
   int unsigned groups;
   int unsigned levels;
+  int unsigned reach;
   int unsigned dmin;
   int unsigned pixels;
   logic feeding;
@@ -54,6 +56,7 @@ module tb_sel;
   logic [GROUP_DISP-1:0] invalid_mem[MAX_PIXELS*MAX_GROUPS];
   logic [PIXEL_W-1:0] pixel_mem[MAX_PIXELS];
   logic [RWIN_W-1:0] rwin_mem[MAX_PIXELS];
+  cnk_start_t start_mem[MAX_PIXELS];
 
   // DUT connections
   cnk_tsum_out_t sgm;
@@ -125,7 +128,7 @@ module tb_sel;
   // Left pixel whose arrival makes the winner of right column xr final
   function automatic int unsigned deciding_col(input int unsigned right);
     int unsigned last;
-    last = right + dmin + levels - 1;
+    last = right + dmin + reach - 1;
     return (last < width) ? last : width - 1;
   endfunction
 
@@ -141,14 +144,15 @@ module tb_sel;
         row: ROW_W'($urandom),
         col: COL_W'($urandom),
         group: GROUP_W'($urandom),
-        start: START_W'(0),
+        start: START_W'($urandom),
         left_flag: 1'($urandom),
         sum: noise,
         invalid: {$urandom, $urandom}
     };
   endtask
 
-  // One group on the input
+  // One group on the input. The vectors hold each pixel's groups in the
+  // order they issue, so a window start only reaches the start field.
   task automatic drive_group(input int unsigned lane, input int unsigned row,
                              input int unsigned col, input int unsigned group);
     int unsigned pixel;
@@ -165,7 +169,7 @@ module tb_sel;
         row: ROW_W'(row),
         col: COL_W'(col),
         group: GROUP_W'(group),
-        start: START_W'(0),
+        start: start_mem[pixel],
         left_flag: pixel_mem[pixel][FLAG_BIT],
         sum: group_sum,
         invalid: invalid_mem[pixel*groups+group]
@@ -248,8 +252,9 @@ module tb_sel;
     end else if (disp.disp16 !== pixel_mem[pixel][11:0]) begin
       fail($sformatf("o_disp.disp16 row %0d col %0d", row, col), pixel_mem[pixel][11:0],
            disp.disp16);
-    end else if (disp.dint !== pixel_mem[pixel][23:16]) begin
-      fail($sformatf("o_disp.dint row %0d col %0d", row, col), pixel_mem[pixel][23:16], disp.dint);
+    end else if (disp.dint !== pixel_mem[pixel][DINT_LSB+:WIDE_DINT_W]) begin
+      fail($sformatf("o_disp.dint row %0d col %0d", row, col),
+           pixel_mem[pixel][DINT_LSB+:WIDE_DINT_W], disp.dint);
     end
     disp_done++;
     if (col + 1 == width) begin
@@ -284,7 +289,7 @@ module tb_sel;
     final_at = entered[pixel_index(row, decider)];
 
     // Winners made final by the row's last pixel drain at one per cycle
-    drain_first = int'(width) - int'(dmin) - int'(levels);
+    drain_first = int'(width) - int'(dmin) - int'(reach);
     if (drain_first < 0) drain_first = 0;
     deadline = final_at + RWIN_LATENCY;
     if (decider == width - 1) begin
@@ -315,8 +320,8 @@ module tb_sel;
     expected = rwin_mem[pixel_index(row, col)];
     if (rwin[lane].found !== expected[FOUND_BIT]) begin
       fail({where, " found"}, expected[FOUND_BIT], rwin[lane].found);
-    end else if (rwin[lane].dint !== expected[DINT_W-1:0]) begin
-      fail({where, " dint"}, expected[DINT_W-1:0], rwin[lane].dint);
+    end else if (rwin[lane].dint !== expected[WIDE_DINT_W-1:0]) begin
+      fail({where, " dint"}, expected[WIDE_DINT_W-1:0], rwin[lane].dint);
     end
     right_done++;
     if (col + 1 == width) begin
@@ -382,6 +387,8 @@ module tb_sel;
     ) == 2) begin
       if (name == "eight_path") begin
         desc.eight_path = 1'(value);
+      end else if (name == "coarse_fine") begin
+        desc.coarse_fine = 1'(value);
       end else if (!set_feature_field(desc, name, value)) begin
         $display("TEST FAILED config=%s unknown config line '%s'", test_name, name);
         $finish;
@@ -393,6 +400,7 @@ module tb_sel;
     groups = desc.groups;
     dmin   = desc.dmin;
     levels = groups * GROUP_DISP;
+    reach  = desc.coarse_fine ? WIDE_LEVELS : levels;
     pixels = width * height;
     if (pixels == 0 || groups == 0 || pixels > MAX_PIXELS || pixels * levels > MAX_ELEMENTS) begin
       $display("TEST FAILED config=%s vectors do not fit the bench (%0d x %0d x %0d)", test_name,
@@ -419,6 +427,7 @@ module tb_sel;
     $readmemh({folder, "/invalid.hex"}, invalid_mem, 0, pixels * groups - 1);
     $readmemh({folder, "/pixel.hex"}, pixel_mem, 0, pixels - 1);
     $readmemh({folder, "/rwin.hex"}, rwin_mem, 0, pixels - 1);
+    $readmemh({folder, "/start.hex"}, start_mem, 0, pixels - 1);
   endtask
 
   task automatic reset_job();
@@ -530,7 +539,7 @@ module tb_sel;
           checked_jobs++;
           $display(
               "tb_sel job %0d: %0dx%0d, dmin %0d, %0d levels, %0d cycles, o_disp latency %0d, o_rwin latency %0d",
-              job, width, height, dmin, levels, cycle - job_start, disp_latency, right_slowest);
+              job, width, height, dmin, reach, cycle - job_start, disp_latency, right_slowest);
         end
       end else if (!failed) begin
         if (reset_mid) begin

@@ -21,6 +21,11 @@ WIDE_SUM_MAX = 2 * SUM_MAX
 WIDE_MARGIN = (1 << 12) - 1
 GROUP = cnk_model.GROUP_DISP
 NEVER = 1 << 20
+# Fine pass of a 384-level job
+WIDE_GROUPS = 6
+WIDE_LEVELS = WIDE_GROUPS * GROUP
+WIDE_DMIN_MAX = 128
+START_MAX = WIDE_GROUPS - 3
 
 ENABLES = ("subpix_en", "uniq_en", "lr_en", "median_en", "conf_en")
 FEATURE_FIELDS = ENABLES + ("uniq_ratio", "lr_thresh", "conf_shift")
@@ -35,10 +40,15 @@ def hex_lines(values, digits):
 class Volume:
     """Sums, invalid mask and left flags of one job, built up by the planters."""
 
-    def __init__(self, desc, rng):
+    def __init__(self, desc, rng, starts=None):
         self.desc = desc
         self.rng = rng
         self.levels = desc.levels
+        # Fine pass of a 384-level job: levels are counted from each pixel's
+        # window start, and level r of pixel (y, x) is absolute level 64 s + r
+        self.starts = np.zeros((desc.height, desc.width), np.int64) if starts is None else starts
+        self.span = WIDE_LEVELS if starts is not None else self.levels
+        self.row = 0
         shape = (desc.height, desc.width, self.levels)
         self.sums = np.zeros(shape, np.int64)
         self.invalid = np.zeros(shape, bool)
@@ -52,7 +62,12 @@ class Volume:
         return value * self.top // SUM_MAX
 
     def edge_valid(self, x, k):
-        return x - (self.desc.dmin + k) >= 0
+        return x - (self.desc.dmin + GROUP * int(self.starts[self.row, x]) + k) >= 0
+
+    def relative(self, y, x, a):
+        """Level of absolute level a in the window of (y, x), or None."""
+        r = a - GROUP * int(self.starts[y, x])
+        return r if 0 <= r < self.levels else None
 
     def fill(self, y, x, low, high):
         """Every level of a pixel random in [low, high]."""
@@ -118,10 +133,71 @@ def mask(vol, style, flag_rate):
     else:
         left_flag = rng.random((height, width)) < flag_rate
         right_flag = rng.random((height, width)) < flag_rate
-        vol.invalid = cnk_model.invalid_mask(desc, left_flag, right_flag)
+        if vol.span > levels:
+            vol.invalid = window_invalid(desc, vol.starts, left_flag, right_flag)
+        else:
+            vol.invalid = cnk_model.invalid_mask(desc, left_flag, right_flag)
         vol.lflag = left_flag
     # A flagged left pixel has no valid level, as cnk_dsi marks it
     vol.invalid[vol.lflag] = True
+
+
+def window_invalid(desc, starts, left_flag, right_flag):
+    """Invalid levels of the fine pass, level r of a pixel being 64 s + r."""
+    height, width = left_flag.shape
+    invalid = np.zeros((height, width, desc.levels), bool)
+    for y in range(height):
+        for x in range(width):
+            for r in range(desc.levels):
+                right = x - desc.dmin - GROUP * int(starts[y, x]) - r
+                invalid[y, x, r] = right < 0 or left_flag[y, x] or right_flag[y, right]
+    return invalid
+
+
+def draw_starts(rng, height, width, style):
+    """Window starts of the fine pass, per pixel or per 2x2 block as the guide gives them."""
+    if style == "pixel":
+        return rng.integers(0, START_MAX + 1, (height, width))
+    blocks = rng.integers(0, START_MAX + 1, ((height + 1) // 2, (width + 1) // 2))
+    return np.repeat(np.repeat(blocks, 2, axis=0), 2, axis=1)[:height, :width]
+
+
+def absolute(starts, sums, invalid):
+    """A window-relative volume spread over the 384 absolute levels.
+
+    Levels outside a pixel's window are invalid there and hold random sums,
+    which must never reach a result.
+    """
+    height, width, levels = sums.shape
+    rng = np.random.default_rng(int(sums.sum()) & 0xFFFF)
+    wide_sums = rng.integers(0, SUM_MAX + 1, (height, width, WIDE_LEVELS))
+    wide_invalid = np.ones((height, width, WIDE_LEVELS), bool)
+    for y in range(height):
+        for x in range(width):
+            low = GROUP * int(starts[y, x])
+            wide_sums[y, x, low:low + levels] = sums[y, x]
+            wide_invalid[y, x, low:low + levels] = invalid[y, x]
+    return wide_sums, wide_invalid
+
+
+def spec_right_winners(desc, sums, invalid):
+    """Right-view winners worked candidate by candidate from the specification."""
+    height, width, levels = sums.shape
+    found = np.zeros((height, width), bool)
+    d_right = np.zeros((height, width), np.int64)
+    for y in range(height):
+        for right in range(width):
+            best, level = NEVER, None
+            for a in range(levels):
+                x = right + desc.dmin + a
+                if x > width - 1:
+                    break
+                if not invalid[y, x, a] and sums[y, x, a] < best:
+                    best, level = int(sums[y, x, a]), a
+            if level is not None:
+                found[y, right] = True
+                d_right[y, right] = desc.dmin + level
+    return found, d_right
 
 
 # Planters: each shapes one pixel into a corner and returns False when the
@@ -359,7 +435,8 @@ def plant_right_tie(vol, y, x):
     """Equal sums on several candidates of one right pixel, each at its own left pixel."""
     rng = vol.rng
     right = x
-    ks = [k for k in range(vol.levels) if right + vol.desc.dmin + k < vol.desc.width]
+    ks = [k for k in range(vol.span) if right + vol.desc.dmin + k < vol.desc.width
+          and vol.relative(y, right + vol.desc.dmin + k, k) is not None]
     if len(ks) < 2:
         return False
     tied = rng.choice(ks, min(len(ks), int(rng.integers(2, 4))), replace=False)
@@ -368,8 +445,9 @@ def plant_right_tie(vol, y, x):
         value += SUM_MAX + 1
     for k in tied:
         left = right + vol.desc.dmin + int(k)
-        vol.invalid[y, left, int(k)] = False
-        vol.sums[y, left, int(k)] = value
+        level = vol.relative(y, left, int(k))
+        vol.invalid[y, left, level] = False
+        vol.sums[y, left, level] = value
         vol.planted[y, left] = True
     return True
 
@@ -380,16 +458,20 @@ def plant_lr_offset(vol, y, x):
     desc = vol.desc
     kstar = int(rng.integers(0, vol.levels - 4))
     step = int(rng.integers(0, 5))
-    right = x - desc.dmin - kstar
-    other = right + desc.dmin + kstar + step
+    level = GROUP * int(vol.starts[y, x]) + kstar
+    right = x - desc.dmin - level
+    other = right + desc.dmin + level + step
     if right < 0 or other >= desc.width or vol.planted[y, other] or step == 0:
+        return False
+    other_level = vol.relative(y, other, level + step)
+    if other_level is None:
         return False
     best = int(rng.integers(20, vol.scale(1500)))
     vol.fill(y, x, best + 40, vol.top)
     vol.keep_valid(y, x, [kstar])
     vol.put(y, x, kstar, best)
-    vol.invalid[y, other, kstar + step] = False
-    vol.sums[y, other, kstar + step] = best - int(rng.integers(1, 20))
+    vol.invalid[y, other, other_level] = False
+    vol.sums[y, other, other_level] = best - int(rng.integers(1, 20))
     vol.planted[y, other] = True
     return True
 
@@ -440,10 +522,27 @@ CASES = {
 }
 
 
-def build(desc, case, rng, plant_rate=0.6, flag_rate=0.03):
+# Corners that each case must hold in the fine pass of a 384-level job, where
+# every start appears and the right-view winners reach past level 191
+FINE_NEEDS = {"start_0": 1, "start_1": 1, "start_2": 1, "start_3": 1, "right_above_191": 1}
+FINE_CASES = {
+    "random": dict(FINE_NEEDS, valid=1),
+    "ties": dict(FINE_NEEDS, left_tie=20, tie_out_of_order=10, right_tie=10),
+    "right_ties": dict(FINE_NEEDS, right_tie=10),
+    "uniq_boundary": dict(FINE_NEEDS, unique_code=4, second_issued_earlier=4),
+    "later_group": dict(FINE_NEEDS, second_issued_earlier=10),
+    "fit_boundary": dict(FINE_NEEDS, fit=20, fit_across_groups=8),
+    "fit_ends": dict(FINE_NEEDS, winner_at_window_end=8),
+    "fit_extremes": dict(FINE_NEEDS, fit=10),
+    "margin": dict(FINE_NEEDS, valid=1),
+    "random_mask": dict(FINE_NEEDS, valid=1),
+    "lr": dict(FINE_NEEDS, valid=1),
+}
+
+def build(desc, case, rng, plant_rate=0.6, flag_rate=0.03, starts=None):
     """Sums, invalid mask and left flags of one job for a case."""
     style, mask_style, planters, _ = CASES[case]
-    vol = Volume(desc, rng)
+    vol = Volume(desc, rng, starts)
     background(vol, style)
     mask(vol, mask_style, flag_rate)
     if planters:
@@ -453,6 +552,7 @@ def build(desc, case, rng, plant_rate=0.6, flag_rate=0.03):
             y, x = divmod(int(index), width)
             if vol.lflag[y, x] or vol.planted[y, x]:
                 continue
+            vol.row = y
             name = planters[int(rng.integers(0, len(planters)))]
             if PLANTERS[name](vol, y, x):
                 vol.planted[y, x] = True
@@ -623,29 +723,94 @@ def corners(desc, sums, invalid, lflag, chosen):
     return found, d_right, stats
 
 
-def write_job(folder, desc, sums, invalid, lflag, chosen, found, d_right):
+def fine_corners(desc, starts, sums, invalid, chosen, found, d_right):
+    """Counts of the fine-pass corners, with sums and levels over the 384 absolute levels."""
+    height, width, levels = sums.shape
+    masked = np.where(invalid, NEVER, np.asarray(sums, np.int64))
+    kstar = chosen.kstar
+    best = chosen.best.astype(np.int64)
+    code = chosen.code
+    valid = code < 8
+    any_valid = best < NEVER
+    low = GROUP * starts
+    stats = {"valid": int(valid.sum()), "unique_code": int((code == cnk_model.CODE_UNIQUE).sum())}
+    for start in range(START_MAX + 1):
+        stats[f"start_{start}"] = int((starts == start).sum())
+    stats["dint_above_255"] = int((valid & (chosen.dint > 255)).sum())
+
+    # Phase at which a level issues, group G at phase G mod 3
+    phase = (np.arange(levels) // GROUP) % 3
+    ties = (masked == best[..., None]) & any_valid[..., None]
+    tied_early = (ties & (phase[None, None, :] < phase[kstar][..., None])).any(axis=2)
+    stats["tie_out_of_order"] = int((any_valid & tied_early).sum())
+    stats["left_tie"] = int((ties.sum(axis=2) > 1).sum())
+    far = np.abs(np.arange(levels)[None, None, :] - kstar[..., None]) > 1
+    second_at = np.where(far, masked, NEVER).argmin(axis=2)
+    stats["second_issued_earlier"] = int(
+        (any_valid & chosen.has_second & (phase[second_at] < phase[kstar])).sum())
+
+    # Sub-pixel neighbours across a group boundary and at the window's ends
+    index_low = np.clip(kstar - 1, 0, levels - 1)
+    index_high = np.clip(kstar + 1, 0, levels - 1)
+    c0 = np.take_along_axis(masked, index_low[..., None], axis=2)[..., 0]
+    c2 = np.take_along_axis(masked, index_high[..., None], axis=2)[..., 0]
+    fit = valid & (c0 < NEVER) & (c2 < NEVER) & (kstar >= 1)
+    stats["fit"] = int(fit.sum())
+    stats["fit_across_groups"] = int((fit & ((kstar % GROUP == 0) | (kstar % GROUP == GROUP - 1))).sum())
+    edge = (kstar == low) | (kstar == low + 3 * GROUP - 1)
+    stats["winner_at_window_end"] = int((valid & edge).sum())
+
+    # Right-view winners
+    x = np.arange(width)[:, None] + desc.dmin + np.arange(levels)[None, :]
+    candidates = masked[:, np.minimum(x, width - 1), np.arange(levels)[None, :]]
+    candidates = np.where((x <= width - 1)[None], candidates, NEVER)
+    low_right = candidates.min(axis=2)
+    stats["right_tie"] = int(((low_right < NEVER)
+                              & ((candidates == low_right[..., None]).sum(axis=2) > 1)).sum())
+    stats["right_found"] = int(found.sum())
+    stats["right_above_191"] = int((found & (d_right - desc.dmin > 191)).sum())
+    stats["right_above_319"] = int((found & (d_right - desc.dmin > 319)).sum())
+    stats["right_missing"] = int((~found).sum())
+    return stats
+
+
+def write_job(folder, desc, sums, invalid, lflag, chosen, found, d_right, starts=None,
+              fine=False):
     os.makedirs(folder, exist_ok=True)
     height, width, groups = desc.height, desc.width, desc.groups
+    if starts is None:
+        starts = np.zeros((height, width), np.int64)
     with open(os.path.join(folder, "config.txt"), "w", encoding="utf-8") as handle:
         for name in CONFIG_FIELDS:
             handle.write(f"{name} {int(getattr(desc, name))}\n")
         handle.write(f"eight_path {int(desc.eight_path)}\n")
+        handle.write(f"coarse_fine {int(fine)}\n")
+    # Each pixel's groups in issue order: phase p carries absolute group G
+    # with G mod 3 = p, which is window group G - s
+    phases = np.arange(groups)
+    window_group = np.where(phases[None, None, :] >= starts[..., None], phases[None, None, :],
+                            phases[None, None, :] + 3) - starts[..., None]
+    level = (window_group[..., None] * GROUP + np.arange(GROUP)).reshape(height, width, -1)
+    issued_sums = np.take_along_axis(np.asarray(sums, np.int64), level, axis=2)
+    issued_invalid = np.take_along_axis(np.asarray(invalid, bool), level, axis=2)
     with open(os.path.join(folder, "sum.hex"), "w", encoding="utf-8") as handle:
-        handle.write(hex_lines(sums, 3))
-    # One 64-bit invalid word per pixel and group, disparity 64g + b in bit b
+        handle.write(hex_lines(issued_sums, 3))
+    # One 64-bit invalid word per pixel and group, level 64g + b in bit b
     weights = np.left_shift(np.uint64(1), np.arange(64, dtype=np.uint64))
-    words = (np.asarray(invalid).reshape(height, width, groups, 64).astype(np.uint64)
+    words = (issued_invalid.reshape(height, width, groups, 64).astype(np.uint64)
              * weights).sum(axis=3, dtype=np.uint64)
     with open(os.path.join(folder, "invalid.hex"), "w", encoding="utf-8") as handle:
         handle.write("".join(f"{int(word):016x}\n" for word in words.ravel()))
-    # Per pixel: bit 24 left flag, 23:16 dint, 15:12 code, 11:0 disparity field
-    packed = (np.asarray(lflag, np.int64) << 24) | (chosen.dint.astype(np.int64) << 16) \
+    # Per pixel: bit 25 left flag, 24:16 dint, 15:12 code, 11:0 disparity field
+    packed = (np.asarray(lflag, np.int64) << 25) | (chosen.dint.astype(np.int64) << 16) \
         | (chosen.code.astype(np.int64) << 12) | chosen.disp16.astype(np.int64)
     with open(os.path.join(folder, "pixel.hex"), "w", encoding="utf-8") as handle:
         handle.write("".join(f"{int(value):07x}\n" for value in packed.ravel()))
-    # Per right pixel: bit 8 found, 7:0 dR
+    # Per right pixel: bit 9 found, 8:0 dR
     with open(os.path.join(folder, "rwin.hex"), "w", encoding="utf-8") as handle:
-        handle.write(hex_lines((np.asarray(found, np.int64) << 8) | d_right, 3))
+        handle.write(hex_lines((np.asarray(found, np.int64) << 9) | d_right, 3))
+    with open(os.path.join(folder, "start.hex"), "w", encoding="utf-8") as handle:
+        handle.write(hex_lines(starts, 1))
 
 
 def parse_job(text, defaults):
@@ -670,6 +835,50 @@ def make_desc(job):
     return desc
 
 
+def make_fine_job(number, folder, desc, job, case, rng, args, extra):
+    """One fine pass of a 384-level job, expected values over the absolute levels."""
+    if desc.groups != 3 or desc.dmin % 2 or desc.dmin > WIDE_DMIN_MAX or desc.width % 32 \
+            or desc.height % 2 or desc.eight_path:
+        raise SystemExit("fine pass outside the specification's limits (three groups, DMIN even "
+                         "and at most 128, width a multiple of 32, even height, four paths)")
+    starts = draw_starts(rng, desc.height, desc.width, args.starts)
+    sums, invalid, lflag = build(desc, case, rng, args.plant_rate, args.flag_rate, starts)
+    if sums.max() > SUM_MAX or sums.min() < 0:
+        raise SystemExit(f"a planted sum is above {SUM_MAX}")
+    wide_sums, wide_invalid = absolute(starts, sums, invalid)
+
+    # Selection over the absolute levels from the specification's text, and the
+    # reference model's selection and right-view winners on the same volume
+    chosen = spec_select(desc, wide_sums, wide_invalid, lflag)
+    model = cnk_model.select_detail(desc, wide_sums, wide_invalid, lflag)
+    for name in ("disp16", "dint", "code", "kstar", "best", "second", "has_second"):
+        if not np.array_equal(np.asarray(getattr(model, name), np.int64),
+                              np.asarray(getattr(chosen, name), np.int64)):
+            raise SystemExit(f"job {number}: model and specification differ in {name}")
+    found, d_right = spec_right_winners(desc, wide_sums, wide_invalid)
+    model_found, model_right = cnk_model.right_winners(desc, wide_sums, wide_invalid)
+    if not (np.array_equal(found, model_found) and np.array_equal(d_right, model_right)):
+        raise SystemExit(f"job {number}: model and specification differ in the right winners")
+
+    # The map's field is in 1/8 pixel, rounded from 16 x dint + off
+    field = np.where(chosen.code < 8, (chosen.disp16.astype(np.int64) + 1) >> 1, 0)
+    chosen = chosen._replace(disp16=field)
+    stats = fine_corners(desc, starts, wide_sums, wide_invalid, chosen, found, d_right)
+
+    needs = dict(FINE_CASES[case])
+    needs.update(extra)
+    missing = [f"{name} {stats.get(name, 0)} < {count}" for name, count in needs.items()
+               if stats.get(name, 0) < count]
+    if missing:
+        raise SystemExit(f"job {number} ({case}) lacks corners: {', '.join(missing)}")
+    write_job(folder, desc, sums, invalid, lflag, chosen, found, d_right, starts, fine=True)
+    shown = ", ".join(f"{name} {stats[name]}" for name in sorted(needs)) or "no corners asked"
+    print(f"gen_sel job {number}: fine pass {case} {desc.width}x{desc.height} dmin {desc.dmin} "
+          f"starts {args.starts} features {job['features']:#x}: valid {stats['valid']}, "
+          f"unique {stats['unique_code']}, fits {stats['fit']}, right found "
+          f"{stats['right_found']} of {desc.width * desc.height}; {shown}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--case", choices=sorted(CASES), default="random")
@@ -684,6 +893,10 @@ def main():
     parser.add_argument("--conf-shift", type=int, default=3)
     parser.add_argument("--eight-path", type=int, choices=(0, 1), default=0,
                         help="eight-path job: 12-bit sums and the wider confidence margin")
+    parser.add_argument("--coarse-fine", type=int, choices=(0, 1), default=0,
+                        help="fine pass of a 384-level job: window starts and absolute levels")
+    parser.add_argument("--starts", choices=("pixel", "block"), default="pixel",
+                        help="window starts drawn per pixel or per 2x2 block")
     parser.add_argument("--plant-rate", type=float, default=0.6)
     parser.add_argument("--flag-rate", type=float, default=0.03)
     parser.add_argument("--need", action="append", default=[],
@@ -697,7 +910,8 @@ def main():
     defaults = {"case": args.case, "width": args.width, "height": args.height,
                 "groups": args.groups, "dmin": args.dmin, "features": args.features,
                 "uniq_ratio": args.uniq_ratio, "lr_thresh": args.lr_thresh,
-                "conf_shift": args.conf_shift, "eight_path": args.eight_path}
+                "conf_shift": args.conf_shift, "eight_path": args.eight_path,
+                "coarse_fine": args.coarse_fine}
     jobs = [parse_job(text, defaults) for text in args.job] or [dict(defaults)]
     extra = {}
     for text in args.need:
@@ -711,9 +925,13 @@ def main():
         pixels = desc.width * desc.height
         if pixels > MAX_BENCH_PIXELS or pixels * desc.levels > MAX_BENCH_ELEMENTS:
             raise SystemExit("case is larger than the bench arrays")
+        case = job["case"]
+        folder = os.path.join(args.out, f"job{number}")
+        if job["coarse_fine"]:
+            make_fine_job(number, folder, desc, job, case, rng, args, extra)
+            continue
         if not cnk_model.check_descriptor(cnk_model.layout(desc)):
             raise SystemExit("descriptor outside the specification's limits")
-        case = job["case"]
         sums, invalid, lflag = build(desc, case, rng, args.plant_rate, args.flag_rate)
         top = WIDE_SUM_MAX if desc.eight_path else SUM_MAX
         if sums.max() > top or sums.min() < 0:
@@ -738,8 +956,7 @@ def main():
                    if stats.get(name, 0) < count]
         if missing:
             raise SystemExit(f"job {number} ({case}) lacks corners: {', '.join(missing)}")
-        write_job(os.path.join(args.out, f"job{number}"), desc, sums, invalid, lflag, chosen,
-                  found, d_right)
+        write_job(folder, desc, sums, invalid, lflag, chosen, found, d_right)
         shown = ", ".join(f"{name} {stats[name]}" for name in sorted(needs)) or "no corners asked"
         print(f"gen_sel job {number}: {case} {desc.width}x{desc.height} dmin {desc.dmin} "
               f"levels {desc.levels} features {job['features']:#x}"

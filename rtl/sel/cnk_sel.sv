@@ -1,11 +1,13 @@
 // Winner selection. Every group of 64 sums goes through a three-stage argmin
 // tree, and the merge stage folds the groups of a pixel, which arrive on
-// consecutive cycles, into one winner with the lowest disparity on ties. The
-// groups wait in a delay line until the winner is known and then make a second
-// pass for the second cost and the winner's neighbours, after which the codes
-// and the sub-pixel offset are applied, so o_disp follows the pixel's last
-// group by 17 cycles. The right-view winners are updated from the first delay
-// stage, one window per lane.
+// consecutive cycles, into one winner. Levels are ranked by their absolute
+// value 64G + k, because the fine pass of a 384-level job issues the groups of
+// a window in phase order (start 1 gives groups 3, 1, 2). The groups wait in a
+// delay line until the winner is known and then make a second pass for the
+// second cost and the winner's neighbours, after which the codes and the
+// sub-pixel offset are applied, so o_disp follows the pixel's last group by 17
+// cycles. The right-view winners are updated from the first delay stage, one
+// window per lane.
 module cnk_sel
   import cnk_pkg::*;
   import cnk_sel_pkg::*;
@@ -19,10 +21,7 @@ module cnk_sel
     input logic      i_start,
     input logic      i_clear,
 
-    // The window start is zero until selection takes levels by absolute group
-    /* verilator lint_off UNUSEDSIGNAL */
     input  cnk_tsum_out_t i_sum,
-    /* verilator lint_on UNUSEDSIGNAL */
     output cnk_disp_t    o_disp,
     output cnk_rwin_t    [LANES-1:0] o_rwin,
     output cnk_ecc_evt_t o_ecc
@@ -38,6 +37,7 @@ module cnk_sel
   cnk_sel_ctrl_t                    tree_ctrl;
   cnk_sel_cand_t                    group_best;
   logic           [    LEVEL_W-1:0] group_level;
+  logic                             group_lower;
   logic                             group_takes;
   logic                             last_group;
   cnk_sel_best_t                    best_r;
@@ -57,6 +57,8 @@ module cnk_sel
     in_ctrl.row       = i_sum.row;
     in_ctrl.col       = i_sum.col;
     in_ctrl.group     = i_sum.group;
+    in_ctrl.start     = i_sum.start;
+    in_ctrl.agroup    = abs_group(i_sum.start, i_sum.group);
     in_ctrl.left_flag = i_sum.left_flag;
   end
 
@@ -82,10 +84,11 @@ module cnk_sel
 
   assign tree_ctrl = ctrl_r[TREE_STAGES];
 
-  // Group merge
-  assign group_level = {tree_ctrl.group, group_best.index};
+  // Group merge, lowest absolute level on equal sums
+  assign group_level = {tree_ctrl.agroup, group_best.index};
+  assign group_lower = {group_best.cost, group_level} < {best_r.cost, best_r.level};
   assign group_takes = (tree_ctrl.group == '0)
-      || (group_best.found && (!best_r.found || (group_best.cost < best_r.cost)));
+      || (group_best.found && (!best_r.found || group_lower));
   assign last_group = tree_ctrl.group == i_desc.groups - GROUP_W'(1'b1);
 
   always_ff @(posedge i_clk) begin
@@ -186,6 +189,7 @@ module cnk_sel
       .i_clear     (i_clear),
       .i_dmin      (i_desc.dmin),
       .i_eight_path(i_desc.eight_path),
+      .i_fine      (i_desc.coarse_fine),
       .i_subpix_en (i_desc.subpix_en),
       .i_uniq_en   (i_desc.uniq_en),
       .i_uniq_ratio(i_desc.uniq_ratio),
@@ -205,6 +209,7 @@ module cnk_sel
         .i_width (i_desc.width),
         .i_dmin  (i_desc.dmin),
         .i_groups(i_desc.groups),
+        .i_fine  (i_desc.coarse_fine),
         .i_valid (delay[1].ctrl.valid && (delay[1].ctrl.lane == lane[0])),
         .i_group (delay[1]),
         .o_rwin  (o_rwin[lane])
@@ -246,15 +251,51 @@ module cnk_sel
       i_sum.left_flag
   ) == i_sum.left_flag);
 
-  a_winner_in_range :
+  a_start_stable_in_pixel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   i_sum.valid && i_sum.group != '0 |-> $past(
+      i_sum.start
+  ) == i_sum.start);
+
+  a_start_only_in_fine_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   i_sum.valid && !i_desc.coarse_fine |-> i_sum.start == '0);
+
+  a_fine_pass_three_groups :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   i_sum.valid && i_desc.coarse_fine |-> 32'(i_desc.groups) == MAX_GROUPS
+                   && i_desc.dmin[0] == 1'b0 && 32'(i_desc.dmin) <= WIDE_DMIN_MAX);
+
+  // Tie rule, whatever the group order: the merged winner is never above a
+  // candidate of the same sum, and never above any lower sum
+  a_merge_keeps_lowest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   tree_ctrl.valid && tree_ctrl.group != '0 && group_best.found
+                   && best_r.found |=> win_r.found
+                   && {win_r.cost, win_r.level} <= {$past(
+      group_best.cost
+  ), $past(
+      group_level
+  )} && {win_r.cost, win_r.level} <= {$past(
+      best_r.cost
+  ), $past(
+      best_r.level
+  )});
+
+  a_winner_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                    win_r.valid && win_r.found |->
-                   32'(win_r.level) < GROUP_DISP * 32'(i_desc.groups));
+                   32'(win_r.level) >= GROUP_DISP * 32'($past(
+      tree_ctrl.start
+  )) && 32'(win_r.level) < GROUP_DISP * (32'($past(
+      tree_ctrl.start
+  )) + 32'(i_desc.groups)));
 
   a_disparity_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                    win_r.valid && win_r.found |->
-                   32'(i_desc.dmin) + 32'(win_r.level) < DISP_LIMIT);
+                   32'(i_desc.dmin) + 32'(win_r.level)
+                   < (i_desc.coarse_fine ? WIDE_DISP_LIMIT : DISP_LIMIT));
 
   a_tap_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -5,7 +5,8 @@ package cnk_sel_pkg;
 
   // Argmin tree
   localparam int unsigned INDEX_W = $clog2(GROUP_DISP);
-  localparam int unsigned LEVEL_W = GROUP_W + INDEX_W;
+  // Levels are absolute, 64G + k, so one width serves every mode
+  localparam int unsigned LEVEL_W = AGROUP_W + INDEX_W;
   localparam int unsigned TREE_RADIX = 4;
   localparam int unsigned TREE_STAGES = 3;
 
@@ -29,8 +30,9 @@ package cnk_sel_pkg;
   localparam int unsigned QUOTIENT_W = 5;
   localparam int unsigned OFFSET_BIAS = 8;
 
-  // Right-view winner window, one entry per level of the widest range
-  localparam int unsigned WINDOW = MAX_DISP;
+  // Right-view winner window, one entry per level of the 384-level search
+  localparam int unsigned WINDOW = WIDE_LEVELS;
+  localparam int unsigned WIDE_DISP_LIMIT = 2 * DISP_LIMIT;
   localparam int unsigned POINTER_W = COL_W + 2;
 
   // One candidate of the argmin, index within its group or over the range
@@ -40,13 +42,16 @@ package cnk_sel_pkg;
     logic [INDEX_W-1:0] index;
   } cnk_sel_cand_t;
 
-  // Group control that travels beside the tree
+  // Group control that travels beside the tree. group is the phase of the
+  // slot and agroup the absolute group of the sums.
   typedef struct packed {
     logic valid;
     logic lane;
     cnk_row_t row;
     cnk_col_t col;
     logic [GROUP_W-1:0] group;
+    cnk_start_t start;
+    cnk_agroup_t agroup;
     logic left_flag;
   } cnk_sel_ctrl_t;
 
@@ -104,7 +109,7 @@ package cnk_sel_pkg;
     cnk_row_t row;
     cnk_col_t col;
     logic [CODE_W-1:0] code;
-    logic [DINT_W-1:0] dint;
+    logic [WIDE_DINT_W-1:0] dint;
     logic fit;
   } cnk_sel_fit_t;
 

@@ -2,7 +2,8 @@
 // code priority and forms the parabola's numerator and denominator, the
 // divider turns them into a quotient, and the last stage adds the offset to
 // 16 x dint. The numerator carries a bias of 16 x den, so it is never
-// negative, and the floor of the signed fit is the quotient minus 8.
+// negative, and the floor of the signed fit is the quotient minus 8. In the
+// fine pass of a 384-level job the field is rounded to 1/8 pixel.
 module cnk_sel_refine
   import cnk_pkg::*;
   import cnk_sel_pkg::*;
@@ -12,6 +13,7 @@ module cnk_sel_refine
     input logic               i_clear,
     input logic [ DINT_W-1:0] i_dmin,
     input logic               i_eight_path,
+    input logic               i_fine,
     input logic               i_subpix_en,
     input logic               i_uniq_en,
     input logic [RATIO_W-1:0] i_uniq_ratio,
@@ -41,6 +43,9 @@ module cnk_sel_refine
   logic                          quotient_valid;
   logic         [QUOTIENT_W-1:0] quotient;
   logic signed  [  OFFSET_W-1:0] offset;
+  logic signed  [  OFFSET_W-1:0] eighth_offset;
+  logic         [  DISP16_W-1:0] sixteenths;
+  logic         [  DISP16_W-1:0] eighths;
   logic         [  DISP16_W-1:0] disp16;
   cnk_disp_t                     disp_r;
 
@@ -87,7 +92,7 @@ module cnk_sel_refine
     fit.row = i_pixel.row;
     fit.col = i_pixel.col;
     fit.code = code;
-    fit.dint = i_pixel.found ? i_dmin + i_pixel.level : '0;
+    fit.dint = i_pixel.found ? WIDE_DINT_W'(i_dmin) + i_pixel.level : '0;
     fit.fit = i_subpix_en && i_pixel.found && i_pixel.below.found && i_pixel.above.found
         && (den != '0);
   end
@@ -130,10 +135,15 @@ module cnk_sel_refine
 
   assign done = pipe_r[DIV_STAGES];
 
-  // Disparity field
+  // Disparity field. The 1/8-pixel field (16 dint + off + 1) >> 1 is taken as
+  // 8 dint + ((off + 1) >> 1), which is the same because 16 dint is even.
+  assign eighth_offset = (offset + signed'(OFFSET_W'(1))) >>> 1;
+
   always_comb begin
     offset = done.fit ? signed'(OFFSET_W'(quotient)) - signed'(OFFSET_W'(OFFSET_BIAS)) : '0;
-    disp16 = {done.dint, 4'b0000} + DISP16_W'(offset);
+    sixteenths = DISP16_W'({done.dint, 4'b0000}) + DISP16_W'(offset);
+    eighths = {done.dint, 3'b000} + DISP16_W'(eighth_offset);
+    disp16 = i_fine ? eighths : sixteenths;
   end
 
   always_ff @(posedge i_clk) begin
@@ -144,7 +154,7 @@ module cnk_sel_refine
       disp_r.lane   <= done.lane;
       disp_r.row    <= done.row;
       disp_r.col    <= done.col;
-      disp_r.dint   <= WIDE_DINT_W'(done.dint);
+      disp_r.dint   <= done.dint;
       disp_r.code   <= done.code;
       disp_r.disp16 <= (done.code < CODE_NO_MATCH) ? disp16 : '0;
     end
@@ -165,7 +175,12 @@ module cnk_sel_refine
 
   a_fit_inside_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   done.valid && done.fit |-> done.dint > i_dmin);
+                   done.valid && done.fit |-> done.dint > WIDE_DINT_W'(i_dmin));
+
+  a_field_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   done.valid && done.code < CODE_NO_MATCH |->
+                   (i_fine ? 32'(done.dint) * 8 + 4 : 32'(done.dint) * 16 + 8) < (1 << DISP16_W));
 
   a_invalid_codes_clear_field :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

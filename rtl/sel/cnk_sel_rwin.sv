@@ -1,9 +1,10 @@
 // Right-view winners of one lane. Entry j of the window holds right column
-// x - DMIN - j while left pixel x is in flight, so group g always updates
-// entries 64g to 64g + 63, and after the pixel's last group entry R - 1 is
-// final and given out as the window moves by one. At a row end the window is
-// copied into the drain window, which gives the remaining columns at one per
-// cycle while the lane's next row starts in the cleared window.
+// x - DMIN - j while left pixel x is in flight, so absolute group G always
+// updates entries 64G to 64G + 63, and after the pixel's last group the top
+// entry (R - 1, or 383 in the fine pass of a 384-level job) is final and given
+// out as the window moves by one. At a row end the window is copied into the
+// drain window, which gives the remaining columns at one per cycle while the
+// lane's next row starts in the cleared window.
 //
 // A column is given 2 cycles after the last group of its last left pixel
 // entered cnk_sel. At a row end the first drained column follows the row's
@@ -21,6 +22,7 @@ module cnk_sel_rwin
     input cnk_col_t               i_width,
     input logic     [ DINT_W-1:0] i_dmin,
     input logic     [GROUP_W-1:0] i_groups,
+    input logic                   i_fine,
 
     input  logic           i_valid,
     input  cnk_sel_group_t i_group,
@@ -60,7 +62,7 @@ module cnk_sel_rwin
   cnk_rwin_t                               rwin_r;
 
   // Pixel position
-  assign top = LEVEL_W'({i_groups, INDEX_W'(0)} - 1);
+  assign top = i_fine ? LEVEL_W'(WINDOW - 1) : LEVEL_W'({i_groups, INDEX_W'(0)} - 1);
   assign last_group = i_group.ctrl.group == i_groups - GROUP_W'(1'b1);
   assign row_end = i_valid && last_group && (i_group.ctrl.col == i_width - COL_W'(1));
   assign advance = i_valid && last_group && !row_end;
@@ -71,7 +73,7 @@ module cnk_sel_rwin
   // Compare and update along the diagonal, later candidates win only when lower
   always_comb begin
     for (int unsigned j = 0; j < WINDOW; j++) begin
-      take[j] = i_valid && (i_group.ctrl.group == GROUP_W'(j / GROUP_DISP))
+      take[j] = i_valid && (i_group.ctrl.agroup == AGROUP_W'(j / GROUP_DISP))
           && !i_group.invalid[j%GROUP_DISP]
           && (!found_r[j] || (group_sum[j%GROUP_DISP] < cost_r[j]));
       found_new[j] = found_r[j] || take[j];
@@ -100,22 +102,27 @@ module cnk_sel_rwin
     end
   end
 
-  // Entry R - 1, picked from the three possible ends
+  // Top entry, picked from the four possible ends
   always_comb begin
-    case (i_groups)
-      GROUP_W'(1): begin
-        top_found = found_new[GROUP_DISP-1];
-        top_level = level_new[GROUP_DISP-1];
-      end
-      GROUP_W'(2): begin
-        top_found = found_new[2*GROUP_DISP-1];
-        top_level = level_new[2*GROUP_DISP-1];
-      end
-      default: begin
-        top_found = found_new[WINDOW-1];
-        top_level = level_new[WINDOW-1];
-      end
-    endcase
+    if (i_fine) begin
+      top_found = found_new[WINDOW-1];
+      top_level = level_new[WINDOW-1];
+    end else begin
+      case (i_groups)
+        GROUP_W'(1): begin
+          top_found = found_new[GROUP_DISP-1];
+          top_level = level_new[GROUP_DISP-1];
+        end
+        GROUP_W'(2): begin
+          top_found = found_new[2*GROUP_DISP-1];
+          top_level = level_new[2*GROUP_DISP-1];
+        end
+        default: begin
+          top_found = found_new[MAX_DISP-1];
+          top_level = level_new[MAX_DISP-1];
+        end
+      endcase
+    end
   end
 
   // Column whose last candidate was this pixel
@@ -129,7 +136,7 @@ module cnk_sel_rwin
   assign drain_last = drain_col_r == i_width - COL_W'(1);
 
   // Yosys' slang front end takes a part-select of the signed pointer as a
-  // signed index and loses entries 128 to 191, so the index gets its own net
+  // signed index and loses the upper entries, so the index gets its own net
   assign drain_index = drain_pointer_r[LEVEL_W-1:0];
 
   always_ff @(posedge i_clk) begin
@@ -166,14 +173,14 @@ module cnk_sel_rwin
       rwin_r.row   <= i_group.ctrl.row;
       rwin_r.col   <= COL_W'(column);
       rwin_r.found <= top_found;
-      rwin_r.dint  <= top_found ? i_dmin + top_level : '0;
+      rwin_r.dint  <= top_found ? WIDE_DINT_W'(i_dmin) + top_level : '0;
     end else if (drain_active_r) begin
       rwin_r.valid <= 1'b1;
       rwin_r.row <= drain_row_r;
       rwin_r.col <= drain_col_r;
       rwin_r.found <= drain_hit && drain_found_r[drain_index];
       rwin_r.dint  <= (drain_hit && drain_found_r[drain_index])
-          ? i_dmin + drain_level_r[drain_index] : '0;
+          ? WIDE_DINT_W'(i_dmin) + drain_level_r[drain_index] : '0;
     end else begin
       rwin_r.valid <= 1'b0;
     end
@@ -193,7 +200,7 @@ module cnk_sel_rwin
 
   a_drain_pointer_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_clear)
-                   drain_active_r |-> drain_pointer_r < pointer_t'(WINDOW));
+                   drain_active_r |-> drain_pointer_r <= pointer_t'(top));
 
   a_columns_increase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_clear)

@@ -2,7 +2,8 @@
 // through a second argmin tree with the winner and its two neighbours masked,
 // and the sums at the winner's neighbours are picked out on the way, so the
 // second cost and the sub-pixel fit see the whole range whatever group the
-// winner sits in. The groups of a pixel are merged as in the first pass.
+// winner sits in. Levels are absolute, so a neighbour is only found in a group
+// of the pixel's own window, and the merge does not depend on the group order.
 module cnk_sel_second
   import cnk_pkg::*;
   import cnk_sel_pkg::*;
@@ -59,9 +60,9 @@ module cnk_sel_second
 
   always_comb begin
     for (int unsigned k = 0; k < GROUP_DISP; k++) begin
-      near[k] = ({i_group.ctrl.group, INDEX_W'(k)} == i_winner.level)
-          || ({i_group.ctrl.group, INDEX_W'(k)} == below_level)
-          || ({i_group.ctrl.group, INDEX_W'(k)} == above_level);
+      near[k] = ({i_group.ctrl.agroup, INDEX_W'(k)} == i_winner.level)
+          || ({i_group.ctrl.agroup, INDEX_W'(k)} == below_level)
+          || ({i_group.ctrl.agroup, INDEX_W'(k)} == above_level);
     end
     masked = i_group.invalid | near;
   end
@@ -69,16 +70,17 @@ module cnk_sel_second
   // The sums are renamed because Verible reads .sum[] as the array method
   assign group_sum = i_group.sum;
 
-  // Neighbour sums, level 0 has no lower neighbour and R - 1 no upper one
+  // Neighbour sums. Level 0 has no lower neighbour, and a neighbour outside
+  // the pixel's groups never matches one of them.
   always_comb begin
     side_in.ctrl = i_group.ctrl;
     side_in.winner = i_winner;
     side_in.below.found = i_winner.found && (i_winner.level != '0)
-        && (below_level[LEVEL_W-1:INDEX_W] == i_group.ctrl.group)
+        && (below_level[LEVEL_W-1:INDEX_W] == i_group.ctrl.agroup)
         && !i_group.invalid[below_level[INDEX_W-1:0]];
     side_in.below.cost = group_sum[below_level[INDEX_W-1:0]];
     side_in.above.found = i_winner.found
-        && (above_level[LEVEL_W-1:INDEX_W] == i_group.ctrl.group)
+        && (above_level[LEVEL_W-1:INDEX_W] == i_group.ctrl.agroup)
         && !i_group.invalid[above_level[INDEX_W-1:0]];
     side_in.above.cost = group_sum[above_level[INDEX_W-1:0]];
   end
@@ -160,6 +162,13 @@ module cnk_sel_second
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                    pixel_r.valid && pixel_r.found && pixel_r.second.found |->
                    pixel_r.second.cost >= pixel_r.best);
+
+  a_neighbours_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   tree_side.ctrl.valid && last_group |->
+                   (!below.found || 32'(tree_side.winner.level) > GROUP_DISP * 32'(tree_side.ctrl.start))
+                   && (!above.found || 32'(tree_side.winner.level) + 1
+                       < GROUP_DISP * (32'(tree_side.ctrl.start) + 32'(i_groups))));
 
   a_neighbours_not_below_best :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
