@@ -118,7 +118,7 @@ layout).
 | worst setup slack, cnk_cost | 0 or more | +374 ps | `make timing-cost` |
 | worst setup slack, cnk_rev | 0 or more | +718.3 ps | `make timing-rev` |
 | standard cells and flops of cnk_rev | | 78,512 cells and 13,642 flops (123,390 and 22,516 with the record queues in flops) | `make timing-rev` |
-| worst setup slack, cnk_sel, cnk_post | 0 or more | +392 ps, +476 ps | `make timing-sel`, `make timing-post` |
+| worst setup slack, cnk_sel, cnk_post | 0 or more | +340 ps, +476 ps | `make timing-sel`, `make timing-post` |
 | worst setup slack, cnk_rect, cnk_mesh | 0 or more | +914 ps, +857 ps | `make timing-rect`, `make timing-mesh` |
 | worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +897 ps, +635.1 ps | `make timing-rdma`, `make timing-wdma` |
 | standard cells and flops of cnk_wdma | | 63,004 cells and 11,075 flops (109,930 and 20,097 with the record slots) | `make timing-wdma` |
@@ -287,11 +287,13 @@ Design, detailed in Chinook-SGM architecture:
 
 - The path-cost bound assertion is off for the rest of a job after an
   uncorrectable read, because the minimum is then meaningless (Memories).
-- Four arrays above the 4,096 bits past which the specification puts an array
+- Five arrays above the 4,096 bits past which the specification puts an array
   on a macro stay in flops: the right census and SAD column windows of
   cnk_dsi, which shift every pixel and are read at 64 places, the group delay
-  line of cnk_sel and the raw-sum store of cnk_rev_encode, which is read whole
-  in one cycle (Storage arrays).
+  line of cnk_sel, the raw-sum store of cnk_rev_encode, which is read whole
+  in one cycle (Storage arrays), and the right-view winner windows of cnk_sel
+  (384 x 22 bits per lane for the 384-level search), where every group updates
+  64 entries along the diagonal in one cycle (384-level mode).
 - cnk_post keeps about 17 kbit of queues in flops, and its left-right pending
   queue is deeper than needed (Storage arrays).
 - The single-port row array of cnk_post can briefly be asked for more than
