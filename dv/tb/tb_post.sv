@@ -132,6 +132,7 @@ module tb_post;
     sgm_sum.row       = sgm.row;
     sgm_sum.col       = sgm.col;
     sgm_sum.group     = sgm.group;
+    sgm_sum.start     = sgm.start;
     sgm_sum.left_flag = sgm.left_flag;
     sgm_sum.invalid   = sgm.invalid;
     for (int k = 0; k < GROUP_DISP; k++) sgm_sum.sum[k] = TSUM_W'(sgm.sum[k]);
