@@ -200,6 +200,7 @@ count of the whole engine is in the README (Measured results).
 array                                      words x bits ECC word         macro               count            use
 ========================================== ============ ================ =================== ================ ====
 rect line cache, 4 banks per camera        1920 x 156   four (39,32)     fakeram7_2048x39    4 per bank, 32   94%
+rect decimator row, one per camera         960 x 15     one (15,10)      fakeram7_64x21      15 per row, 30   71%
 cost line buffers, 10 row slots per image  240 x 80     one (80,72)      fakeram7_256x32     3 per slot, 60   78%
 sgm path buffer, 3 banks per upper path    1920 x 702   eighteen (39,32) fakeram7_2048x39    18 per bank, 162 94%
 sgm row minimum, one per upper path        1920 x 14    one (14,9)       fakeram7_2048x39    1 per path, 3    34%
@@ -501,6 +502,41 @@ second cost, the sub-pixel neighbours and the right-view winners do not depend
 on the group order. ``cnk_disp_t`` and ``cnk_rwin_t`` carry 9-bit integer
 disparities, and ``disp16`` of ``cnk_disp_t`` is the map's disparity field,
 in 1/8 pixel in the fine pass.
+
+Decimator in cnk_rect
+~~~~~~~~~~~~~~~~~~~~~
+
+In the coarse pass each cnk_rect puts ``cnk_rect_decim`` between its output
+queue and ``o_pix``. The sampler runs exactly as in a four-path job on the
+full-size descriptor, and the decimator only sees its output. Outside the
+coarse pass the queue drives ``o_pix`` directly and the decimator is idle.
+
+The decimator builds sample pairs (pixels 2X and 2X + 1 of a row) from the
+transfers it gets. A transfer of two samples is a pair, and a lone sample is
+held until the odd one after it arrives. On an even row the 9-bit pair sum and
+the OR of the two flags are written to word X of a row RAM of W / 2 words. On
+the odd row the pair reads word X, and two cycles later the word and the odd
+pair give coarse pixel X. A pair makes exactly one RAM access, and at most one
+pair completes per cycle, so the single port is never asked twice and the
+sampler keeps its two samples per cycle. For example, with ``WIDTH`` 1920 row
+2Y writes words 0 to 959 and row 2Y + 1 reads them back in the same order,
+each word one row after it was written.
+
+Coarse pixels leave in pairs X = 2k and 2k + 1, two to a transfer, through a
+four-entry queue. Nothing after the RAM read can stall, so an odd-row pair
+whose coarse pixel closes a transfer is taken only when the queue has a place
+for it beyond the places already promised. Even rows never wait for ``o_pix``.
+With ``o_pix`` always ready the queue stays nearly empty, and the decimator
+adds no stall to the sampler. When cnk_cost holds ``o_pix`` back, the odd row
+stops at the decimator and the sampler's own queue and credits take over.
+
+The row RAM is a (15,10) SECDED word per coarse column, and its events go to
+the unit's ECC source with those of the line cache. It is 960 x 15 at the
+full width and shrinks with ``CNK_LAYOUT_MAX_WIDTH`` (256 x 15 at 512, which
+is below the macro limit and becomes flops). A word with an uncorrectable
+error is used as read. Assertions at the end of ``cnk_rect_decim`` check that
+every word is written on an even row and read once on the odd row after it,
+and never read before its write in the job.
 
 New unit interfaces
 ~~~~~~~~~~~~~~~~~~~

@@ -1,5 +1,6 @@
 // Bench of cnk_mesh and cnk_rect, both cameras, against the reference model, in
-// the forward pass, the reverse pass or both in the order of an eight-path job
+// the forward pass, the reverse pass or both in the order of an eight-path job,
+// and in the coarse pass of a 384-level job with or without its fine pass
 module tb_rect;
   import cnk_pkg::*;
 
@@ -18,11 +19,13 @@ module tb_rect;
   localparam int unsigned DRAIN_CYCLES = 64;
   localparam int unsigned PERCENT = 100;
   localparam int unsigned BANK_ADDR_W = 11;
+  localparam int unsigned DECIM_ADDR_W = $clog2(MAX_WIDTH / 2);
   localparam int unsigned WALKERS = 2;
 
   logic             clk;
   logic             rst_n;
   logic             rev_pass;
+  logic             coarse_pass;
   logic             selected;
   logic             running;
   logic             bench_clear;
@@ -52,8 +55,12 @@ module tb_rect;
   real              min_rate;
   int               rev;
   int               eight;
+  int               coarse;
+  int               fine_after;
   int               width;
   int               height;
+  int               out_width;
+  int               out_height;
   int               node_rows;
   int               beats_per_row    [STREAMS];
   int               rows_total       [STREAMS];
@@ -72,6 +79,9 @@ module tb_rect;
   longint           mesh_uncorr_total[CAMERAS];
   longint           yield_total      [CAMERAS];
   longint           split_total      [CAMERAS];
+  int               samples_total    [CAMERAS];
+  longint           first_sample     [CAMERAS];
+  longint           last_sample      [CAMERAS];
   int               clear_hits       [CAMERAS] [WALKERS];
   logic      [23:0] config_words     [      2];
 
@@ -135,6 +145,9 @@ module tb_rect;
     longint                        uncorrectable;
     longint                        yield_cycles;
     longint                        split_pairs;
+    int                            samples_seen;
+    longint                        first_sample_cycle;
+    longint                        last_sample_cycle;
 
     assign pixels_total[cam] = pixels_seen;
     assign pairs_total[cam] = pairs_seen;
@@ -147,6 +160,9 @@ module tb_rect;
     assign mesh_uncorr_total[cam] = mesh_uncorrectable;
     assign yield_total[cam] = yield_cycles;
     assign split_total[cam] = split_pairs;
+    assign samples_total[cam] = samples_seen;
+    assign first_sample[cam] = first_sample_cycle;
+    assign last_sample[cam] = last_sample_cycle;
 
     cnk_mesh u_mesh (
         .i_clk         (clk),
@@ -173,6 +189,7 @@ module tb_rect;
         .i_start       (start),
         .i_clear       (clear),
         .i_rev         (rev_pass),
+        .i_coarse      (coarse_pass),
         .i_beat        (beat[IMAGE_STREAM]),
         .o_rows_allowed(allowed[IMAGE_STREAM]),
         .i_bounds_valid(bounds_valid),
@@ -300,6 +317,9 @@ module tb_rect;
         mesh_uncorrectable <= 0;
         yield_cycles       <= 0;
         split_pairs        <= 0;
+        samples_seen       <= 0;
+        first_sample_cycle <= -1;
+        last_sample_cycle  <= -1;
       end else begin
         sink_random <= xorshift(sink_random);
         corrected <= corrected + longint'(ecc.corr);
@@ -308,6 +328,15 @@ module tb_rect;
         mesh_uncorrectable <= mesh_uncorrectable + longint'(mesh_ecc.uncorr);
         yield_cycles <= yield_cycles + longint'(u_rect.yield);
         split_pairs <= split_pairs + longint'(u_rect.issue.valid && u_rect.issue.serves == 2'b01);
+
+        // Samples leaving the sampler, which the decimator takes in the coarse pass
+        if (u_rect.out_pop) begin
+          samples_seen <= samples_seen + (u_rect.sample_pix.two ? 2 : 1);
+          if (first_sample_cycle < 0) begin
+            first_sample_cycle <= cycle;
+          end
+          last_sample_cycle <= cycle;
+        end
 
         if (bounds_valid && bounds_ready) begin
           logic [27:0] expected;
@@ -386,21 +415,21 @@ module tb_rect;
             first_pixel_cycle <= cycle;
           end
           last_pixel_cycle <= cycle;
-          if (index + (pix.two ? 2 : 1) > (width * height)) begin
+          if (index + (pix.two ? 2 : 1) > (out_width * out_height)) begin
             fail($sformatf("camera %0d: pixels beyond the last one", cam));
           end else if (pix.two && index % 2 != 0) begin
             fail($sformatf("camera %0d: pair starts at odd pixel %0d", cam, index));
-          end else if (!((inject == 2 || inject == 4) && cam == 0)) begin
+          end else if (!((inject == 2 || inject == 4 || inject == 6) && cam == 0)) begin
             if (got0 != expected0) begin
               fail($sformatf(
                    "camera %0d seed %0d signal pix0 x %0d y %0d: expected flag %0d pix %0d, got flag %0d pix %0d",
                    cam,
                    seed,
                    image_x(
-                       index % width
+                       index % out_width
                    ),
                    image_y(
-                       index / width
+                       index / out_width
                    ),
                    expected0[8],
                    expected0[7:0],
@@ -414,10 +443,10 @@ module tb_rect;
                    cam,
                    seed,
                    image_x(
-                       (index + 1) % width
+                       (index + 1) % out_width
                    ),
                    image_y(
-                       (index + 1) / width
+                       (index + 1) / out_width
                    ),
                    expected1[8],
                    expected1[7:0],
@@ -438,7 +467,7 @@ module tb_rect;
     if (max_cycles > 0 && cycle - watchdog_base >= max_cycles) begin
       $display(
           "TEST FAILED rect cycle watchdog: no end after %0d cycles (vectors %s, seed %0d, %0d of %0d pixels)",
-          cycle - watchdog_base, vectors, seed, pixels_total[0], width * height);
+          cycle - watchdog_base, vectors, seed, pixels_total[0], out_width * out_height);
       $finish;
     end
   end
@@ -467,6 +496,37 @@ module tb_rect;
         if (bank_writes == inject_at) begin
           flip_pending <= 1'b1;
           flip_addr    <= g_cam[0].u_rect.u_cache.bank_addr[0];
+        end
+      end
+    end
+  end
+
+  // Error injection into the left decimator row RAM, with +inject=5 or 6. Bits
+  // 3 and 7 are pair sum bits of the one (15,10) granule, so the pair is a
+  // double error.
+  int                      decim_writes;
+  logic                    decim_flip_pending;
+  logic                    decim_flipped;
+  logic [DECIM_ADDR_W-1:0] decim_flip_addr;
+  always @(negedge clk) begin
+    if (!running || bench_clear) begin
+      decim_writes       <= 0;
+      decim_flip_pending <= 1'b0;
+      decim_flipped      <= 1'b0;
+    end else if (inject == 5 || inject == 6) begin
+      decim_flip_pending <= 1'b0;
+      if (decim_flip_pending) begin
+        g_cam[0].u_rect.u_decim.u_row.u_ram.flip_bit(int'(decim_flip_addr), 3);
+        if (inject == 6) begin
+          g_cam[0].u_rect.u_decim.u_row.u_ram.flip_bit(int'(decim_flip_addr), 7);
+        end
+        decim_flipped <= 1'b1;
+      end
+      if (g_cam[0].u_rect.u_decim.ram_write) begin
+        decim_writes <= decim_writes + 1;
+        if (decim_writes == inject_at) begin
+          decim_flip_pending <= 1'b1;
+          decim_flip_addr    <= g_cam[0].u_rect.u_decim.pair_r.col;
         end
       end
     end
@@ -514,9 +574,16 @@ module tb_rect;
 
   function automatic bit all_done();
     for (int cam = 0; cam < CAMERAS; cam++) begin
-      if (pixels_total[cam] < (width * height)) return 1'b0;
+      if (pixels_total[cam] < (out_width * out_height)) return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  // Pass signals and the size of the image the units emit in that pass
+  function automatic void set_pass(logic coarse_now);
+    coarse_pass = coarse_now;
+    out_width   = coarse_now ? width / 2 : width;
+    out_height  = coarse_now ? height / 2 : height;
   endfunction
 
   // Nothing offered or accepted between jobs
@@ -547,8 +614,8 @@ module tb_rect;
   task automatic load_expected();
     string suffix;
     int    last_pair;
-    suffix = rev_pass ? "_rev" : "";
-    last_pair = width / 2 * height - 1;
+    suffix = coarse_pass ? "_coarse" : rev_pass ? "_rev" : "";
+    last_pair = out_width / 2 * out_height - 1;
     g_cam[0].exp_pix[0] = 'x;
     g_cam[0].exp_pix[last_pair] = 'x;
     g_cam[0].exp_pos[0] = 'x;
@@ -592,14 +659,13 @@ module tb_rect;
         ) || $isunknown(
             g_cam[1].exp_bounds[height-1]
         )) begin
-      $display("TEST FAILED cannot read the expected %s pass values in %s",
-               rev_pass ? "reverse" : "forward", vectors);
+      $display("TEST FAILED cannot read the expected %s pass values in %s", pass_name(), vectors);
       $finish;
     end
   endtask
 
   function automatic string pass_name();
-    return rev_pass ? "reverse" : "forward";
+    return coarse_pass ? "coarse" : rev_pass ? "reverse" : "forward";
   endfunction
 
   // End of one pass: every bounds, position and pixel seen, ECC events as
@@ -625,11 +691,20 @@ module tb_rect;
              width / 2 * height
              ));
       end
-      if (pixels_total[cam] != (width * height)) begin
+      if (pixels_total[cam] != (out_width * out_height)) begin
         fail($sformatf(
-             "camera %0d: %0d pixels, expected %0d", cam, pixels_total[cam], width * height));
+             "camera %0d: %0d pixels, expected %0d", cam, pixels_total[cam], out_width * out_height
+             ));
       end
-      if (!((inject == 1 || inject == 2) && cam == 0)
+      if (samples_total[cam] != (width * height)) begin
+        fail($sformatf(
+             "camera %0d: %0d samples left the sampler, expected %0d",
+             cam,
+             samples_total[cam],
+             width * height
+             ));
+      end
+      if (!((inject == 1 || inject == 2 || inject == 5 || inject == 6) && cam == 0)
           && (corrected_total[cam] != 0 || uncorrected_total[cam] != 0)) begin
         fail($sformatf(
              "camera %0d: unexpected ECC events, %0d corrected, %0d uncorrectable",
@@ -677,10 +752,38 @@ module tb_rect;
            "double-bit injection: no uncorrectable event (%0d corrected)", corrected_total[0]));
     end
 
-    // Rate
+    // A decimator word is read exactly once, so each flip counts exactly once
+    if (inject == 5 && (corrected_total[0] != 1 || uncorrected_total[0] != 0)) begin
+      fail($sformatf(
+           "single-bit decimator injection: expected 1 corrected event, got %0d corrected, %0d uncorrectable",
+           corrected_total[0],
+           uncorrected_total[0]
+           ));
+    end
+    if (inject == 6 && (corrected_total[0] != 0 || uncorrected_total[0] != 1)) begin
+      fail($sformatf(
+           "double-bit decimator injection: expected 1 uncorrectable event, got %0d corrected, %0d uncorrectable",
+           corrected_total[0],
+           uncorrected_total[0]
+           ));
+    end
+    if ((inject == 5 || inject == 6) && !decim_flipped) begin
+      fail("decimator injection: no word was flipped");
+    end
+
+    // Rate, of the sampler in the coarse pass
     for (int cam = 0; cam < CAMERAS; cam++) begin
-      rate = real'(width * height) / real'(last_cycle[cam] - first_cycle[cam] + 1);
-      rate_from_start = real'(width * height) / real'(last_cycle[cam] - start_cycle + 1);
+      if (coarse_pass) begin
+        rate = real'(width * height) / real'(last_sample[cam] - first_sample[cam] + 1);
+        rate_from_start = real'(width * height) / real'(last_sample[cam] - start_cycle + 1);
+        $display(
+            "rect coarse pixels per cycle: camera %0d %0.3f from first to last coarse pixel (%0dx%0d)",
+            cam, real'(out_width * out_height) / real'(last_cycle[cam] - first_cycle[cam] + 1),
+            out_width, out_height);
+      end else begin
+        rate = real'(width * height) / real'(last_cycle[cam] - first_cycle[cam] + 1);
+        rate_from_start = real'(width * height) / real'(last_cycle[cam] - start_cycle + 1);
+      end
       $display(
           "rect samples per cycle, %s pass: camera %0d %0.3f from first to last pixel, %0.3f from start (%0dx%0d, ready %0d%%, %0d split pairs, %0d yield cycles)",
           pass_name(), cam, rate, rate_from_start, width, height, ready_pct, split_total[cam],
@@ -749,6 +852,12 @@ module tb_rect;
     if (!$value$plusargs("min_rate=%f", min_rate)) min_rate = 0.0;
     if (!$value$plusargs("rev=%d", rev)) rev = 0;
     if (!$value$plusargs("eight=%d", eight)) eight = 0;
+    if (!$value$plusargs("coarse=%d", coarse)) coarse = 0;
+    if (!$value$plusargs("fine_after=%d", fine_after)) fine_after = 0;
+    if (coarse != 0 && (rev != 0 || eight != 0)) begin
+      $display("TEST FAILED +coarse=1 cannot go with +rev=1 or +eight=1");
+      $finish;
+    end
     if (latency < 1 || latency >= int'(HISTORY)) begin
       $display("TEST FAILED +latency=%0d outside 1 to %0d", latency, HISTORY - 1);
       $finish;
@@ -770,6 +879,10 @@ module tb_rect;
     beats_per_row[IMAGE_STREAM] = width / BEAT_BYTES;
     rows_total[MESH_STREAM] = node_rows;
     rows_total[IMAGE_STREAM] = height;
+    if (coarse != 0 && (width % 4 != 0 || height % 2 != 0)) begin
+      $display("TEST FAILED the coarse pass needs a width in multiples of 4 and an even height");
+      $finish;
+    end
     $readmemh({vectors, "/mesh0.hex"}, g_cam[0].mesh_mem);
     $readmemh({vectors, "/image0.hex"}, g_cam[0].image_mem);
     $readmemh({vectors, "/mesh1.hex"}, g_cam[1].mesh_mem);
@@ -782,8 +895,10 @@ module tb_rect;
     desc.width = COL_W'(width);
     desc.height = ROW_W'(height);
 
-    // The reverse pass comes first in an eight-path job
+    // The reverse pass comes first in an eight-path job, the coarse pass in a
+    // 384-level job
     rev_pass = (rev != 0) || (eight != 0);
+    set_pass(coarse != 0);
     load_expected();
 
     // Reset
@@ -856,9 +971,30 @@ module tb_rect;
       finish_pass();
     end
 
+    // The fine pass of a 384-level job follows a clear, with the pass signal
+    // falling in the clear cycle
+    if (coarse != 0 && fine_after != 0) begin
+      @(negedge clk);
+      bench_clear = 1'b1;
+      clear = 1'b1;
+      set_pass(1'b0);
+      @(negedge clk);
+      clear = 1'b0;
+      bench_clear = 1'b0;
+      running = 1'b0;
+      check_quiet("in the cycle after the clear between the passes");
+      load_expected();
+      start_job();
+      watchdog_base = start_cycle;
+      finish_pass();
+    end
+
     if (error_count == 0) begin
-      $display("TEST PASSED rect %s (%0dx%0d, seed %0d, %s)", vectors, width, height, seed,
-               (eight != 0) ? "reverse and forward pass" : {pass_name(), " pass"});
+      string passes;
+      passes = {pass_name(), " pass"};
+      if (eight != 0) passes = "reverse and forward pass";
+      if (coarse != 0 && fine_after != 0) passes = "coarse and fine pass";
+      $display("TEST PASSED rect %s (%0dx%0d, seed %0d, %s)", vectors, width, height, seed, passes);
     end else begin
       $display("TEST FAILED rect %s: %s (%0d errors)", vectors, first_error, error_count);
     end
@@ -876,6 +1012,7 @@ module tb_rect;
       running = 1'b0;
       bench_clear = 1'b0;
       rev_pass = 1'b0;
+      coarse_pass = 1'b0;
       watchdog_base = 0;
       start = 1'b0;
       clear = 1'b0;

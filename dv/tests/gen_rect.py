@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Write the vectors of one cnk_mesh and cnk_rect test from the reference model,
-for the forward pass and, in scan order, for the reverse pass."""
+for the forward pass, in scan order for the reverse pass, and decimated for the
+coarse pass of a 384-level job."""
 
 import argparse
 import os
@@ -65,6 +66,33 @@ def make_mesh(kind, width, height, camera, rng):
     raise SystemExit(f"unknown mesh kind {kind}")
 
 
+def decimate(pix, flag):
+    """Coarse pixels of the coarse pass, written here from the specification
+    (384-level mode, Coarse pass) as a check independent of the model: the
+    rounded mean of each 2x2 block, flagged with value 0 when any of its four
+    samples is flagged."""
+    pix = np.asarray(pix, np.int64)
+    flag = np.asarray(flag, bool)
+    rows = pix.shape[0] // 2 * 2
+    cols = pix.shape[1] // 2 * 2
+    pix = pix[:rows, :cols]
+    flag = flag[:rows, :cols]
+    total = pix[0::2, 0::2] + pix[0::2, 1::2] + pix[1::2, 0::2] + pix[1::2, 1::2]
+    coarse_flag = flag[0::2, 0::2] | flag[0::2, 1::2] | flag[1::2, 0::2] | flag[1::2, 1::2]
+    coarse_pix = np.where(coarse_flag, 0, (total + 2) >> 2)
+    return coarse_pix, coarse_flag
+
+
+def check_decimate():
+    """The two examples of the specification."""
+    for values, expected in (((10, 11, 12, 12), 11), ((10, 11, 12, 13), 12)):
+        block = np.array(values).reshape(2, 2)
+        got, _ = decimate(block, np.zeros((2, 2), bool))
+        assert int(got[0, 0]) == expected, (values, int(got[0, 0]), expected)
+    got, got_flag = decimate(np.full((2, 2), 200), np.array([[False, False], [False, True]]))
+    assert int(got[0, 0]) == 0 and bool(got_flag[0, 0])
+
+
 def beats(rows):
     """Rows of bytes to 128-bit hex words, byte 0 in the low bits."""
     rows = np.asarray(rows, np.uint8)
@@ -78,11 +106,12 @@ def write_lines(path, lines):
         handle.write("\n")
 
 
-def write_expected(out, suffix, width, height, qu, qv, result):
+def write_expected(out, suffix, width, height, qu, qv, result, pixels=None):
     """Pixel pairs, position pairs and row bounds in the order the units emit
-    them. The arrays are already in scan order for the reverse pass."""
-    flag = np.asarray(result.flag, np.int64)
-    pix = np.asarray(result.pix, np.int64)
+    them. The arrays are already in scan order for the reverse pass. pixels,
+    as (pix, flag), replaces the pixels of result."""
+    flag = np.asarray(result.flag if pixels is None else pixels[1], np.int64)
+    pix = np.asarray(result.pix if pixels is None else pixels[0], np.int64)
     pair_words = ((flag[:, 0::2] << 20) | (pix[:, 0::2] << 12) | (flag[:, 1::2] << 8)
                   | pix[:, 1::2])
     pairs = [f"{value:06x}" for value in pair_words.ravel().tolist()]
@@ -107,6 +136,7 @@ def main():
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
+    check_decimate()
     os.makedirs(args.out, exist_ok=True)
     rng = np.random.default_rng(args.seed)
     desc = model.Desc(width=args.width, height=args.height)
@@ -144,6 +174,15 @@ def main():
                        f"base {int(result.base[0])} to {int(result.base[-1])}, mirrored base "
                        f"{int(back.base[-1])} to {int(back.base[0])}, "
                        f"{int((~result.any).sum())} rows without an inside position")
+
+        # The coarse pass, with the positions and bounds of the forward pass, for
+        # widths whose coarse rows split into pairs
+        if args.width % 4 == 0:
+            coarse_pix, coarse_flag = decimate(result.pix, result.flag)
+            write_expected(args.out, f"_coarse{camera}", args.width, args.height, qu, qv, result,
+                           (coarse_pix, coarse_flag))
+            summary.append(f"camera {camera}: {int(coarse_flag.sum())} flagged of "
+                           f"{coarse_flag.size} coarse pixels")
 
     write_lines(os.path.join(args.out, "config.hex"), [f"{args.width:x}", f"{args.height:x}"])
     print(f"rect vectors: mesh {args.mesh}, {args.width}x{args.height}, seed {args.seed}")

@@ -4,7 +4,9 @@
 // rows go back to cnk_rdma as credits. Pairs are issued only against a free
 // place in the output queue, so nothing behind the issue stage ever stalls.
 // The reverse pass keeps the window on mirrored rows and samples exactly as
-// the forward pass, in the order the positions come.
+// the forward pass, in the order the positions come. In the coarse pass of a
+// 384-level job the samples go through the decimator, and the output carries
+// the 2x2 block averages instead.
 module cnk_rect
   import cnk_pkg::*;
   import cnk_rect_pkg::*;
@@ -19,6 +21,8 @@ module cnk_rect
     input logic      i_clear,
     // Pass of an eight-path job, set in the reverse pass
     input logic      i_rev,
+    // Pass of a 384-level job, set in the coarse pass
+    input logic      i_coarse,
 
     // Source rows from cnk_rdma
     input  cnk_beat_t   i_beat,
@@ -46,6 +50,7 @@ module cnk_rect
   cnk_col_t                                          width_r;
   cnk_row_t                                          height_r;
   logic            [     WORD_W-1:0]                 last_word_r;
+  logic                                              coarse_r;
 
   // Window
   logic                                              row_ready;
@@ -74,15 +79,27 @@ module cnk_rect
   logic            [OUT_COUNT_W-1:0]                 in_flight_r;
   logic                                              hold;
   logic                                              out_pop;
+  cnk_rpix_t                                         sample_pix;
+  logic                                              sample_valid;
+  logic                                              sample_ready;
+
+  // Decimator
+  logic                                              decim_valid;
+  cnk_rpix_t                                         decim_pix;
+  logic                                              decim_ready;
+  cnk_ecc_evt_t                                      cache_ecc;
+  cnk_ecc_evt_t                                      decim_ecc;
 
   // Job set-up
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       running_r <= 1'b0;
       rev_r     <= 1'b0;
+      coarse_r  <= 1'b0;
     end else if (i_start) begin
       running_r <= 1'b1;
       rev_r     <= i_rev;
+      coarse_r  <= i_coarse;
     end
   end
 
@@ -156,7 +173,7 @@ module cnk_rect
       .o_fill_bank   (fill_bank),
       .o_yield       (yield),
       .o_rows_written(rows_written),
-      .o_ecc         (o_ecc)
+      .o_ecc         (cache_ecc)
   );
 
   cnk_rect_blend u_blend (
@@ -191,13 +208,38 @@ module cnk_rect
       .i_wdata(blend_pix),
       .o_full (out_full),
       .i_pop  (out_pop),
-      .o_rdata(o_pix),
+      .o_rdata(sample_pix),
       .o_empty(out_empty),
       .o_count(out_count)
   );
 
-  assign o_pix_valid = !out_empty;
-  assign out_pop = o_pix_valid && i_pix_ready;
+  assign sample_valid = !out_empty;
+  assign sample_ready = coarse_r ? decim_ready : i_pix_ready;
+  assign out_pop = sample_valid && sample_ready;
+
+  cnk_rect_decim u_decim (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (i_start),
+      .i_clear    (i_clear),
+      .i_coarse   (i_coarse),
+      .i_width    (i_desc.width),
+      .i_pix_valid(sample_valid && coarse_r),
+      .o_pix_ready(decim_ready),
+      .i_pix      (sample_pix),
+      .o_pix_valid(decim_valid),
+      .i_pix_ready(i_pix_ready),
+      .o_pix      (decim_pix),
+      .o_ecc      (decim_ecc)
+  );
+
+  // Rectified pixels, or coarse pixels in the coarse pass
+  assign o_pix_valid = coarse_r ? decim_valid : sample_valid;
+  assign o_pix = coarse_r ? decim_pix : sample_pix;
+
+  // ECC events of both RAMs
+  assign o_ecc.corr = cache_ecc.corr + decim_ecc.corr;
+  assign o_ecc.uncorr = cache_ecc.uncorr + decim_ecc.uncorr;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -212,6 +254,16 @@ module cnk_rect
 
   a_rev_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) running_r && !i_clear |-> i_rev == rev_r);
+
+  a_coarse_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   running_r && !i_clear |-> i_coarse == coarse_r);
+
+  a_coarse_not_reverse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !(i_coarse && i_rev));
+
+  a_coarse_outside_bypass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !coarse_r |-> !decim_valid);
 
   a_beat_row_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -34,6 +34,15 @@ package cnk_rect_pkg;
   localparam int unsigned OUT_DEPTH = 10;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
+  // Decimator of the coarse pass, one pair sum and its flag per row RAM word
+  localparam int unsigned DECIM_DEPTH = MAX_WIDTH / 2;
+  localparam int unsigned DECIM_ADDR_W = $clog2(DECIM_DEPTH);
+  localparam int unsigned DECIM_SUM_W = PIX_W + 1;
+  localparam int unsigned DECIM_WORD_W = DECIM_SUM_W + 1;
+  localparam int unsigned DECIM_READ_LATENCY = 2;
+  localparam int unsigned DECIM_OUT_DEPTH = 4;
+  localparam int unsigned DECIM_COUNT_W = $clog2(DECIM_OUT_DEPTH + 1);
+
   localparam int unsigned FRAC_W = COORD_FRAC;
   localparam int unsigned WEIGHT_ONE = 16;
 
