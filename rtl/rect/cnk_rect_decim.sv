@@ -42,7 +42,6 @@ module cnk_rect_decim
 
   // One pair on its way through the RAM access
   typedef struct packed {
-    logic        emit;
     coarse_col_t col;
     pair_sum_t   pair;
   } pair_stage_t;
@@ -153,11 +152,12 @@ module cnk_rect_decim
     end
   end
 
-  // Odd-row pairs take a queue place now, so nothing after the RAM read stalls
+  // An odd-row pair of an odd coarse column takes its queue place now, so
+  // nothing after the RAM read stalls
   always_comb begin
-    reserved = DECIM_COUNT_W'(pair_valid_r && pair_odd_r && pair_r.emit);
+    reserved = DECIM_COUNT_W'(pair_valid_r && pair_odd_r && pair_r.col[0]);
     for (int unsigned stage = 0; stage < DECIM_READ_LATENCY; stage++) begin
-      reserved = reserved + DECIM_COUNT_W'(read_valid_r[stage] && read_r[stage].emit);
+      reserved = reserved + DECIM_COUNT_W'(read_valid_r[stage] && read_r[stage].col[0]);
     end
   end
   assign hold = (reserved + out_count) >= DECIM_COUNT_W'(DECIM_OUT_DEPTH);
@@ -175,7 +175,6 @@ module cnk_rect_decim
   always_ff @(posedge i_clk) begin
     if (pair_done) begin
       pair_odd_r  <= odd_row_r;
-      pair_r.emit <= col_r[0] || row_last;
       pair_r.col  <= col_r;
       pair_r.pair <= pair_in;
     end
@@ -236,38 +235,31 @@ module cnk_rect_decim
   assign coarse_flag = upper.flag | arrived.pair.flag;
   assign coarse_pix = coarse_flag ? '0 : PIX_W'(block_sum >> BLOCK_SHIFT);
 
-  // Packing, even coarse pixel waits for the odd one
+  // Packing. The width of a 384-level job is a multiple of 32, so a coarse row
+  // always ends on an odd column and every transfer carries two pixels.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       pending_valid_r <= 1'b0;
     end else if (arrived_valid) begin
-      pending_valid_r <= !arrived.emit;
+      pending_valid_r <= !arrived.col[0];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (arrived_valid && !arrived.emit) begin
+    if (arrived_valid && !arrived.col[0]) begin
       pending_flag_r <= coarse_flag;
       pending_pix_r  <= coarse_pix;
     end
   end
 
-  assign out_push = arrived_valid && arrived.emit;
+  assign out_push = arrived_valid && arrived.col[0];
 
   always_comb begin
-    if (arrived.col[0]) begin
-      out_entry.two   = 1'b1;
-      out_entry.flag0 = pending_flag_r;
-      out_entry.pix0  = pending_pix_r;
-      out_entry.flag1 = coarse_flag;
-      out_entry.pix1  = coarse_pix;
-    end else begin
-      out_entry.two   = 1'b0;
-      out_entry.flag0 = coarse_flag;
-      out_entry.pix0  = coarse_pix;
-      out_entry.flag1 = 1'b0;
-      out_entry.pix1  = '0;
-    end
+    out_entry.two   = 1'b1;
+    out_entry.flag0 = pending_flag_r;
+    out_entry.pix0  = pending_pix_r;
+    out_entry.flag1 = coarse_flag;
+    out_entry.pix1  = coarse_pix;
   end
 
   cnk_fifo #(
@@ -320,8 +312,10 @@ module cnk_rect_decim
                    32'(reserved) + 32'(out_count) <= DECIM_OUT_DEPTH);
 
   a_odd_after_even :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   out_push && arrived.col[0] |-> pending_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> pending_valid_r);
+
+  a_rows_end_odd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) running_r |-> last_col_r[0]);
 
   a_word_with_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) arrived_valid |-> row_rvalid);

@@ -108,7 +108,7 @@ layout).
 | frame pairs per second at 1920x1280, derived from the two strips | 30 with margin | 57.6 | `make perf` |
 | cycles per output pixel, eight-path, 1920x32, 192 levels, integer | at most 6.4 | 6.257 | `make perf` (also `top_perf_8path_1920x32` in `make test`) |
 | eight-path frame pairs per second at 1920x1280 and 1920x1080, from the strip rate alone | below 30 at 1920x1280 by decision | 27.6 and 32.8 | `make perf` |
-| rectifier samples per cycle, near-identity mesh, 1920 wide | | 1.94 and 1.90 (two cameras), 1.96 and 1.89 in the reverse pass | `make test` (`rect_rate_1920`, `rect_rate_1920_rev`) |
+| rectifier samples per cycle, near-identity mesh, 1920 wide | | 1.94 and 1.90 (two cameras), 1.96 and 1.89 in the reverse pass, 1.94 and 1.90 in the coarse pass of a 384-level job | `make test` (`rect_rate_1920`, `rect_rate_1920_rev`, `rect_coarse_rate_1920`) |
 | read rate per image stream at 850 cycles of latency | | 2.20 B per cycle | `make test` (`rdma_bandwidth_s1`) |
 | cycles from an error, watchdog expiry, refused descriptor or abort to the start of the next queued job | at most 4,000 | at most 1,114 seen (141 events in 37 `err_` and `err8_` tests), 875 in four-path jobs | `make test` (`err_` and `err8_` tests) |
 | cycles from an error, watchdog expiry or abort to its status | | at most 1,111 seen | `make test` (`err_` and `err8_` tests) |
@@ -119,7 +119,7 @@ layout).
 | worst setup slack, cnk_rev | 0 or more | +718.3 ps | `make timing-rev` |
 | standard cells and flops of cnk_rev | | 78,512 cells and 13,642 flops (123,390 and 22,516 with the record queues in flops) | `make timing-rev` |
 | worst setup slack, cnk_sel, cnk_post | 0 or more | +392 ps, +476 ps | `make timing-sel`, `make timing-post` |
-| worst setup slack, cnk_rect, cnk_mesh | 0 or more | +914 ps, +857 ps | `make timing-rect`, `make timing-mesh` |
+| worst setup slack, cnk_rect, cnk_mesh | 0 or more | +751 ps, +857 ps | `make timing-rect`, `make timing-mesh` |
 | worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +897 ps, +635.1 ps | `make timing-rdma`, `make timing-wdma` |
 | standard cells and flops of cnk_wdma | | 63,004 cells and 11,075 flops (109,930 and 20,097 with the record slots) | `make timing-wdma` |
 | worst setup slack, cnk_csr, cnk_safe | 0 or more | +332.9 ps, +790 ps | `make timing-csr`, `make timing-safe` |
