@@ -24,7 +24,9 @@ module cnk_rdma_formal
     input cnk_rowcnt_t                                       i_lmesh_rows_allowed,
     input cnk_rowcnt_t                                       i_rmesh_rows_allowed,
     input logic                                              i_rev,
-    input logic        [     LANES-1:0][REC_BURST_CNT_W-1:0] i_rec_allowed
+    input logic                                              i_coarse,
+    input logic        [     LANES-1:0][REC_BURST_CNT_W-1:0] i_rec_allowed,
+    input logic        [     LANES-1:0][REC_BURST_CNT_W-1:0] i_guide_allowed
 );
 
   localparam int unsigned COUNT_W = $clog2(OUTSTANDING + 1);
@@ -56,6 +58,7 @@ module cnk_rdma_formal
       .i_clear             (i_clear),
       .i_stop_issue        (i_stop_issue),
       .i_rev               (i_rev),
+      .i_coarse            (i_coarse),
       .o_arvalid           (arvalid),
       .i_arready           (i_arready),
       .o_arid              (arid),
@@ -79,6 +82,7 @@ module cnk_rdma_formal
       .i_rmesh_rows_allowed(i_rmesh_rows_allowed),
       .o_rec_beat          (rec_beat),
       .i_rec_allowed       (i_rec_allowed),
+      .i_guide_allowed     (i_guide_allowed),
       .o_idle              (idle),
       .o_err               (err)
   );

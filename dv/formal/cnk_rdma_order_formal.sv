@@ -57,6 +57,7 @@ module cnk_rdma_order_formal
       .i_clear             (i_clear),
       .i_stop_issue        (i_stop_issue),
       .i_rev               (i_rev),
+      .i_coarse            (1'b0),
       .o_arvalid           (arvalid),
       .i_arready           (i_arready),
       .o_arid              (arid),
@@ -80,6 +81,7 @@ module cnk_rdma_order_formal
       .i_rmesh_rows_allowed(i_rmesh_rows_allowed),
       .o_rec_beat          (rec_beat),
       .i_rec_allowed       ('0),
+      .i_guide_allowed     ('0),
       .o_idle              (idle),
       .o_err               (err)
   );

@@ -26,6 +26,8 @@ module tb_rdma;
     real min_image_rate;
     bit rev;
     bit eight_path;
+    bit coarse_fine;
+    bit coarse;
     longint unsigned scratch_base;
     longint unsigned scratch_stride;
     int unsigned rec_window_min;
@@ -76,6 +78,8 @@ module tb_rdma;
   cnk_beat_t beat[STREAMS];
   cnk_rowcnt_t rows_allowed[ROW_STREAMS];
   logic [LANES-1:0][REC_BURST_CNT_W-1:0] rec_allowed;
+  logic [LANES-1:0][REC_BURST_CNT_W-1:0] guide_allowed;
+  logic coarse;
   cnk_beat_t [LANES-1:0] rec_beat;
   logic idle;
   cnk_axi_err_t err;
@@ -151,6 +155,7 @@ module tb_rdma;
       .i_clear             (clear),
       .i_stop_issue        (stop_issue),
       .i_rev               (rev),
+      .i_coarse            (coarse),
       .o_arvalid           (arvalid),
       .i_arready           (arready),
       .o_arid              (arid),
@@ -174,6 +179,7 @@ module tb_rdma;
       .i_rmesh_rows_allowed(rows_allowed[3]),
       .o_rec_beat          (rec_beat),
       .i_rec_allowed       (rec_allowed),
+      .i_guide_allowed     (guide_allowed),
       .o_idle              (idle),
       .o_err               (err)
   );
@@ -241,12 +247,30 @@ module tb_rdma;
   endfunction
 
   // Stream geometry as the bench reads the specification. A stream's rows
-  // are counted in fetch order: k = 0 is the first row it reads.
+  // are counted in fetch order: k = 0 is the first row it reads. Streams 4
+  // and 5 carry records in eight-path jobs and guide rows in 384-level jobs.
   function automatic bit is_record(input int unsigned s);
     return s >= REC_A;
   endfunction
 
+  function automatic bit is_guide(input int unsigned s);
+    return is_record(s) && cfg.coarse_fine;
+  endfunction
+
+  // Credit bursts of one scratch row: whole 16-beat bursts of records, or a
+  // guide row of W / 16 beats cut at 256-byte boundaries
+  function automatic int unsigned row_bursts(input int unsigned s);
+    return is_guide(s) ? (cfg.width / 16 + 15) / 16 : cfg.width / 16;
+  endfunction
+
+  function automatic int unsigned scratch_credit(input int unsigned s);
+    return cfg.coarse_fine ? int'(guide_allowed[s-REC_A]) : int'(rec_allowed[s-REC_A]);
+  endfunction
+
   function automatic int unsigned real_row(input int unsigned s, input int unsigned k);
+    if (is_guide(s)) begin
+      return k;
+    end
     if (is_record(s)) begin
       return (s - REC_A) + 2 * k;
     end
@@ -260,7 +284,7 @@ module tb_rdma;
   endfunction
 
   function automatic int unsigned tag_word(input int unsigned s, input int unsigned word);
-    return is_record(s) ? word / 16 : word;
+    return (is_record(s) && !is_guide(s)) ? word / 16 : word;
   endfunction
 
   function automatic longint unsigned beat_address(input int unsigned s, input int unsigned k,
@@ -291,8 +315,13 @@ module tb_rdma;
     stream_beats[2] = (mesh_cols + 3) / 4;
     stream_beats[3] = stream_beats[2];
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      stream_rows[REC_A+lane]  = (cfg.eight_path && !cfg.rev) ? (cfg.height + 1 - lane) / 2 : 0;
-      stream_beats[REC_A+lane] = cfg.width;
+      if (cfg.coarse_fine) begin
+        stream_rows[REC_A+lane]  = cfg.coarse ? 0 : cfg.height / 2;
+        stream_beats[REC_A+lane] = cfg.width / 16;
+      end else begin
+        stream_rows[REC_A+lane]  = (cfg.eight_path && !cfg.rev) ? (cfg.height + 1 - lane) / 2 : 0;
+        stream_beats[REC_A+lane] = cfg.width;
+      end
     end
     bursts_expected = 0;
     errors_expected = 0;
@@ -372,6 +401,7 @@ module tb_rdma;
     desc.lmesh_stride = 32'(cfg.stride[2]);
     desc.rmesh_stride = 32'(cfg.stride[3]);
     desc.eight_path = cfg.eight_path;
+    desc.coarse_fine = cfg.coarse_fine;
     desc.scratch_base = 32'(cfg.scratch_base);
     desc.scratch_stride = 32'(cfg.scratch_stride);
   endfunction
@@ -401,6 +431,8 @@ module tb_rdma;
     cfg.min_image_rate = 0.0;
     cfg.rev = 1'b0;
     cfg.eight_path = 1'b0;
+    cfg.coarse_fine = 1'b0;
+    cfg.coarse = 1'b0;
     cfg.scratch_base = 64'h0030_0000;
     cfg.scratch_stride = 64'(16 * width);
     cfg.rec_window_min = 16;
@@ -420,6 +452,12 @@ module tb_rdma;
     cfg.rec_window_max = 6;
     cfg.rec_grant_pct = 25;
     cfg.rec_release_delay_max = 120;
+  endfunction
+
+  // Fine pass of a 384-level job, guide rows W bytes apart in 256-byte steps
+  function automatic void guide_cfg();
+    cfg.coarse_fine = 1'b1;
+    cfg.scratch_stride = 64'((cfg.width + 255) / 256 * 256);
   endfunction
 
   function automatic void choose_cfg();
@@ -660,6 +698,86 @@ module tb_rdma;
         cfg.release_delay_max = 60;
         random_record_credits();
       end
+      "guide_basic": begin
+        default_cfg(64, 6);
+        guide_cfg();
+      end
+      "guide_split": begin
+        // 120 beats a row: seven 16-beat bursts and one of 8
+        default_cfg(1920, 8);
+        guide_cfg();
+        cfg.scratch_base = 64'h0030_0300;
+        cfg.scratch_stride = 64'h0900;
+        cfg.rd_lat_max = 200;
+        cfg.ready_pct = 80;
+      end
+      "guide_credit": begin
+        // 34 beats a row: two 16-beat bursts and one of 2
+        default_cfg(544, 14);
+        guide_cfg();
+        cfg.scratch_stride = 64'h0300;
+        cfg.rd_lat_max = 300;
+        cfg.ready_pct = 60;
+        cfg.window_min = 2;
+        cfg.window_max = 8;
+        cfg.grant_pct = 30;
+        cfg.release_delay_max = 100;
+        random_record_credits();
+      end
+      "guide_outstanding": begin
+        default_cfg(1920, 12);
+        guide_cfg();
+        cfg.rd_lat_min = 850;
+        cfg.rd_lat_max = 850;
+        cfg.window_min = 4;
+        cfg.window_max = 4;
+        cfg.release_delay_max = 2000;
+        cfg.rec_window_min = 16;
+        cfg.rec_window_max = 16;
+        cfg.min_outstanding = READ_LIMIT;
+      end
+      "guide_slverr": begin
+        default_cfg(320, 8);
+        guide_cfg();
+        cfg.rd_lat_max = 50;
+        cfg.ready_pct  = 70;
+        random_record_credits();
+        error_base = cfg.scratch_base + 2 * cfg.scratch_stride + 256 + 16;
+        error_size = 24;
+        error_resp = AXI_RESP_SLVERR;
+      end
+      "guide_coarse": begin
+        // Coarse pass: images and meshes only, whatever the guide credits say
+        default_cfg(320, 10);
+        guide_cfg();
+        cfg.coarse = 1'b1;
+        cfg.rd_lat_max = 60;
+        random_record_credits();
+      end
+      "guide_passes": begin
+        default_cfg(512, 12);
+        guide_cfg();
+        cfg.coarse = 1'b1;
+        cfg.rd_lat_max = 200;
+        cfg.ready_pct = 80;
+        cfg.window_min = 2;
+        cfg.window_max = 8;
+        cfg.grant_pct = 50;
+        cfg.release_delay_max = 60;
+        random_record_credits();
+      end
+      "guide_stop", "guide_reset": begin
+        default_cfg(1920, 16);
+        guide_cfg();
+        cfg.rd_lat_min = 100;
+        cfg.rd_lat_max = 850;
+        cfg.ready_pct = 70;
+        cfg.window_min = 4;
+        cfg.window_max = 16;
+        cfg.grant_pct = 50;
+        cfg.release_delay_max = 100;
+        random_record_credits();
+      end
       default: begin
         fail($sformatf("unknown test '%s'", test_name));
         default_cfg(64, 1);
@@ -683,6 +801,7 @@ module tb_rdma;
           rows_allowed[s] <= '0;
         end
         rec_allowed <= '0;
+        guide_allowed <= '0;
         prev_arvalid = 1'b0;
         prev_arready = 1'b0;
       end else begin
@@ -698,7 +817,7 @@ module tb_rdma;
             burst_t head;
             int unsigned credit;
             head   = expected_ar[s].pop_front();
-            credit = is_record(s) ? int'(rec_allowed[s-REC_A]) : int'(rows_allowed[s]);
+            credit = is_record(s) ? scratch_credit(s) : int'(rows_allowed[s]);
             if (longint'(araddr) != head.addr || int'(arlen) + 1 != head.beats) begin
               fail($sformatf(
                    "stream %0d burst expected 0x%08x len %0d got 0x%08x len %0d",
@@ -738,9 +857,9 @@ module tb_rdma;
             int unsigned credit_index;
             int unsigned credit;
             addr = beat_address(s, next_row[s], next_word[s]);
-            credit_index = is_record(s) ? next_row[s] * (cfg.width / 16) + next_word[s] / 16 :
+            credit_index = is_record(s) ? next_row[s] * row_bursts(s) + next_word[s] / 16 :
                 next_row[s];
-            credit = is_record(s) ? int'(rec_allowed[s-REC_A]) : int'(rows_allowed[s]);
+            credit = is_record(s) ? scratch_credit(s) : int'(rows_allowed[s]);
             if (next_row[s] >= stream_rows[s]) begin
               fail($sformatf("stream %0d extra beat row %0d word %0d", s, beat[s].row, beat[s].word
                    ));
@@ -816,7 +935,7 @@ module tb_rdma;
               if (rec_beats == 0) rec_first_beat = cycle;
               rec_last_beat = cycle;
               rec_beats++;
-              if (next_word[s] % 16 == 15) begin
+              if (next_word[s] % 16 == 15 || next_word[s] + 1 == stream_beats[s]) begin
                 free_at[s].push_back(cycle + 64'(random_range(0, cfg.rec_release_delay_max)));
               end
             end
@@ -845,27 +964,39 @@ module tb_rdma;
             rows_freed[s]++;
           end
           target  = rows_freed[s] + window[s];
-          total   = is_record(s) ? stream_rows[s] * (cfg.width / 16) : stream_rows[s];
-          current = is_record(s) ? int'(rec_allowed[s-REC_A]) : int'(rows_allowed[s]);
+          total   = is_record(s) ? stream_rows[s] * row_bursts(s) : stream_rows[s];
+          current = is_record(s) ? scratch_credit(s) : int'(rows_allowed[s]);
           if (target > total) target = total;
+          if (is_guide(s) && !clear && job_running && random_range(1, 100) <= 10) begin
+            // The record credit is not the guide's and must be ignored
+            rec_allowed[s-REC_A] <= REC_BURST_CNT_W'(bench_random());
+          end
           if (clear) begin
             if (is_record(s)) begin
-              rec_allowed[s-REC_A] <= '0;
+              rec_allowed[s-REC_A]   <= '0;
+              guide_allowed[s-REC_A] <= '0;
             end else begin
               rows_allowed[s] <= '0;
             end
           end else if (is_record(s) && stream_rows[s] == 0) begin
             // A record credit outside the forward pass of an eight-path job
-            // must not start a record read
+            // must not start a record read, nor a guide credit in the coarse
+            // pass a guide read
             if (job_running && random_range(1, 100) <= 10) begin
-              rec_allowed[s-REC_A] <= REC_BURST_CNT_W'(bench_random());
+              if (cfg.coarse_fine) begin
+                guide_allowed[s-REC_A] <= REC_BURST_CNT_W'(bench_random());
+              end else begin
+                rec_allowed[s-REC_A] <= REC_BURST_CNT_W'(bench_random());
+              end
             end
           end else if (job_running && target > current && random_range(
                   1, 100
               ) <= (is_record(
                   s
               ) ? cfg.rec_grant_pct : cfg.grant_pct)) begin
-            if (is_record(s)) begin
+            if (is_guide(s)) begin
+              guide_allowed[s-REC_A] <= REC_BURST_CNT_W'(target);
+            end else if (is_record(s)) begin
               rec_allowed[s-REC_A] <= REC_BURST_CNT_W'(target);
             end else begin
               rows_allowed[s] <= cnk_rowcnt_t'(target);
@@ -911,6 +1042,7 @@ module tb_rdma;
     set_descriptor();
     job_running = 1'b1;
     rev <= cfg.rev;
+    coarse <= cfg.coarse;
     pulse_start();
   endtask
 
@@ -982,7 +1114,7 @@ module tb_rdma;
              ));
       end
     end else if (stream_rows[REC_A] != 0) begin
-      fail("no record beat in an eight-path forward pass");
+      fail("no scratch beat in a pass that reads the scratch region");
     end
     $display("rdma test=%s: %0d bursts, %0d error beats, max reads outstanding %0d", test_name,
              bursts_seen, errors_seen, u_mem.max_reads_outstanding);
@@ -1133,8 +1265,10 @@ module tb_rdma;
     bench_arvalid = 1'b0;
     desc = '0;
     rev = 1'b0;
+    coarse = 1'b0;
     for (int unsigned s = 0; s < ROW_STREAMS; s++) rows_allowed[s] = '0;
     rec_allowed = '0;
+    guide_allowed = '0;
     for (int unsigned addr = 0; addr < MEM_BYTES; addr++) begin
       u_mem.mem[addr] = pattern(64'(addr));
     end
@@ -1146,24 +1280,32 @@ module tb_rdma;
     if (test_name == "mem_checks") begin
       run_mem_checks();
     end else if (test_name == "stop" || test_name == "reset" || test_name == "rec_stop" ||
-                 test_name == "rec_reset" || test_name == "rev_stop") begin
+                 test_name == "rec_reset" || test_name == "rev_stop" ||
+                 test_name == "guide_stop" || test_name == "guide_reset") begin
       start_job();
-      interrupt_job(test_name == "reset" || test_name == "rec_reset");
+      interrupt_job(test_name == "reset" || test_name == "rec_reset" || test_name == "guide_reset");
       // Second job starts in the first cycle after reset or clear
-      default_cfg(192, 9);
+      if (test_name == "guide_stop" || test_name == "guide_reset") begin
+        default_cfg(192, 10);
+        guide_cfg();
+        random_record_credits();
+      end else begin
+        default_cfg(192, 9);
+      end
       cfg.rd_lat_max = 40;
       cfg.ready_pct  = 80;
-      if (test_name != "stop" && test_name != "reset") begin
+      if (test_name != "stop" && test_name != "reset" && !cfg.coarse_fine) begin
         cfg.eight_path = 1'b1;
         random_record_credits();
       end
       start_job();
       finish_job();
-    end else if (test_name == "passes") begin
-      // Reverse pass, then the forward pass with its record streams
+    end else if (test_name == "passes" || test_name == "guide_passes") begin
+      // First pass, then the second pass with its scratch streams
       start_job();
       finish_job();
       cfg.rev = 1'b0;
+      cfg.coarse = 1'b0;
       start_job();
       finish_job();
     end else begin

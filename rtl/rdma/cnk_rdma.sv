@@ -1,5 +1,6 @@
-// Read DMA for the two images, the two warp meshes and, in the forward pass of
-// an eight-path job, the two record streams. Each stream offers its next burst
+// Read DMA for the two images, the two warp meshes and two scratch streams,
+// which read the records in the forward pass of an eight-path job and the
+// guide rows in the fine pass of a 384-level job. Each stream offers its next burst
 // once its consumer has granted it, and a round-robin arbiter passes one burst
 // per cycle into a two-entry AR queue. Every issued burst is kept in its
 // stream's tracker until its last beat, which gives each returning beat its
@@ -23,6 +24,7 @@ module cnk_rdma
     input logic      i_clear,
     input logic      i_stop_issue,
     input logic      i_rev,
+    input logic      i_coarse,
 
     // AXI4 read address
     output logic                  o_arvalid,
@@ -52,6 +54,7 @@ module cnk_rdma
     input  cnk_rowcnt_t                                  i_rmesh_rows_allowed,
     output cnk_beat_t   [LANES-1:0]                      o_rec_beat,
     input  logic        [LANES-1:0][REC_BURST_CNT_W-1:0] i_rec_allowed,
+    input  logic        [LANES-1:0][REC_BURST_CNT_W-1:0] i_guide_allowed,
 
     output logic         o_idle,
     output cnk_axi_err_t o_err
@@ -85,6 +88,11 @@ module cnk_rdma
   logic            [  ROW_STREAMS-1:0][         WORD_W-1:0] stream_row_beats;
   cnk_rowcnt_t     [  ROW_STREAMS-1:0]                      stream_allowed;
   logic                                                     rec_enable;
+  logic                                                     guide_mode;
+  cnk_row_t                                                 scratch_rows;
+  logic            [       WORD_W-1:0]                      scratch_row_bursts;
+  logic            [  BURST_LEN_W-1:0]                      guide_last_len;
+  logic            [        LANES-1:0][REC_BURST_CNT_W-1:0] scratch_allowed;
 
   // Issue
   logic            [      STREAMS-1:0]                      stream_valid;
@@ -149,7 +157,16 @@ module cnk_rdma
   assign mesh_beats = WORD_W'((mesh_cols + cnk_col_t'(NODES_PER_BEAT - 1)) >> NODES_PER_BEAT_SHIFT);
   assign mesh_rows = ROWCNT_W'((i_desc.height + cnk_row_t'(MESH_SPACING - 1)) >> MESH_SHIFT) +
       ROWCNT_W'(1'b1);
-  assign rec_enable = i_desc.eight_path && !i_rev;
+  assign guide_mode = i_desc.coarse_fine;
+  assign rec_enable = (i_desc.eight_path && !i_rev) || (guide_mode && !i_coarse);
+
+  // A guide row is W bytes, so W / 16 beats in bursts of up to 16
+  assign scratch_rows = guide_mode ? (i_desc.height >> 1) : i_desc.height;
+  assign scratch_row_bursts = guide_mode ?
+      WORD_W'(({1'b0, image_beats} + (WORD_W + 1)'(MAX_BURST_BEATS - 1)) >> BURST_LEN_W) :
+      image_beats;
+  assign guide_last_len = image_beats[BURST_LEN_W-1:0] - BURST_LEN_W'(1);
+  assign scratch_allowed = guide_mode ? i_guide_allowed : i_rec_allowed;
 
   assign stream_base[STREAM_LEFT] = i_desc.left_base;
   assign stream_base[STREAM_RIGHT] = i_desc.right_base;
@@ -227,11 +244,13 @@ module cnk_rdma
         .i_start     (i_start),
         .i_clear     (i_clear),
         .i_enable    (rec_enable),
+        .i_guide     (guide_mode),
         .i_base      (i_desc.scratch_base[AXI_ADDR_W-1:BEAT_SHIFT]),
         .i_stride    (i_desc.scratch_stride[AXI_ADDR_W-1:BEAT_SHIFT]),
-        .i_height    (i_desc.height),
-        .i_row_bursts(image_beats),
-        .i_allowed   (i_rec_allowed[lane]),
+        .i_height    (scratch_rows),
+        .i_row_bursts(scratch_row_bursts),
+        .i_last_len  (guide_last_len),
+        .i_allowed   (scratch_allowed[lane]),
         .o_valid     (stream_valid[S]),
         .o_burst     (stream_burst[S]),
         .i_grant     (stream_grant[S])
@@ -422,10 +441,11 @@ module cnk_rdma
     end
   end
 
-  // A record beat keeps the burst index of its tracker entry as its word
+  // A record beat keeps the burst index of its tracker entry as its word, a
+  // guide beat gets its index in the guide row like an image beat
   always_ff @(posedge i_clk) begin
     beat_row_r  <= r_head.row;
-    beat_word_r <= r_record ? r_head.word : r_head.word + WORD_W'(r_index);
+    beat_word_r <= (r_record && !guide_mode) ? r_head.word : r_head.word + WORD_W'(r_index);
     beat_data_r <= in_data_r;
   end
 
@@ -541,6 +561,12 @@ module cnk_rdma
 
   a_clear_only_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> o_idle);
+
+  // Guide rows are read only in the fine pass, after the coarse pass ended
+  a_no_guide_read_in_coarse_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   guide_mode && i_coarse |-> !stream_valid[STREAM_REC_A] &&
+                   !stream_valid[STREAM_REC_B]);
 
   a_start_only_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle);

@@ -99,9 +99,7 @@ module cnk_top
   logic                                            stop_issue;
   logic                                            rev;
   cnk_desc_t                                       core_desc;
-  /* verilator lint_off UNUSEDSIGNAL */  // taken up unit by unit with the 384-level mode
   logic                                            coarse;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // DMA state
   logic                                            rd_idle;
@@ -121,9 +119,7 @@ module cnk_top
   cnk_rowcnt_t                                     rmesh_rows_allowed;
   cnk_beat_t    [      LANES-1:0]                  rec_beat;
   logic         [      LANES-1:0][REC_BURST_CNT_W-1:0] rec_allowed;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic         [      LANES-1:0][REC_BURST_CNT_W-1:0] guide_allowed;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Rectification
   logic                                            left_bounds_valid;
@@ -267,6 +263,7 @@ module cnk_top
       .i_clear             (clear),
       .i_stop_issue        (stop_issue),
       .i_rev               (rev),
+      .i_coarse            (coarse),
       .o_arvalid           (o_axi_arvalid),
       .i_arready           (i_axi_arready),
       .o_arid              (o_axi_arid),
@@ -290,6 +287,7 @@ module cnk_top
       .i_rmesh_rows_allowed(rmesh_rows_allowed),
       .o_rec_beat          (rec_beat),
       .i_rec_allowed       (rec_allowed),
+      .i_guide_allowed     (guide_allowed),
       .o_idle              (rd_idle),
       .o_err               (rd_err)
   );

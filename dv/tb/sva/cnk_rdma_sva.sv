@@ -10,6 +10,7 @@ module cnk_rdma_sva
     input logic                                              i_start,
     input logic                                              i_clear,
     input logic                                              i_rev,
+    input logic                                              i_coarse,
     input logic                                              o_arvalid,
     input logic                                              i_arready,
     input logic        [  AXI_ID_W-1:0]                      o_arid,
@@ -28,6 +29,7 @@ module cnk_rdma_sva
     input cnk_rowcnt_t                                       i_rmesh_rows_allowed,
     input cnk_beat_t   [     LANES-1:0]                      o_rec_beat,
     input logic        [     LANES-1:0][REC_BURST_CNT_W-1:0] i_rec_allowed,
+    input logic        [     LANES-1:0][REC_BURST_CNT_W-1:0] i_guide_allowed,
     input logic                                              o_idle
 );
 
@@ -71,8 +73,8 @@ module cnk_rdma_sva
   a_read_ids :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_arvalid |-> o_arid < AXI_ID_W'(STREAMS));
 
-  // Pass state taken at the start: the direction, and whether the record
-  // streams run. The direction must hold until the clear.
+  // Pass state taken at the start: the direction, and whether the record or
+  // guide streams run. The direction must hold until the clear.
   logic pass_r;
   logic rev_r;
   logic records_r;
@@ -83,7 +85,7 @@ module cnk_rdma_sva
       records_r <= 1'b0;
     end else if (i_start) begin
       pass_r    <= 1'b1;
-      records_r <= i_desc.eight_path && !i_rev;
+      records_r <= (i_desc.eight_path && !i_rev) || (i_desc.coarse_fine && !i_coarse);
     end
     if (i_start) begin
       rev_r <= i_rev;
@@ -115,8 +117,8 @@ module cnk_rdma_sva
     o_rec_beat[1], o_rec_beat[0], o_rmesh_beat, o_lmesh_beat, o_right_beat, o_left_beat
   };
   assign allowed = {
-    i_rec_allowed[1],
-    i_rec_allowed[0],
+    i_desc.coarse_fine ? i_guide_allowed[1] : i_rec_allowed[1],
+    i_desc.coarse_fine ? i_guide_allowed[0] : i_rec_allowed[0],
     REC_BURST_CNT_W'(i_rmesh_rows_allowed),
     REC_BURST_CNT_W'(i_lmesh_rows_allowed),
     REC_BURST_CNT_W'(i_right_rows_allowed),
@@ -134,6 +136,9 @@ module cnk_rdma_sva
   // their ID two cycles earlier. Image and mesh rows run down from the last
   // one in the reverse pass. A record stream walks the rows of its lane's
   // parity, and every beat of a burst carries the burst's index as its word.
+  // A guide stream walks every guide row from row 0, and a beat carries its
+  // index in the row. A guide row ends with a short burst when W / 16 is not
+  // a multiple of 16.
   cnk_row_t [STREAMS-1:0] expect_row_r;
   logic [STREAMS-1:0][WORD_W-1:0] expect_word_r;
   logic [LANES-1:0][3:0] expect_beat_r;
@@ -164,7 +169,7 @@ module cnk_rdma_sva
         expect_row_r[s] <= '0;
       end
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        expect_row_r[ROW_STREAMS+lane] <= cnk_row_t'(lane);
+        expect_row_r[ROW_STREAMS+lane] <= i_desc.coarse_fine ? '0 : cnk_row_t'(lane);
       end
       if (i_rst_n && i_rev) begin
         expect_row_r[0] <= i_desc.height - cnk_row_t'(1);
@@ -186,7 +191,20 @@ module cnk_rdma_sva
         end
       end
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if (beat[ROW_STREAMS+lane].valid) begin
+        if (beat[ROW_STREAMS+lane].valid && i_desc.coarse_fine) begin
+          if (expect_word_r[ROW_STREAMS+lane] + WORD_W'(1'b1) == row_beats_r[ROW_STREAMS+lane]) begin
+            expect_row_r[ROW_STREAMS+lane] <= expect_row_r[ROW_STREAMS+lane] + cnk_row_t'(1);
+            expect_word_r[ROW_STREAMS+lane] <= '0;
+            expect_credit_r[ROW_STREAMS+lane] <= expect_credit_r[ROW_STREAMS+lane] +
+                REC_BURST_CNT_W'(1);
+          end else begin
+            expect_word_r[ROW_STREAMS+lane] <= expect_word_r[ROW_STREAMS+lane] + WORD_W'(1'b1);
+            if (expect_word_r[ROW_STREAMS+lane][3:0] == 4'd15) begin
+              expect_credit_r[ROW_STREAMS+lane] <= expect_credit_r[ROW_STREAMS+lane] +
+                  REC_BURST_CNT_W'(1);
+            end
+          end
+        end else if (beat[ROW_STREAMS+lane].valid) begin
           expect_beat_r[lane] <= expect_beat_r[lane] + 4'd1;
           if (expect_beat_r[lane] == 4'd15) begin
             expect_credit_r[ROW_STREAMS+lane] <= expect_credit_r[ROW_STREAMS+lane] +
@@ -239,6 +257,7 @@ bind cnk_rdma cnk_rdma_sva #(
     .i_start             (i_start),
     .i_clear             (i_clear),
     .i_rev               (i_rev),
+    .i_coarse            (i_coarse),
     .o_arvalid           (o_arvalid),
     .i_arready           (i_arready),
     .o_arid              (o_arid),
@@ -257,5 +276,6 @@ bind cnk_rdma cnk_rdma_sva #(
     .i_rmesh_rows_allowed(i_rmesh_rows_allowed),
     .o_rec_beat          (o_rec_beat),
     .i_rec_allowed       (i_rec_allowed),
+    .i_guide_allowed     (i_guide_allowed),
     .o_idle              (o_idle)
 );
