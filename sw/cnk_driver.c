@@ -19,7 +19,9 @@ void cnk_stage(const cnk_job_t *job) {
                       field(job->height, CNK_D_SIZE_HEIGHT_SHIFT, CNK_D_SIZE_HEIGHT_MASK));
   cnk_hal_write32(CNK_REG_D_DISP,
                   field(job->dmin, CNK_D_DISP_DMIN_SHIFT, CNK_D_DISP_DMIN_MASK) |
-                      field(job->groups, CNK_D_DISP_GROUPS_SHIFT, CNK_D_DISP_GROUPS_MASK));
+                      field(job->groups, CNK_D_DISP_GROUPS_SHIFT, CNK_D_DISP_GROUPS_MASK) |
+                      field(job->default_start, CNK_D_DISP_DEFAULT_START_SHIFT,
+                            CNK_D_DISP_DEFAULT_START_MASK));
 
   mode = field(job->subpix_en, CNK_D_MODE_SUBPIX_EN_SHIFT, CNK_D_MODE_SUBPIX_EN_MASK) |
          field(job->uniq_en, CNK_D_MODE_UNIQ_EN_SHIFT, CNK_D_MODE_UNIQ_EN_MASK) |
@@ -27,6 +29,7 @@ void cnk_stage(const cnk_job_t *job) {
          field(job->median_en, CNK_D_MODE_MEDIAN_EN_SHIFT, CNK_D_MODE_MEDIAN_EN_MASK) |
          field(job->conf_en, CNK_D_MODE_CONF_EN_SHIFT, CNK_D_MODE_CONF_EN_MASK) |
          field(job->eight_path, CNK_D_MODE_EIGHT_PATH_SHIFT, CNK_D_MODE_EIGHT_PATH_MASK) |
+         field(job->coarse_fine, CNK_D_MODE_COARSE_FINE_SHIFT, CNK_D_MODE_COARSE_FINE_MASK) |
          field(job->uniq_ratio, CNK_D_MODE_UNIQ_RATIO_SHIFT, CNK_D_MODE_UNIQ_RATIO_MASK) |
          field(job->lr_thresh, CNK_D_MODE_LR_THRESH_SHIFT, CNK_D_MODE_LR_THRESH_MASK) |
          field(job->conf_shift, CNK_D_MODE_CONF_SHIFT_SHIFT, CNK_D_MODE_CONF_SHIFT_MASK);
@@ -87,6 +90,10 @@ void cnk_decode_status(uint32_t word, cnk_status_t *status) {
   status->rec_mismatch =
       (uint8_t)((word & CNK_S_WORD_REC_MISMATCH_MASK) >> CNK_S_WORD_REC_MISMATCH_SHIFT);
   status->eight_path = (uint8_t)((word & CNK_S_WORD_EIGHT_PATH_MASK) >> CNK_S_WORD_EIGHT_PATH_SHIFT);
+  status->coarse_fine =
+      (uint8_t)((word & CNK_S_WORD_COARSE_FINE_MASK) >> CNK_S_WORD_COARSE_FINE_SHIFT);
+  status->guide_mismatch =
+      (uint8_t)((word & CNK_S_WORD_GUIDE_MISMATCH_MASK) >> CNK_S_WORD_GUIDE_MISMATCH_SHIFT);
 }
 
 /* Reads the head entry and pops it, -1 when the queue is empty */

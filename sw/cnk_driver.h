@@ -47,6 +47,8 @@ typedef struct cnk_job {
   uint32_t watchdog;
   uint32_t scratch_base;
   uint32_t scratch_stride;
+  uint8_t coarse_fine;
+  uint8_t default_start;
 } cnk_job_t;
 
 typedef struct cnk_status {
@@ -57,6 +59,8 @@ typedef struct cnk_status {
   uint8_t aborted;
   uint8_t rec_mismatch;
   uint8_t eight_path;
+  uint8_t coarse_fine;
+  uint8_t guide_mismatch;
   uint32_t err_addr;
   uint32_t crc_left;
   uint32_t crc_right;

@@ -17,7 +17,7 @@ smtbmc bitwuzla
 order: read_slang -D SYNTHESIS -f rtl/cnk_top.f --top cnk_record_formal cnk_record_formal.sv
 reach: read_slang -D SYNTHESIS -D RECORD_REACH -f rtl/cnk_top.f --top cnk_record_formal cnk_record_formal.sv
 hierarchy -top cnk_record_formal
-blackbox cnk_safe_ecc cnk_safe_sig cnk_wdma_row cnk_wdma_hist
+blackbox cnk_safe_ecc cnk_safe_sig cnk_safe_guide cnk_wdma_row cnk_wdma_hist
 cutpoint -blackbox
 prep -top cnk_record_formal
 

@@ -116,7 +116,8 @@ module cnk_record_formal
       .i_rect_right_pix  ('0),
       .i_opix_fire       (1'b0),
       .i_opix            ('0),
-      .i_rec_mismatch    (1'b0)
+      .i_rec_mismatch    (1'b0),
+      .i_rec_beat        ('0)
   );
 
   // Read DMA
@@ -145,6 +146,7 @@ module cnk_record_formal
       .i_clear             (clear),
       .i_stop_issue        (stop_issue),
       .i_rev               (rev),
+      .i_coarse            (1'b0),
       .o_arvalid           (arvalid),
       .i_arready           (i_arready),
       .o_arid              (arid),
@@ -168,6 +170,7 @@ module cnk_record_formal
       .i_rmesh_rows_allowed(i_rmesh_rows_allowed),
       .o_rec_beat          (rec_beat),
       .i_rec_allowed       (i_rec_allowed),
+      .i_guide_allowed     ('0),
       .o_idle              (rd_idle),
       .o_err               (rd_err)
   );

@@ -122,7 +122,8 @@ module cnk_status_formal
       .i_rect_right_pix  ('0),
       .i_opix_fire       (1'b0),
       .i_opix            ('0),
-      .i_rec_mismatch    (1'b0)
+      .i_rec_mismatch    (1'b0),
+      .i_rec_beat        ('0)
   );
 
   // Reset in the first cycle, free afterwards

@@ -425,6 +425,8 @@ static int set_job_field(cnk_job_t *job, const char *name, uint32_t value) {
   FIELD(watchdog)
   FIELD(scratch_base)
   FIELD(scratch_stride)
+  FIELD(coarse_fine)
+  FIELD(default_start)
 #undef FIELD
   return -1;
 }

@@ -22,12 +22,14 @@ module tb_csr;
   localparam int MODE_MEET_ABORT = 7;
   localparam int MODE_ECC = 8;
 
-  // Eight-path options, P2 byte 7: record mismatch, the pass of the event or
-  // hang, and a long switch that an abort or a bench command ends early
+  // Two-pass options, P2 byte 7: record mismatch (eight-path) or a damaged
+  // guide beat (384-level), the pass of the event or hang, a long switch that
+  // an abort or a bench command ends early, and the lane of the damaged beat
   localparam int P2_EIGHT = 7;
   localparam int EIGHT_REC_MISMATCH = 0;
   localparam int EIGHT_PASS_LSB = 1;
   localparam int EIGHT_LONG_SWITCH = 3;
+  localparam int GUIDE_DAMAGE_LANE = 4;
   localparam int PASS_FORWARD = 0;
   localparam int PASS_REVERSE = 1;
   localparam int PASS_SWITCH = 2;
@@ -54,6 +56,12 @@ module tb_csr;
   localparam int MAX_TAP_BYTES = 64;
   localparam int MAX_MAP_ROWS = 6;
   localparam int MAX_MAP_COLS = 8;
+  localparam int MAX_GUIDE_ROWS = 4;
+  localparam int MAX_GUIDE_BEATS = 2;
+  // Guide beats of the fine pass end this many cycles before the map does, so
+  // that the read sums have settled, as they have in a real fine pass
+  localparam int GUIDE_SETTLE = 16;
+  localparam logic [FEAT_W-1:0] BENCH_FEATURES = FEAT_W'(1) << FEAT_COARSE_FINE;
 
   import "DPI-C" context function int cnk_hal_bench_poll(
     output int code,
@@ -108,6 +116,9 @@ module tb_csr;
   logic clear;
   logic stop_issue;
   logic rev;
+  logic coarse;
+  cnk_desc_t core_desc;
+  cnk_beat_t [LANES-1:0] guide_beat;
 
   // Stand-in outputs
   logic rd_idle;
@@ -139,7 +150,11 @@ module tb_csr;
       .i_pslverr(pslverr)
   );
 
-  cnk_csr u_csr (
+  // The check also accepts 384-level descriptors, which this build does not
+  // offer yet, so that the bench reaches the rules and the pass sequence
+  cnk_csr #(
+      .EXTRA_FEATURES(BENCH_FEATURES)
+  ) u_csr (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_psel            (psel),
@@ -195,6 +210,8 @@ module tb_csr;
       .o_clear           (clear),
       .o_stop_issue      (stop_issue),
       .o_rev             (rev),
+      .o_core_desc       (core_desc),
+      .o_coarse          (coarse),
       .i_rd_idle         (rd_idle),
       .i_rd_err          (rd_err),
       .i_wr_idle         (wr_idle),
@@ -211,8 +228,46 @@ module tb_csr;
       .i_rect_right_pix  (right_pix),
       .i_opix_fire       (opix_fire),
       .i_opix            (opix),
-      .i_rec_mismatch    (rec_mismatch)
+      .i_rec_mismatch    (rec_mismatch),
+      .i_rec_beat        (guide_beat)
   );
+
+  // The check of the product, which must refuse every 384-level descriptor
+  // while FEATURES_BUILT lacks the mode and agree with the bench's check on
+  // every other descriptor
+  logic product_valid;
+  logic product_ok;
+  logic [1:0] product_unused_slot;
+  logic product_pending[$];
+
+  cnk_csr_desc_check u_product_check (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_valid(head_pop),
+      .i_slot ('0),
+      .i_desc (head_desc),
+      .o_valid(product_valid),
+      .o_slot (product_unused_slot),
+      .o_ok   (product_ok)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      product_pending.delete();
+    end else begin
+      if (product_valid) begin
+        if (product_pending.size() == 0) begin
+          fail("product check result without a descriptor");
+        end else if (product_ok != product_pending.pop_front()) begin
+          fail($sformatf("product check gave %0b", product_ok));
+        end
+      end
+      if (head_pop) begin
+        product_pending.push_back(head_ok && !(head_desc.coarse_fine &&
+                                               !FEATURES_BUILT[FEAT_COARSE_FINE]));
+      end
+    end
+  end
 
   // Reference CRC, bit by bit
   function automatic logic [31:0] crc_byte(logic [31:0] crc, logic [7:0] data);
@@ -315,16 +370,32 @@ module tb_csr;
 
   // Passes of an eight-path job
   logic job_open;
-  logic pass_rev;
+  logic pass_first;
   int job_starts;
   int event_pass;
   logic long_switch;
   int switch_count;
-  logic rev_map_done;
-  logic rev_drained;
+  logic first_done;
+  logic first_drained;
   logic hang_now;
   logic event_now;
   int end_phase;
+
+  // Guide of a 384-level job: beats written in the coarse pass, the beats
+  // each lane receives in the fine pass, and the bench's own signatures
+  int guide_rows;
+  int guide_beats;
+  logic [15:0] guide_pix[MAX_GUIDE_ROWS][8*MAX_GUIDE_BEATS];
+  int guide_next_col[MAX_GUIDE_ROWS];
+  int guide_low_row;
+  logic guide_written;
+  int guide_sent[LANES];
+  int guide_quiet;
+  logic guide_damage;
+  int guide_damage_lane;
+  int guide_damage_beat;
+  logic [63:0] guide_write_sum;
+  logic [63:0] guide_read_sum[LANES];
 
   // Expected values of the job that ends next
   logic [7:0] expect_tag;
@@ -333,6 +404,48 @@ module tb_csr;
   logic [31:0] expect_crc_map;
   logic [31:0] expect_err_addr;
   logic expect_corrupt;
+
+  // Guide signature term of one beat: CRC-32 of the 16 beat bytes, then 8n
+  // and j as 16-bit little-endian numbers, squared
+  function automatic logic [63:0] guide_term(logic [127:0] data, int beat, int row);
+    logic [31:0] crc = '1;
+    logic [31:0] value;
+    for (int b = 0; b < 16; b++) begin
+      crc = crc_byte(crc, data[8*b+:8]);
+    end
+    crc = crc_byte(crc, 8'(8 * beat));
+    crc = crc_byte(crc, 8'((8 * beat) >> 8));
+    crc = crc_byte(crc, 8'(row));
+    crc = crc_byte(crc, 8'(row >> 8));
+    value = ~crc;
+    return 64'(value) * 64'(value);
+  endfunction
+
+  function automatic logic [127:0] guide_data(int row, int beat);
+    logic [127:0] data;
+    for (int k = 0; k < 8; k++) begin
+      data[16*k+:16] = guide_pix[row][8*beat+k];
+    end
+    return data;
+  endfunction
+
+  // Pass descriptor of the core units, from the interface rules
+  function automatic cnk_desc_t expected_core(cnk_desc_t job, logic coarse_pass);
+    cnk_desc_t pass = job;
+    if (coarse_pass) begin
+      pass.width = job.width / 2;
+      pass.height = job.height / 2;
+      pass.dmin = job.dmin / 2;
+      pass.groups = 2'd3;
+      pass.subpix_en = 1'b0;
+      pass.median_en = 1'b0;
+      pass.eight_path = 1'b0;
+      pass.coarse_fine = 1'b0;
+      pass.map_base = job.scratch_base;
+      pass.map_stride = job.scratch_stride;
+    end
+    return pass;
+  endfunction
 
   function automatic logic [31:0] fold_rows(int rows);
     logic [31:0] crc = '1;
@@ -351,9 +464,10 @@ module tb_csr;
     rd_err <= '0;
     wr_err <= '0;
     ecc <= '0;
+    guide_beat <= '0;
     if (rst_n && stat_push && job_open) begin
       job_open  <= 1'b0;
-      end_phase <= !pass_rev ? END_FORWARD : (rev_map_done ? END_SWITCH : END_REVERSE);
+      end_phase <= !pass_first ? END_FORWARD : (first_done ? END_SWITCH : END_REVERSE);
     end
     if (!rst_n) begin
       active <= 1'b0;
@@ -361,36 +475,75 @@ module tb_csr;
       map_done <= 1'b0;
       release_pending <= 1'b0;
       job_open <= 1'b0;
-      pass_rev <= 1'b0;
+      pass_first <= 1'b0;
       rec_mismatch <= 1'b0;
       end_phase <= END_NONE;
     end else if (start) begin
+      if (core_desc !== expected_core(desc, coarse)) begin
+        fail($sformatf("tag %0d: pass descriptor wrong at a start, coarse %0b", desc.tag, coarse));
+      end
       if (!job_open) begin
-        // Job start: the pass flag repeats the mode
-        if (rev !== desc.eight_path) begin
+        // Job start: the pass flags repeat the mode
+        if (rev !== desc.eight_path || coarse !== desc.coarse_fine) begin
           fail($sformatf(
-               "tag %0d: o_rev %0b at the job start, mode %0b", desc.tag, rev, desc.eight_path));
+               "tag %0d: o_rev %0b o_coarse %0b at the job start, modes %0b %0b",
+               desc.tag,
+               rev,
+               coarse,
+               desc.eight_path,
+               desc.coarse_fine
+               ));
         end
+        if (desc.coarse_fine) begin
+          automatic int rows = $urandom_range(MAX_GUIDE_ROWS, 1);
+          automatic int beats = $urandom_range(MAX_GUIDE_BEATS, 1);
+          guide_rows <= rows;
+          guide_beats <= beats;
+          guide_damage_beat <= $urandom_range(rows * beats - 1);
+        end
+        for (int r = 0; r < MAX_GUIDE_ROWS; r++) begin
+          guide_next_col[r] <= 0;
+        end
+        guide_low_row <= 0;
+        guide_written <= 1'b0;
+        guide_sent[0] <= 0;
+        guide_sent[1] <= 0;
+        guide_quiet <= 0;
+        guide_damage <= desc.coarse_fine && desc.p2[P2_EIGHT][EIGHT_REC_MISMATCH];
+        guide_damage_lane <= int'(desc.p2[P2_EIGHT][GUIDE_DAMAGE_LANE]);
+        guide_write_sum <= '0;
+        guide_read_sum[0] <= '0;
+        guide_read_sum[1] <= '0;
         job_starts <= 1;
-        rev_map_done <= 1'b0;
-        rev_drained <= 1'b0;
+        first_done <= 1'b0;
+        first_drained <= 1'b0;
         expect_tag <= desc.tag;
         expect_err_addr <= 0;
         expect_corrupt <= 1'b0;
         rec_mismatch <= desc.p2[P2_EIGHT][EIGHT_REC_MISMATCH];
       end else begin
-        // Forward pass of an eight-path job
-        if (rev !== 1'b0 || !desc.eight_path) begin
+        // Forward pass of an eight-path job or fine pass of a 384-level job
+        if (rev !== 1'b0 || coarse !== 1'b0 || !(desc.eight_path || desc.coarse_fine)) begin
           fail($sformatf(
-               "tag %0d: second start with o_rev %0b, mode %0b", desc.tag, rev, desc.eight_path));
+               "tag %0d: second start with o_rev %0b o_coarse %0b, modes %0b %0b",
+               desc.tag,
+               rev,
+               coarse,
+               desc.eight_path,
+               desc.coarse_fine
+               ));
         end
-        if (!rev_map_done || !rev_drained) begin
+        if (desc.coarse_fine && !guide_written) begin
+          fail($sformatf("tag %0d: fine pass started before every guide row was written",
+                         desc.tag));
+        end
+        if (!first_done || !first_drained) begin
           fail($sformatf("tag %0d: forward pass started before the reverse pass ended", desc.tag));
         end
         job_starts <= job_starts + 1;
       end
       job_open <= 1'b1;
-      pass_rev <= rev;
+      pass_first <= rev || coarse;
       event_pass <= int'(desc.p2[P2_EIGHT][EIGHT_PASS_LSB+:2]);
       long_switch <= desc.p2[P2_EIGHT][EIGHT_LONG_SWITCH];
       switch_count <= 0;
@@ -428,30 +581,95 @@ module tb_csr;
       map_done <= 1'b0;
     end else if (active) begin
       job_cycle <= job_cycle + 1;
-      if (pass_rev && stop_issue) begin
+      if (pass_first && stop_issue) begin
         switch_count <= switch_count + 1;
       end
-      if (!halted && rev !== pass_rev) begin
-        fail($sformatf("tag %0d: o_rev moved within a pass", desc.tag));
+      if (!halted && (rev || coarse) !== pass_first) begin
+        fail($sformatf("tag %0d: o_rev or o_coarse moved within a pass", desc.tag));
       end
 
-      // The reverse pass fires every tap with data that no signature may take
-      if (pass_rev && !stop_issue && job_cycle < run_length) begin
+      // The first pass fires the rectifier taps with data that no signature
+      // may take. The reverse pass also fires random output pixels, while the
+      // output pixels of the coarse pass are guide rows.
+      if (pass_first && !stop_issue && job_cycle < run_length) begin
         left_fire <= $urandom_range(1) == 1;
         left_pix <= cnk_rpix_t'($urandom);
         right_fire <= $urandom_range(1) == 1;
         right_pix <= cnk_rpix_t'($urandom);
-        opix_fire <= $urandom_range(1) == 1;
-        opix <= '{
-            row: ROW_W'($urandom_range(MAX_MAP_ROWS - 1)),
-            col: COL_W'($urandom_range(MAX_MAP_COLS - 1)),
-            last: $urandom_range(1) == 1,
-            data: 16'($urandom)
-        };
+        if (!desc.coarse_fine) begin
+          opix_fire <= $urandom_range(1) == 1;
+          opix <= '{
+              row: ROW_W'($urandom_range(MAX_MAP_ROWS - 1)),
+              col: COL_W'($urandom_range(MAX_MAP_COLS - 1)),
+              last: $urandom_range(1) == 1,
+              data: 16'($urandom)
+          };
+        end
+      end
+
+      // Guide rows of the coarse pass, two rows in flight, either may lead
+      if (pass_first && desc.coarse_fine && !stop_issue && !guide_written) begin
+        automatic int cols = 8 * guide_beats;
+        if ($urandom_range(1) == 1 && guide_low_row < guide_rows) begin
+          automatic int row = guide_low_row;
+          automatic logic [15:0] data = 16'($urandom);
+          if (guide_low_row + 1 < guide_rows && guide_next_col[guide_low_row+1] < cols &&
+              ($urandom_range(1) == 1 || guide_next_col[guide_low_row] >= cols)) begin
+            row = guide_low_row + 1;
+          end
+          if (guide_next_col[row] < cols) begin
+            automatic int col = guide_next_col[row];
+            opix_fire <= 1'b1;
+            opix <= '{row: ROW_W'(row), col: COL_W'(col), last: col == cols - 1, data: data};
+            guide_pix[row][col] <= data;
+            guide_next_col[row] <= col + 1;
+            if (col % 8 == 7) begin
+              automatic logic [127:0] beat_data = guide_data(row, col / 8);
+              beat_data[127:112] = data;
+              guide_write_sum <= guide_write_sum + guide_term(beat_data, col / 8, row);
+            end
+            if (row == guide_low_row && col == cols - 1) begin
+              guide_low_row <= guide_low_row + 1;
+            end
+          end
+        end else if (guide_low_row < guide_rows && guide_next_col[guide_low_row] >= cols) begin
+          guide_low_row <= guide_low_row + 1;
+        end
+        if (guide_low_row >= guide_rows) begin
+          guide_written <= 1'b1;
+        end
+      end
+
+      // Guide beats of the fine pass, every guide row to both lanes in order,
+      // one beat damaged in one lane on request
+      if (!pass_first && desc.coarse_fine && !stop_issue) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (guide_sent[lane] < guide_rows * guide_beats && $urandom_range(1) == 1) begin
+            automatic int index = guide_sent[lane];
+            automatic int row = index / guide_beats;
+            automatic int beat = index % guide_beats;
+            automatic logic [127:0] data = guide_data(row, beat);
+            if (guide_damage && lane == guide_damage_lane && index == guide_damage_beat) begin
+              data[$urandom_range(127)] ^= 1'b1;
+            end
+            guide_beat[lane] <= '{
+                valid: 1'b1,
+                row: ROW_W'(row),
+                word: WORD_W'(beat),
+                data: data
+            };
+            guide_read_sum[lane] <= guide_read_sum[lane] + guide_term(data, beat, row);
+            guide_sent[lane] <= index + 1;
+          end
+        end
+        if (guide_sent[0] == guide_rows * guide_beats && guide_sent[1] == guide_rows * guide_beats)
+        begin
+          guide_quiet <= guide_quiet + 1;
+        end
       end
 
       // Signature taps while the job streams
-      if (!pass_rev && !stop_issue && !taps_done) begin
+      if (!pass_first && !stop_issue && !taps_done) begin
         if (left_left > 0 && $urandom_range(1) == 1) begin
           automatic logic two = (left_left > 1) && ($urandom_range(1) == 1);
           automatic logic [7:0] pix0 = 8'($urandom);
@@ -512,11 +730,12 @@ module tb_csr;
       end
 
       // Completion, the reverse pass without signature taps
-      if ((taps_done || pass_rev) && job_cycle >= run_length && !hang_now) begin
+      if ((taps_done || pass_first) && job_cycle >= run_length && !hang_now &&
+          (!desc.coarse_fine || (pass_first ? guide_written : guide_quiet >= GUIDE_SETTLE))) begin
         map_done <= 1'b1;
       end
-      if (pass_rev && map_done) begin
-        rev_map_done <= 1'b1;
+      if (pass_first && map_done) begin
+        first_done <= 1'b1;
       end
 
       // Injected events
@@ -558,15 +777,15 @@ module tb_csr;
           end else if (meet_offset == 1 && abort_access) begin
             release_pending <= 1'b1;
           end
-        end else if (pass_rev && long_switch) begin
+        end else if (pass_first && long_switch) begin
           if (abort_access || release_command ||
               drain_count >= LONG_SWITCH_FACTOR * drain_cycles) begin
             dma_busy <= 1'b0;
-            rev_drained <= 1'b1;
+            first_drained <= 1'b1;
           end
         end else if (mode != MODE_STUCK && drain_count >= drain_cycles) begin
           dma_busy <= 1'b0;
-          rev_drained <= pass_rev;
+          first_drained <= pass_first;
         end
       end
     end
@@ -584,8 +803,8 @@ module tb_csr;
 
   // A hang and an event each belong to one pass or to the switch
   assign hang_now = (mode == MODE_HANG) &&
-      (pass_rev ? (event_pass == PASS_REVERSE) : (event_pass == PASS_FORWARD));
-  assign event_now = pass_rev ?
+      (pass_first ? (event_pass == PASS_REVERSE) : (event_pass == PASS_FORWARD));
+  assign event_now = pass_first ?
       ((event_pass == PASS_REVERSE && job_cycle == event_cycle) ||
        (event_pass == PASS_SWITCH && stop_issue && switch_count == event_cycle)) :
       (event_pass == PASS_FORWARD && job_cycle == event_cycle);
@@ -603,7 +822,8 @@ module tb_csr;
       end
       case (stat_entry.cause)
         CAUSE_BAD_DESC, CAUSE_NOT_STARTED: begin
-          if (stat_entry.eight_path != head_desc.eight_path) begin
+          if (stat_entry.eight_path != head_desc.eight_path ||
+              stat_entry.coarse_fine != head_desc.coarse_fine) begin
             fail($sformatf(
                  "tag %0d cause %0d: mode bit %0b, descriptor %0b",
                  stat_entry.tag,
@@ -614,7 +834,7 @@ module tb_csr;
           end
           if (stat_entry.crc_left != 0 || stat_entry.crc_right != 0 || stat_entry.crc_map != 0 ||
               stat_entry.err_addr != 0 || stat_entry.corrupt || stat_entry.abort_applied ||
-              stat_entry.rec_mismatch) begin
+              stat_entry.rec_mismatch || stat_entry.guide_mismatch) begin
             fail($sformatf(
                  "tag %0d cause %0d: entry not zero (err_addr 0x%08h crc 0x%08h)",
                  stat_entry.tag,
@@ -628,14 +848,34 @@ module tb_csr;
           automatic
           logic
           expect_rec = desc.eight_path && rec_mismatch && stat_entry.cause == CAUSE_OK;
+          automatic
+          logic
+          expect_guide = desc.coarse_fine && stat_entry.cause == CAUSE_OK &&
+              (guide_read_sum[0] != guide_write_sum || guide_read_sum[1] != guide_write_sum);
+          if (stat_entry.guide_mismatch != expect_guide ||
+              stat_entry.coarse_fine != desc.coarse_fine) begin
+            fail($sformatf(
+                 "tag %0d guide mismatch %0b mode %0b, expected %0b and %0b",
+                 expect_tag,
+                 stat_entry.guide_mismatch,
+                 stat_entry.coarse_fine,
+                 expect_guide,
+                 desc.coarse_fine
+                 ));
+          end
+          if (desc.coarse_fine && stat_entry.cause == CAUSE_OK && guide_damage && !expect_guide)
+          begin
+            fail($sformatf("tag %0d: the damaged guide beat left the bench's sums equal",
+                           expect_tag));
+          end
           if (stat_entry.tag != expect_tag) begin
             fail($sformatf("status tag expected %0d got %0d", expect_tag, stat_entry.tag));
           end
-          if (stat_entry.corrupt != (expect_corrupt || expect_rec)) begin
+          if (stat_entry.corrupt != (expect_corrupt || expect_rec || expect_guide)) begin
             fail($sformatf(
                  "tag %0d corrupt expected %0d got %0d",
                  expect_tag,
-                 expect_corrupt || expect_rec,
+                 expect_corrupt || expect_rec || expect_guide,
                  stat_entry.corrupt
                  ));
           end
@@ -650,9 +890,10 @@ module tb_csr;
                  desc.eight_path
                  ));
           end
-          if (stat_entry.cause == CAUSE_OK && desc.eight_path && (job_starts != 2 || pass_rev)) begin
+          if (stat_entry.cause == CAUSE_OK && (desc.eight_path || desc.coarse_fine) &&
+              (job_starts != 2 || pass_first)) begin
             fail($sformatf(
-                 "tag %0d: eight-path job ended OK after %0d starts", expect_tag, job_starts));
+                 "tag %0d: two-pass job ended OK after %0d starts", expect_tag, job_starts));
           end
           if (stat_entry.cause == CAUSE_OK) begin
             if (stat_entry.crc_left != expect_crc_left) begin

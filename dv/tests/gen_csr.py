@@ -2,9 +2,11 @@
 """Job files for the csr bench: descriptor check cases and random job mixes.
 
 The verdict of every descriptor comes from the reference model's check, with
-the feature bits of this build. The eight-path rules (scratch region) are also
-checked by this file's own code, written from the specification, and the two
-verdicts must agree. The stand-in
+the feature bits of the bench's check: those of this build and 384-level mode.
+The eight-path rules (scratch region) are also checked by this file's own
+code, written from the specification, and the two verdicts must agree. The
+384-level rules come from this file's own code alone while the model has no
+384-level descriptor, and from both once it has. The stand-in
 behaviour of each job sits in its P2 table, with the byte layout of
 dv/tb/cnk_csr_bench.h.
 """
@@ -55,6 +57,16 @@ RECORD_BYTES = 16
 SCRATCH_ALIGN = 256
 ECC_SOURCES = 10
 
+# 384-level mode: feature bit, which the csr bench's check accepts on top of
+# this build's, the damaged guide beat of the stand-in (P2 byte 7, bit 0 for a
+# damaged beat and bit 4 for lane B) and the descriptor limits
+FEAT_COARSE_FINE = 1 << 6
+GUIDE_DAMAGE = 0x01
+GUIDE_DAMAGE_LANE_B = 0x10
+WIDE_GROUPS = 3
+WIDE_DMIN_MAX = 128
+WIDE_WIDTH_STEP = 32
+
 
 def features_built():
     """FEATURES_BUILT of this build, read from the shared package."""
@@ -65,6 +77,11 @@ def features_built():
     if not match:
         raise SystemExit("FEATURES_BUILT not found in cnk_pkg.sv")
     return int(match.group(1).replace("_", ""), 2)
+
+
+def bench_features():
+    """Feature bits that the csr bench's descriptor check accepts."""
+    return features_built() | FEAT_COARSE_FINE
 
 
 def stand_in(run=20, mode=MODE_NORMAL, event=0, drain=2, addr=0, ecc=(0, 0, 0), eight=0):
@@ -81,12 +98,14 @@ def stand_in(run=20, mode=MODE_NORMAL, event=0, drain=2, addr=0, ecc=(0, 0, 0), 
 
 
 class Scratch:
-    """Mode bit and scratch fields, kept apart from the model's descriptor."""
+    """Mode bits and scratch fields, kept apart from the model's descriptor."""
 
-    def __init__(self, eight_path=0, base=0, stride=0):
+    def __init__(self, eight_path=0, base=0, stride=0, coarse_fine=0, default_start=0):
         self.eight_path = eight_path
         self.base = base
         self.stride = stride
+        self.coarse_fine = coarse_fine
+        self.default_start = default_start
 
 
 def spans(desc):
@@ -108,7 +127,62 @@ def spans(desc):
 
 
 def scratch_end(desc, scratch):
+    if scratch.coarse_fine:
+        # Guide rows: H / 2 rows of W bytes
+        return scratch.base + scratch.stride * (desc.height // 2 - 1) + desc.width
     return scratch.base + scratch.stride * max(desc.height - 1, 0) + RECORD_BYTES * desc.width
+
+
+def wide_errors(desc, scratch, features):
+    """Rules of the descriptor check that only 384-level mode has."""
+    if not scratch.coarse_fine:
+        return []
+    errors = []
+    if not features & FEAT_COARSE_FINE:
+        errors.append("coarse_fine feature")
+    if scratch.eight_path:
+        errors.append("coarse_fine with eight_path")
+    if desc.groups != WIDE_GROUPS:
+        errors.append("groups in 384-level mode")
+    if desc.dmin % 2 or desc.dmin > WIDE_DMIN_MAX:
+        errors.append("dmin in 384-level mode")
+    if desc.width % WIDE_WIDTH_STEP:
+        errors.append("width in 384-level mode")
+    if desc.height % 2:
+        errors.append("height in 384-level mode")
+    if scratch.base % SCRATCH_ALIGN:
+        errors.append("scratch_base alignment")
+    if scratch.stride % SCRATCH_ALIGN:
+        errors.append("scratch_stride alignment")
+    if scratch.stride < desc.width:
+        errors.append("guide stride")
+    if desc.height >= 2:
+        end = scratch_end(desc, scratch)
+        if end > ADDR_SPACE:
+            errors.append("guide wrap")
+        for name, (base, region_end_address) in spans(desc).items():
+            if scratch.base < region_end_address and base < end:
+                errors.append("guide overlaps " + name)
+    return errors
+
+
+def wide_verdict(desc, scratch, features):
+    """Pass or fail of a 384-level descriptor: the model's four-path rules
+    without the range rule, which 384-level mode replaces, and this file's
+    384-level rules. Once the model has 384-level descriptors its verdict must
+    agree."""
+    four_path = desc.copy(eight_path=0, scratch_base=0, scratch_stride=0)
+    four_path_errors = [error for error in model.descriptor_errors(four_path, features)
+                        if error != "dmin"]
+    passes = not four_path_errors and not wide_errors(desc, scratch, features)
+    if "coarse_fine" in model.FIELD_BITS:
+        full = desc.copy(eight_path=scratch.eight_path, scratch_base=scratch.base,
+                         scratch_stride=scratch.stride, coarse_fine=1,
+                         default_start=scratch.default_start)
+        if model.check_descriptor(full, features) != passes:
+            raise SystemExit(f"gen_csr: the model and this check disagree on tag {desc.tag}: "
+                             f"{four_path_errors + wide_errors(desc, scratch, features)}")
+    return passes
 
 
 def scratch_errors(desc, scratch, features):
@@ -136,6 +210,8 @@ def scratch_errors(desc, scratch, features):
 def verdict(desc, scratch, features):
     """Pass or fail of the whole check, from the model, compared with this
     file's scratch rules on top of the model's four-path rules."""
+    if scratch.coarse_fine:
+        return wide_verdict(desc, scratch, features)
     four_path = desc.copy(eight_path=0, scratch_base=0, scratch_stride=0)
     own = model.check_descriptor(four_path, features) and \
         not scratch_errors(desc, scratch, features)
@@ -250,6 +326,9 @@ def job_lines(desc, word, zero_signatures=False, scratch=None):
         lines.append(f"eight_path {scratch.eight_path}")
         lines.append(f"scratch_base 0x{scratch.base:08x}")
         lines.append(f"scratch_stride 0x{scratch.stride:08x}")
+        if scratch.coarse_fine:
+            lines.append(f"coarse_fine {scratch.coarse_fine}")
+            lines.append(f"default_start {scratch.default_start}")
     lines.append(f"expect_word 0x{word:08x}")
     if zero_signatures:
         for name in ("err_addr", "crc_left", "crc_right", "crc_map"):
@@ -258,9 +337,10 @@ def job_lines(desc, word, zero_signatures=False, scratch=None):
     return lines
 
 
-def status_word(tag, cause, corrupt=0, aborted=0, mismatch=0, eight_path=0):
+def status_word(tag, cause, corrupt=0, aborted=0, mismatch=0, eight_path=0, coarse_fine=0,
+                guide_mismatch=0):
     return (VALID | tag | cause << 8 | corrupt << 12 | aborted << 13 | mismatch << 14 |
-            eight_path << 15)
+            eight_path << 15 | coarse_fine << 16 | guide_mismatch << 17)
 
 
 def eight_check_cases():
@@ -359,6 +439,238 @@ def eight_check_cases():
 
     add("eight-path with watchdog 0", watchdog_zero)
     return cases
+
+
+def guide_after(desc, stride=None):
+    """384-level fields with the guide region right after the histogram."""
+    base = -(-(desc.hist_base + model.HIST_BYTES) // SCRATCH_ALIGN) * SCRATCH_ALIGN
+    if stride is None:
+        stride = -(-desc.width // SCRATCH_ALIGN) * SCRATCH_ALIGN
+    return Scratch(0, base, stride, coarse_fine=1)
+
+
+def wide_desc(tag, width=64, height=32, dmin=0):
+    desc = model.layout(base_desc(tag, width, height), base=0x0010_0000)
+    desc.groups = WIDE_GROUPS
+    desc.dmin = dmin
+    desc.p2 = stand_in()
+    return desc
+
+
+def wide_check_cases():
+    """384-level descriptors at and around every rule of the mode, as
+    (label, width, height, change), where change(desc) may edit the descriptor
+    and returns the mode and scratch fields."""
+    cases = []
+
+    def add(label, change, width=64, height=32):
+        cases.append((label, width, height, change))
+
+    def field(name, value, scratch_change=None):
+        def change(desc):
+            setattr(desc, name, value)
+            return guide_after(desc) if scratch_change is None else scratch_change(desc)
+        return change
+
+    add("384-level valid", guide_after)
+    for dmin in (0, 2, 64, 126, 127, 128, 129, 130, 254):
+        add(f"384-level dmin {dmin}", field("dmin", dmin))
+    for groups in (0, 1, 2):
+        add(f"384-level groups {groups}", field("groups", groups))
+    for start in (1, 2, 3):
+        def default_start(desc, start=start):
+            scratch = guide_after(desc)
+            scratch.default_start = start
+            return scratch
+        add(f"384-level default start {start}", default_start)
+
+    def with_eight(desc):
+        scratch = guide_after(desc, RECORD_BYTES * desc.width)
+        scratch.eight_path = 1
+        return scratch
+    add("384-level with eight_path", with_eight)
+    for width in (32, 48, 80, 96, 1920, 1904):
+        add(f"384-level width {width}", guide_after, width=width, height=8)
+    for height in (2, 1, 31, 33, 1280):
+        add(f"384-level height {height}", guide_after, width=32, height=height)
+
+    # Strides: W - 16 is never a multiple of 256 for a width that is a
+    # multiple of 32, so W - 256 at W = 512 breaks only the row rule
+    def stride(delta):
+        return lambda desc: guide_after(desc, desc.width + delta)
+    add("384-level width 256 stride W", stride(0), width=256, height=8)
+    add("384-level width 256 stride W-16", stride(-16), width=256, height=8)
+    add("384-level width 512 stride W", stride(0), width=512, height=8)
+    add("384-level width 512 stride W-256", stride(-256), width=512, height=8)
+    add("384-level width 512 stride W+256", stride(256), width=512, height=8)
+    add("384-level width 64 stride 256", stride(192))
+    add("384-level width 64 stride W", stride(0))
+    add("384-level width 64 stride 16W", stride(15 * 64))
+
+    def base(delta):
+        def change(desc):
+            scratch = guide_after(desc)
+            scratch.base += delta
+            return scratch
+        return change
+    for delta in (16, 128, 256):
+        add(f"384-level base{delta:+d}", base(delta))
+
+    # Wrap: the guide region ends at base + stride x (H / 2 - 1) + W
+    def at_top(extra):
+        def change(desc):
+            scratch = Scratch(0, 0, 256, coarse_fine=1)
+            scratch.base = ADDR_SPACE - 256 * (desc.height // 2 - 1) - desc.width + extra
+            return scratch
+        return change
+    # Records of H rows from the same base would wrap
+    add("384-level guide ends at the top", at_top(0), width=256)
+    add("384-level guide wraps by 256", at_top(256), width=256)
+    add("384-level big stride ends at the top",
+        lambda desc: Scratch(0, 0x7FFF_FF00, 0x8000_0000, coarse_fine=1), width=256, height=4)
+    add("384-level big stride wraps",
+        lambda desc: Scratch(0, 0x8000_0000, 0x8000_0000, coarse_fine=1), width=256, height=4)
+
+    # Each other span against a guide span at 0x4000_0000
+    guide_base = 0x4000_0000
+
+    def around(name, where):
+        def change(desc):
+            scratch = Scratch(0, guide_base, 256, coarse_fine=1)
+            start, end = spans(desc)[name]
+            length = end - start
+            top = scratch_end(desc, scratch)
+            setattr(desc, name + "_base", {
+                "just after": top, "16 bytes into the end of": top - 16,
+                "just before": guide_base - length,
+                "16 bytes into the start of": guide_base - length + 16,
+                "inside": guide_base + 0x100,
+            }[where])
+            return scratch
+        return change
+
+    for name in ("left", "right", "lmesh", "rmesh", "map", "hist"):
+        for where in ("just after", "16 bytes into the end of", "just before",
+                      "16 bytes into the start of", "inside"):
+            add(f"384-level {name} {where} the guide span", around(name, where))
+
+    # The map may sit where the records of an eight-path job would be
+    def map_after_guide(desc):
+        scratch = Scratch(0, guide_base, 256, coarse_fine=1)
+        desc.map_base = scratch_end(desc, scratch)
+        return scratch
+    add("384-level map right after the guide span", map_after_guide)
+
+    # Another rule fails as well
+    add("384-level with watchdog 0", field("watchdog", 0))
+    add("384-level with an odd dmin and a wrap", field("dmin", 3, at_top(256)), width=256)
+    return cases
+
+
+def write_wide_check(out):
+    features = bench_features()
+    lines = [f"# 384-level descriptor check cases, check features 0x{features:02x}"]
+    for tag, (label, width, height, change) in enumerate(wide_check_cases(), start=1):
+        desc = wide_desc(tag, width, height)
+        scratch = change(desc)
+        passes = verdict(desc, scratch, features)
+        cause = model.CAUSE_OK if passes else model.CAUSE_BAD_DESC
+        lines.append(f"# tag {tag}: {label}, {'passes' if passes else 'fails'}")
+        lines += job_lines(desc, status_word(tag, cause, eight_path=scratch.eight_path,
+                                             coarse_fine=scratch.coarse_fine),
+                           zero_signatures=not passes, scratch=scratch)
+    return lines
+
+
+def write_wide_random(out, seed, count):
+    """Four-path, eight-path and 384-level jobs with events in either pass or at
+    the switch, damaged guide beats and refused descriptors."""
+    rng = random.Random(seed)
+    features = bench_features()
+    lines = [f"# random 384-level job mix, seed {seed}"]
+    for index in range(count):
+        tag = index + 1
+        kind = rng.choice(["ok4", "ok8", "okc", "okc", "damage", "damage", "error", "error",
+                           "hang", "ecc", "bad"])
+        wide = kind not in ("ok4", "ok8")
+        desc = wide_desc(tag, dmin=2 * rng.randrange(0, 65)) if wide else base_desc(tag)
+        scratch = guide_after(desc) if wide else scratch_after(desc)
+        run = rng.randrange(8, 300)
+        drain = rng.randrange(0, 40)
+        damage = kind == "damage" or (kind in ("error", "ecc") and rng.random() < 0.4)
+        lane_b = rng.random() < 0.5
+        pass_of_event = rng.choice([PASS_REVERSE, PASS_SWITCH, PASS_FORWARD])
+        options = pass_of_event << EIGHT_PASS_SHIFT
+        if damage:
+            options |= GUIDE_DAMAGE | (GUIDE_DAMAGE_LANE_B if lane_b else 0)
+        if pass_of_event == PASS_SWITCH:
+            event = rng.randrange(0, drain + 2)
+        else:
+            event = rng.randrange(1, run)
+        err_addr = 0
+        cause = model.CAUSE_OK
+        corrupt = 0
+        if kind == "ok4":
+            scratch = Scratch(0, rng.randrange(0, 1 << 28) * 16, rng.randrange(0, 1 << 12) * 16)
+            desc.p2 = stand_in(run=run, drain=drain)
+        elif kind == "ok8":
+            desc.p2 = stand_in(run=run, drain=drain)
+        elif kind in ("okc", "damage"):
+            scratch.default_start = rng.randrange(4)
+            desc.p2 = stand_in(run=run, drain=drain, eight=options)
+        elif kind == "error":
+            mode = rng.choice([MODE_RD_SLVERR, MODE_RD_DECERR, MODE_WR_SLVERR, MODE_WR_DECERR])
+            err_addr = rng.randrange(0, 1 << 28) * 16
+            desc.p2 = stand_in(run=run + 50, mode=mode, event=event, drain=drain, addr=err_addr,
+                               eight=options)
+            slverr = mode in (MODE_RD_SLVERR, MODE_WR_SLVERR)
+            cause = model.CAUSE_SLVERR if slverr else model.CAUSE_DECERR
+        elif kind == "hang":
+            options = rng.choice([PASS_REVERSE, PASS_FORWARD]) << EIGHT_PASS_SHIFT
+            desc.p2 = stand_in(run=run, mode=MODE_HANG, drain=drain, eight=options)
+            desc.watchdog = rng.randrange(1, 900)
+            cause = model.CAUSE_WATCHDOG
+        elif kind == "ecc":
+            uncorr = rng.randrange(0, 3)
+            desc.p2 = stand_in(run=run + 20, mode=MODE_ECC, event=event, drain=drain,
+                               ecc=(rng.randrange(ECC_SOURCES), rng.randrange(8), uncorr),
+                               eight=options)
+            corrupt = int(uncorr > 0)
+        else:
+            flaw = rng.choice(["dmin", "groups", "width", "height", "eight", "stride", "left",
+                               "hist", "misaligned"])
+            if flaw == "dmin":
+                desc.dmin = rng.choice([1, 127, 130, 200])
+            elif flaw == "groups":
+                desc.groups = rng.choice([1, 2])
+            elif flaw == "width":
+                desc.width = 48
+            elif flaw == "height":
+                desc.height = 31
+            elif flaw == "eight":
+                scratch.eight_path = 1
+            elif flaw == "stride":
+                scratch.stride = 0
+            elif flaw == "misaligned":
+                scratch.base += 16
+            else:
+                region_base = getattr(desc, flaw + "_base")
+                scratch.base = region_base - region_base % SCRATCH_ALIGN
+            desc.p2 = stand_in(run=run, drain=drain, eight=options)
+        passes = verdict(desc, scratch, features)
+        if kind == "bad" and passes:
+            raise SystemExit(f"gen_csr: tag {tag} was meant to fail the check")
+        if not passes:
+            cause = model.CAUSE_BAD_DESC
+            corrupt = 0
+            err_addr = 0
+        guide = int(scratch.coarse_fine and damage and cause == model.CAUSE_OK)
+        word = status_word(tag, cause, corrupt=corrupt | guide, eight_path=scratch.eight_path,
+                           coarse_fine=scratch.coarse_fine, guide_mismatch=guide)
+        lines += job_lines(desc, word, zero_signatures=not passes, scratch=scratch)
+        if cause in (model.CAUSE_SLVERR, model.CAUSE_DECERR):
+            lines.insert(len(lines) - 1, f"expect_err_addr 0x{err_addr:08x}")
+    return lines
 
 
 def write_check(out):
@@ -498,7 +810,8 @@ def write_eight_random(out, seed, count):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--case", choices=["check", "random", "eight"], required=True)
+    parser.add_argument("--case", choices=["check", "random", "eight", "wide_check", "wide"],
+                        required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=40)
     parser.add_argument("--out", required=True)
@@ -508,6 +821,10 @@ def main():
         lines = write_check(args.out)
     elif args.case == "eight":
         lines = write_eight_random(args.out, args.seed, args.count)
+    elif args.case == "wide_check":
+        lines = write_wide_check(args.out)
+    elif args.case == "wide":
+        lines = write_wide_random(args.out, args.seed, args.count)
     else:
         lines = write_random(args.out, args.seed, args.count)
     with open(os.path.join(args.out, "jobs.txt"), "w", encoding="utf-8") as handle:

@@ -2,12 +2,16 @@
 // first stage evaluates the field limits and splits each region's
 // stride x (rows - 1) into two 16 x 11 products, the second adds them to the
 // region's base and row bytes, and the third compares every end address with
-// the top of the address space and, in eight-path mode, the scratch span with
-// every other span. The slot index travels with the descriptor.
+// the top of the address space and, in eight-path and 384-level mode, the
+// scratch span with every other span. The slot index travels with the
+// descriptor.
 module cnk_csr_desc_check
   import cnk_pkg::*;
 #(
-    parameter int unsigned SLOT_W = 2
+    parameter int unsigned SLOT_W = 2,
+    // Features accepted on top of FEATURES_BUILT. Only the csr testbench sets
+    // it, to reach the rules of a mode that this build does not offer yet.
+    parameter logic [FEAT_W-1:0] EXTRA_FEATURES = '0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -45,6 +49,7 @@ module cnk_csr_desc_check
   localparam int unsigned RECORD_BYTES_SHIFT = 4;
   localparam logic [END_W-1:0] ADDR_SPACE = END_W'(64'h1_0000_0000);
   localparam int unsigned DISP_SUM_W = DINT_W + 2;
+  localparam int unsigned WIDE_WIDTH_BITS = 5;
 
   typedef struct packed {
     cnk_addr_t base;
@@ -62,6 +67,8 @@ module cnk_csr_desc_check
   logic      [   ROW_BYTES_W-1:0]                     record_row_bytes;
   logic      [      FACTOR_W-1:0]                     image_rows_minus_one;
   logic      [      FACTOR_W-1:0]                     mesh_rows_minus_one;
+  logic      [      FACTOR_W-1:0]                     guide_rows_minus_one;
+  logic                                               scratch_used;
   region_t   [       REGIONS-1:0]                     region;
 
   // Field limits
@@ -72,7 +79,9 @@ module cnk_csr_desc_check
   logic                                               stride_ok;
   logic                                               watchdog_ok;
   logic                                               scratch_ok;
+  logic                                               wide_ok;
   logic      [    DISP_SUM_W-1:0]                     disp_end;
+  logic      [        FEAT_W-1:0]                     feature_requests;
   logic      [        FEAT_W-1:0]                     feature_enables;
   cnk_addr_t [              10:0]                     aligned_field;
   logic      [REGION_SCRATCH-1:0]                     stride_fits;
@@ -83,7 +92,7 @@ module cnk_csr_desc_check
   logic                                               s1_valid_r;
   logic      [        SLOT_W-1:0]                     s1_slot_r;
   logic                                               s1_rules_ok_r;
-  logic                                               s1_eight_path_r;
+  logic                                               s1_scratch_used_r;
   logic                                               s1_scratch_ok_r;
   logic      [    AXI_ADDR_W : 0]                     s1_hist_end_r;
   logic      [       REGIONS-1:0][HALF_PRODUCT_W-1:0] s1_low_product_r;
@@ -96,7 +105,7 @@ module cnk_csr_desc_check
   logic                                               s2_valid_r;
   logic      [        SLOT_W-1:0]                     s2_slot_r;
   logic                                               s2_rules_ok_r;
-  logic                                               s2_eight_path_r;
+  logic                                               s2_scratch_used_r;
   logic                                               s2_scratch_ok_r;
   logic      [    AXI_ADDR_W : 0]                     s2_hist_end_r;
   logic      [       REGIONS-1:0][         END_W-1:0] s2_end_r;
@@ -111,7 +120,7 @@ module cnk_csr_desc_check
   logic      [        SPAN_W-1:0]                     scratch_end;
   logic      [   OTHER_SPANS-1:0]                     overlap;
   logic                                               four_path_ok;
-  logic                                               eight_path_ok;
+  logic                                               scratch_fits_ok;
 
   // Mesh geometry: NC = ceil(W / 32) + 1, a mesh row is ceil(NC / 4) beats
   assign mesh_cols = MESH_COL_W'(({1'b0, i_desc.width} + (COL_W + 1)'(MESH_SPACING - 1)) >> 5) +
@@ -123,6 +132,8 @@ module cnk_csr_desc_check
   assign map_row_bytes = ROW_BYTES_W'(i_desc.width) << 1;
   assign record_row_bytes = ROW_BYTES_W'(i_desc.width) << RECORD_BYTES_SHIFT;
   assign image_rows_minus_one = i_desc.height - ROW_W'(1);
+  assign guide_rows_minus_one = (i_desc.height >> 1) - ROW_W'(1);
+  assign scratch_used = i_desc.eight_path | i_desc.coarse_fine;
 
   // Region table
   assign region[REGION_LEFT] = '{
@@ -155,11 +166,12 @@ module cnk_csr_desc_check
           rows_minus_one: image_rows_minus_one,
           row_bytes: map_row_bytes
       };
+  // Records of eight-path mode, guide rows of 384-level mode
   assign region[REGION_SCRATCH] = '{
           base: i_desc.scratch_base,
           stride: i_desc.scratch_stride,
-          rows_minus_one: image_rows_minus_one,
-          row_bytes: record_row_bytes
+          rows_minus_one: i_desc.coarse_fine ? guide_rows_minus_one : image_rows_minus_one,
+          row_bytes: i_desc.coarse_fine ? image_row_bytes : record_row_bytes
       };
 
   // Size, range and features
@@ -170,15 +182,17 @@ module cnk_csr_desc_check
       (i_desc.height <= ROW_W'(MAX_HEIGHT));
 
   assign disp_end = DISP_SUM_W'(i_desc.dmin) + (DISP_SUM_W'(i_desc.groups) << 6);
-  assign range_ok = (i_desc.groups != '0) && (disp_end <= DISP_SUM_W'(DISP_LIMIT));
+  assign range_ok = (i_desc.groups != '0) &&
+      (i_desc.coarse_fine || (disp_end <= DISP_SUM_W'(DISP_LIMIT)));
 
-  assign feature_enables[FEAT_SUBPIX] = i_desc.subpix_en;
-  assign feature_enables[FEAT_UNIQUE] = i_desc.uniq_en;
-  assign feature_enables[FEAT_LR] = i_desc.lr_en;
-  assign feature_enables[FEAT_MEDIAN] = i_desc.median_en;
-  assign feature_enables[FEAT_CONF] = i_desc.conf_en;
-  assign feature_enables[FEAT_EIGHT_PATH] = i_desc.eight_path;
-  assign feature_enables[FEAT_COARSE_FINE] = i_desc.coarse_fine;
+  assign feature_requests[FEAT_SUBPIX] = i_desc.subpix_en;
+  assign feature_requests[FEAT_UNIQUE] = i_desc.uniq_en;
+  assign feature_requests[FEAT_LR] = i_desc.lr_en;
+  assign feature_requests[FEAT_MEDIAN] = i_desc.median_en;
+  assign feature_requests[FEAT_CONF] = i_desc.conf_en;
+  assign feature_requests[FEAT_EIGHT_PATH] = i_desc.eight_path;
+  assign feature_requests[FEAT_COARSE_FINE] = i_desc.coarse_fine;
+  assign feature_enables = feature_requests & ~EXTRA_FEATURES;
   assign feature_ok = (feature_enables & ~FEATURES_BUILT) == '0;
 
   assign watchdog_ok = i_desc.watchdog != '0;
@@ -207,16 +221,25 @@ module cnk_csr_desc_check
     end
   end
 
+  // 384-level mode replaces the range rule by an even DMIN up to 128
+  assign wide_ok = !i_desc.coarse_fine || (
+      !i_desc.eight_path &&
+      (i_desc.groups == GROUP_W'(MAX_GROUPS)) &&
+      !i_desc.dmin[0] &&
+      (i_desc.dmin <= DINT_W'(WIDE_DMIN_MAX)) &&
+      (i_desc.width[WIDE_WIDTH_BITS-1:0] == '0) &&
+      !i_desc.height[0]);
+
   // Stride against row bytes
   for (genvar r = 0; r < REGION_SCRATCH; r++) begin : g_stride
     assign stride_fits[r] = region[r].stride >= AXI_ADDR_W'(region[r].row_bytes);
   end
   assign stride_ok = &stride_fits;
 
-  // Scratch fields count in eight-path mode only
+  // Scratch fields count in eight-path and 384-level mode only
   assign scratch_ok = (i_desc.scratch_base[SCRATCH_ALIGN_BITS-1:0] == '0) &&
       (i_desc.scratch_stride[SCRATCH_ALIGN_BITS-1:0] == '0) &&
-      (i_desc.scratch_stride >= AXI_ADDR_W'(record_row_bytes));
+      (i_desc.scratch_stride >= AXI_ADDR_W'(region[REGION_SCRATCH].row_bytes));
 
   assign hist_end = {1'b0, i_desc.hist_base} + (AXI_ADDR_W + 1)'(HIST_BYTES);
 
@@ -239,8 +262,8 @@ module cnk_csr_desc_check
 
   always_ff @(posedge i_clk) begin
     s1_slot_r <= i_slot;
-    s1_rules_ok_r <= size_ok & range_ok & feature_ok & align_ok & stride_ok & watchdog_ok;
-    s1_eight_path_r <= i_desc.eight_path;
+    s1_rules_ok_r <= size_ok & range_ok & wide_ok & feature_ok & align_ok & stride_ok & watchdog_ok;
+    s1_scratch_used_r <= scratch_used;
     s1_scratch_ok_r <= scratch_ok;
     s1_hist_end_r <= hist_end;
     s1_span_base_r <= span_base;
@@ -272,7 +295,7 @@ module cnk_csr_desc_check
   always_ff @(posedge i_clk) begin
     s2_slot_r <= s1_slot_r;
     s2_rules_ok_r <= s1_rules_ok_r;
-    s2_eight_path_r <= s1_eight_path_r;
+    s2_scratch_used_r <= s1_scratch_used_r;
     s2_scratch_ok_r <= s1_scratch_ok_r;
     s2_hist_end_r <= s1_hist_end_r;
     s2_end_r <= region_end;
@@ -301,11 +324,11 @@ module cnk_csr_desc_check
   end
 
   assign four_path_ok = s2_rules_ok_r & hist_fits & (&region_fits[REGION_SCRATCH-1:0]);
-  assign eight_path_ok = s2_scratch_ok_r & region_fits[REGION_SCRATCH] & ~(|overlap);
+  assign scratch_fits_ok = s2_scratch_ok_r & region_fits[REGION_SCRATCH] & ~(|overlap);
 
   assign o_valid = s2_valid_r;
   assign o_slot = s2_slot_r;
-  assign o_ok = four_path_ok & (~s2_eight_path_r | eight_path_ok);
+  assign o_ok = four_path_ok & (~s2_scratch_used_r | scratch_fits_ok);
 
   // Fields without a limit
   logic unused_fields;
@@ -318,7 +341,8 @@ module cnk_csr_desc_check
     i_desc.weight_sad,
     i_desc.cost_shift,
     i_desc.p1,
-    i_desc.p2
+    i_desc.p2,
+    i_desc.default_start
   };
 
 endmodule

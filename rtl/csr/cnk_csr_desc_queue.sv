@@ -5,7 +5,8 @@
 module cnk_csr_desc_queue
   import cnk_pkg::*;
 #(
-    parameter int unsigned DEPTH = DESC_QUEUE_DEPTH
+    parameter int unsigned              DEPTH          = DESC_QUEUE_DEPTH,
+    parameter logic        [FEAT_W-1:0] EXTRA_FEATURES = '0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -103,7 +104,8 @@ module cnk_csr_desc_queue
   end
 
   cnk_csr_desc_check #(
-      .SLOT_W(SLOT_W)
+      .SLOT_W        (SLOT_W),
+      .EXTRA_FEATURES(EXTRA_FEATURES)
   ) u_check (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

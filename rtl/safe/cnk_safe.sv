@@ -1,8 +1,9 @@
 // Job sequencer of the engine. It takes a checked descriptor from the queue,
 // starts the datapath, and ends every job through one drain: stop issuing
 // bursts, wait for both DMA units to go idle, push exactly one status and clear
-// the datapath. An eight-path job first runs a reverse pass, which ends like a
-// job but without a status, then a clear and the forward pass. The first
+// the datapath. An eight-path job first runs a reverse pass and a 384-level
+// job a coarse pass, which ends like a job but without a status, then a clear
+// and the second pass. The first
 // error, watchdog expiry or matching abort sets the cause, and a drain that
 // outlasts the drain limit halts the engine, after which every queued
 // descriptor is returned with a not-started status.
@@ -66,7 +67,10 @@ module cnk_safe
     input cnk_opix_t i_opix,
 
     // Record signature of an eight-path job
-    input logic i_rec_mismatch
+    input logic i_rec_mismatch,
+
+    // Guide beats read in the fine pass of a 384-level job
+    input cnk_beat_t [LANES-1:0] i_rec_beat
 );
 
   localparam int unsigned CYCLES_W = 32;
@@ -88,6 +92,8 @@ module cnk_safe
   cnk_desc_t                 desc_r;
   logic                      start_r;
   logic                      rev_r;
+  logic                      coarse_r;
+  cnk_desc_t                 core_desc_r;
   logic       [         7:0] run_tag_r;
   logic       [CYCLES_W-1:0] cycles_r;
   logic       [ DRAIN_W-1:0] drain_count_r;
@@ -113,6 +119,10 @@ module cnk_safe
   logic                      fault;
   logic                      turn;
   logic                      rec_flag;
+  logic                      guide_flag;
+  logic                      guide_mismatch;
+  logic                      guide_busy;
+  logic                      first_pass;
   cnk_cause_e                fault_cause;
   cnk_addr_t                 fault_addr;
   cnk_cause_e                cause_now;
@@ -178,7 +188,7 @@ module cnk_safe
         if (fault) begin
           state_nxt = ST_DRAIN;
         end else if (i_map_done) begin
-          state_nxt = rev_r ? ST_SWITCH : ST_DRAIN;
+          state_nxt = first_pass ? ST_SWITCH : ST_DRAIN;
         end
       end
       ST_SWITCH: begin
@@ -204,7 +214,8 @@ module cnk_safe
     endcase
   end
 
-  // The forward pass of an eight-path job starts after the clear between the passes
+  // The second pass starts after the clear between the passes
+  assign first_pass = rev_r | coarse_r;
   assign turn = (state_r == ST_TURN) & ~fault;
 
   always_ff @(posedge i_clk) begin
@@ -212,6 +223,7 @@ module cnk_safe
       state_r <= ST_IDLE;
       start_r <= 1'b0;
       rev_r <= 1'b0;
+      coarse_r <= 1'b0;
       run_tag_r <= '0;
       cycles_r <= '0;
       drain_count_r <= '0;
@@ -224,11 +236,13 @@ module cnk_safe
       state_r <= state_nxt;
       start_r <= launch | turn;
 
-      // Reverse pass from the job start to the clear that ends it, or to a halt
+      // First pass from the job start to the clear that ends it, or to a halt
       if (launch) begin
         rev_r <= i_head_desc.eight_path;
+        coarse_r <= i_head_desc.coarse_fine;
       end else if (o_clear || drain_expired) begin
         rev_r <= 1'b0;
+        coarse_r <= 1'b0;
       end
 
       if (take) begin
@@ -277,8 +291,10 @@ module cnk_safe
     end
   end
 
-  // A record signature mismatch counts only for an eight-path job that ends well
+  // A signature mismatch counts only for a job of its mode that ends well
   assign rec_flag = desc_r.eight_path & i_rec_mismatch & ~drain_expired & (cause_now == CAUSE_OK);
+  assign guide_flag = desc_r.coarse_fine & guide_mismatch & ~drain_expired &
+      (cause_now == CAUSE_OK);
 
   // Status entry
   always_comb begin
@@ -286,9 +302,10 @@ module cnk_safe
     if (running) begin
       o_stat_entry.tag = desc_r.tag;
       o_stat_entry.cause = drain_expired ? CAUSE_DRAIN_TIMEOUT : cause_now;
-      o_stat_entry.corrupt = corrupt_r | uncorr_any | rec_flag;
+      o_stat_entry.corrupt = corrupt_r | uncorr_any | rec_flag | guide_flag;
       o_stat_entry.abort_applied = aborted_r | abort_match;
       o_stat_entry.rec_mismatch = rec_flag;
+      o_stat_entry.guide_mismatch = guide_flag;
       o_stat_entry.eight_path = desc_r.eight_path;
       o_stat_entry.coarse_fine = desc_r.coarse_fine;
       o_stat_entry.err_addr = err_addr_now;
@@ -305,7 +322,32 @@ module cnk_safe
   end
 
   assign o_stat_push = refuse | finish | drain_expired;
-  assign o_head_pop = take;
+  assign o_head_pop  = take;
+
+  // Pass descriptor of the core units, the half-size job in the coarse pass
+  function automatic cnk_desc_t coarse_desc(cnk_desc_t job);
+    cnk_desc_t pass;
+    pass = job;
+    pass.width = job.width >> 1;
+    pass.height = job.height >> 1;
+    pass.dmin = job.dmin >> 1;
+    pass.groups = GROUP_W'(MAX_GROUPS);
+    pass.subpix_en = 1'b0;
+    pass.median_en = 1'b0;
+    pass.eight_path = 1'b0;
+    pass.coarse_fine = 1'b0;
+    pass.map_base = job.scratch_base;
+    pass.map_stride = job.scratch_stride;
+    return pass;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (launch) begin
+      core_desc_r <= i_head_desc.coarse_fine ? coarse_desc(i_head_desc) : i_head_desc;
+    end else if (turn) begin
+      core_desc_r <= desc_r;
+    end
+  end
 
   // Outputs
   assign o_desc = desc_r;
@@ -315,10 +357,8 @@ module cnk_safe
       (state_r == ST_SWITCH) || (state_r == ST_TURN);
   assign o_rev = rev_r;
 
-  // Pass descriptor of the core units. Only one pass is sequenced so far,
-  // so it is the job's descriptor.
-  assign o_core_desc = desc_r;
-  assign o_coarse = 1'b0;
+  assign o_core_desc = core_desc_r;
+  assign o_coarse = coarse_r;
   assign o_busy = running;
   assign o_idle = ~running & i_rd_idle & i_wr_idle;
   assign o_halted = state_r == ST_HALT;
@@ -337,20 +377,34 @@ module cnk_safe
   );
 
   // Signatures. The rectifiers also fire on the rotated images of the reverse
-  // pass, which the signatures leave out.
+  // pass and on the full-size images of the coarse pass, which the signatures
+  // leave out.
   cnk_safe_sig u_sig (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_restart   (launch),
-      .i_left_fire (i_rect_left_fire & ~rev_r),
+      .i_left_fire (i_rect_left_fire & ~first_pass),
       .i_left_pix  (i_rect_left_pix),
-      .i_right_fire(i_rect_right_fire & ~rev_r),
+      .i_right_fire(i_rect_right_fire & ~first_pass),
       .i_right_pix (i_rect_right_pix),
-      .i_opix_fire (i_opix_fire & ~rev_r),
+      .i_opix_fire (i_opix_fire & ~first_pass),
       .i_opix      (i_opix),
       .o_crc_left  (crc_left),
       .o_crc_right (crc_right),
       .o_crc_map   (crc_map)
+  );
+
+  // Guide signature, written in the coarse pass and read in the fine pass
+  cnk_safe_guide u_guide (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_restart    (launch),
+      .i_write_fire (i_opix_fire & coarse_r),
+      .i_opix       (i_opix),
+      .i_read_enable(running & desc_r.coarse_fine & ~coarse_r),
+      .i_beat       (i_rec_beat),
+      .o_mismatch   (guide_mismatch),
+      .o_busy       (guide_busy)
   );
 
   // Assertions
@@ -398,7 +452,7 @@ module cnk_safe
   a_drain_within_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(drain_count_r) <= DRAIN_LIMIT);
 
-  // Two passes of an eight-path job
+  // Two passes of an eight-path or 384-level job
   logic rev_done_r;
   logic rev_idle_r;
 
@@ -408,7 +462,7 @@ module cnk_safe
       rev_idle_r <= 1'b0;
     end else if (state_r == ST_SWITCH) begin
       rev_idle_r <= i_rd_idle && i_wr_idle;
-    end else if (state_r == ST_RUN && rev_r && i_map_done) begin
+    end else if (state_r == ST_RUN && first_pass && i_map_done) begin
       rev_done_r <= 1'b1;
     end
   end
@@ -420,7 +474,7 @@ module cnk_safe
   a_one_start_per_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start && !$past(
       launch
-  ) |-> desc_r.eight_path && !o_rev && rev_done_r);
+  ) |-> (desc_r.eight_path || desc_r.coarse_fine) && !o_rev && !o_coarse && rev_done_r);
 
   a_forward_after_reverse_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -447,6 +501,59 @@ module cnk_safe
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start && $past(
       launch
   ) |-> o_rev == desc_r.eight_path);
+
+  // The fine pass, and with it every guide read, starts only after every
+  // guide write of the coarse pass has its response
+  a_fine_after_coarse_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_start && !o_coarse && desc_r.coarse_fine |-> rev_done_r && rev_idle_r);
+
+  a_fine_start_dma_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_start && !o_coarse && desc_r.coarse_fine |-> $past(
+      i_rd_idle && i_wr_idle, 2
+  ));
+
+  a_no_guide_beat_in_coarse_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_coarse |-> !i_rec_beat[LANE_A].valid && !i_rec_beat[LANE_B].valid);
+
+  a_coarse_stable_in_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      o_coarse
+  ) |-> (o_start && o_coarse) || (!o_coarse && $past(
+      o_clear || drain_expired
+  )));
+
+  a_coarse_in_coarse_fine_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_coarse |-> desc_r.coarse_fine && (running || o_clear));
+
+  a_coarse_from_job_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start && $past(
+      launch
+  ) |-> o_coarse == desc_r.coarse_fine);
+
+  a_core_desc_stable_in_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) running && !o_start |-> $stable(
+      core_desc_r
+  ));
+
+  a_core_desc_of_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_start && !o_coarse |-> core_desc_r == desc_r);
+
+  // The guide beats of a job that ends well reach the sums before its status
+  a_guide_sums_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_stat_push && running && desc_r.coarse_fine &&
+                   o_stat_entry.cause == CAUSE_OK |-> !guide_busy);
+
+  a_guide_mismatch_only_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_stat_push && o_stat_entry.guide_mismatch |->
+                   o_stat_entry.cause == CAUSE_OK && o_stat_entry.corrupt &&
+                   o_stat_entry.coarse_fine);
 
   a_rec_mismatch_only_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -252,7 +252,8 @@ module cnk_top
       .i_rect_right_pix  (right_pix),
       .i_opix_fire       (opix_valid & opix_ready),
       .i_opix            (opix),
-      .i_rec_mismatch    (rec_mismatch)
+      .i_rec_mismatch    (rec_mismatch),
+      .i_rec_beat        (rec_beat)
   );
 
   cnk_rdma u_rdma (

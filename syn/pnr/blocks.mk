@@ -57,7 +57,8 @@ csr_UTILIZATION := 55
 
 # Job sequencer, watchdog, ECC counters and signatures
 safe_TOP := cnk_safe
-safe_LISTS := rtl/common/common.f rtl/safe/safe.f
+# The guide signature of cnk_safe uses cnk_rev_sig
+safe_LISTS := rtl/common/common.f rtl/rev/rev.f rtl/safe/safe.f
 safe_UTILIZATION := 55
 
 # AXI4 read streams
