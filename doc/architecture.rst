@@ -459,6 +459,42 @@ units are idle, clears the datapath for one cycle, lowers ``o_coarse`` and
 starts the fine pass. This is the pass switch of eight-path mode with
 ``o_coarse`` in place of ``o_rev``.
 
+Guide traffic and signature
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the fine pass the two scratch streams of cnk_rdma, which carry records in
+eight-path jobs, read the guide. Both lanes walk guide rows 0 to H / 2 - 1 at
+``D_SCRATCH_BASE`` + j x ``D_SCRATCH_STRIDE``, each row of W / 16 beats in
+16-beat bursts and a last burst of (W / 16) mod 16 beats when that is not
+zero. A 1920-wide row, for example, is seven 16-beat bursts and one of 8.
+cnk_rdma selects the guide walk from ``COARSE_FINE`` in ``o_desc``, issues
+burst n of a lane only when ``i_guide_allowed`` of that lane exceeds n, and
+tags each beat with the guide row and its beat index in the row, as it tags
+image beats. The record credit ``i_rec_allowed`` is not used in these jobs.
+No guide stream starts in the coarse pass, so the first guide read comes after
+the clear that follows the last guide write response.
+
+cnk_safe keeps the guide signature in ``cnk_safe_guide``. In the coarse pass
+it gathers the output pixels of each guide row into 8-pixel beats, with one
+gather per row parity because cnk_post can emit two rows at once, and adds
+every beat into the write sum. In the fine pass each lane's beats from
+``o_rec_beat`` go into that lane's read sum. The three sums use
+``cnk_rev_sig``, the record signature block of cnk_rev, with the beat index
+times 8 as the x coordinate. Taps are registered once before the CRC, and the
+mismatch flag is valid eight cycles after the last beat. That is always long
+before the status push, because every guide row is read before the last map
+row of the fine pass is written, and ``a_guide_sums_settled`` checks it. The
+rectified-image and map CRCs skip the coarse pass, as they skip the reverse
+pass.
+
+The descriptor check of cnk_csr gets the 384-level rules in its first stage,
+and the guide region replaces the record region in the wrap and overlap
+stages, with H / 2 - 1 rows of stride and W row bytes. So the check keeps its
+three stages and its timing. A bench-only parameter, ``EXTRA_FEATURES`` of
+cnk_csr (default 0), lets the csr testbench reach the 384-level rules and
+the pass sequence before ``FEATURES_BUILT`` has the mode. The FEATURES
+register does not show it.
+
 Pass descriptor
 ~~~~~~~~~~~~~~~
 
@@ -514,6 +550,7 @@ cnk_rdma to cnk_dsi                ``o_rec_beat`` per lane, ``i_guide_allowed`` 
                                                                                     guide row j and ``word`` the beat index n in that row. cnk_dsi grants bursts
                                                                                     as a count of bursts allowed, as cnk_rev does for records.
 cnk_rdma to cnk_safe               ``o_rec_beat`` per lane                          The same beats, signed into the per-lane read sums.
+cnk_safe to cnk_rdma               ``o_coarse``                                     No guide stream starts while it is high.
 cnk_post to cnk_wdma, cnk_safe     ``cnk_opix_t``                                   In the coarse pass guide pixels, row j and column X, each row in column order.
 cnk_wdma                           ``i_coarse``                                     No histogram in the coarse pass. Done when every guide burst is answered.
 ================================== ================================================ ==============================================================================

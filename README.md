@@ -343,6 +343,21 @@ Verification (Eight-path tests):
   The record buffer points use the ports of cnk_rev and the AR channel, not
   the buffer's own storage (Cover points).
 
+384-level mode, detailed in Chinook-SGM architecture (384-level mode) and
+Verification (384-level unit tests):
+
+- `FEATURES_BUILT` does not have the mode yet, so the product refuses every
+  384-level descriptor. The 384-level rules of the descriptor check and the
+  pass sequence of cnk_safe are tested in the csr bench, which sets the
+  bench-only parameter `EXTRA_FEATURES` of cnk_csr, with a stand-in datapath.
+- The guide sums take eight cycles to settle after the last guide beat. The
+  fine pass reads every guide row long before it writes its last map row, so
+  they have settled at the status push of a real job, but only an assertion
+  checks it (`a_guide_sums_settled`).
+- cnk_safe uses `cnk_rev_sig` of cnk_rev for the guide signature, so the
+  unit timing, synthesis and layout of `safe` read that file and its package
+  from rtl/rev.
+
 Verification, detailed in the section of Verification that each item names:
 
 - Of the rule that AWVALID and WVALID wait for a complete burst, only the
