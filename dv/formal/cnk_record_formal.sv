@@ -69,6 +69,7 @@ module cnk_record_formal
   logic clear;
   logic stop_issue;
   logic rev;
+  logic coarse;
   logic rd_idle;
   cnk_axi_err_t rd_err;
   logic wr_idle;
@@ -100,6 +101,7 @@ module cnk_record_formal
       .o_clear           (clear),
       .o_stop_issue      (stop_issue),
       .o_rev             (rev),
+      .o_coarse          (coarse),
       .i_rd_idle         (rd_idle),
       .i_rd_err          (rd_err),
       .i_wr_idle         (wr_idle),
@@ -146,7 +148,7 @@ module cnk_record_formal
       .i_clear             (clear),
       .i_stop_issue        (stop_issue),
       .i_rev               (rev),
-      .i_coarse            (1'b0),
+      .i_coarse            (coarse),
       .o_arvalid           (arvalid),
       .i_arready           (i_arready),
       .o_arid              (arid),
@@ -282,6 +284,9 @@ module cnk_record_formal
     assume (!i_rvalid || (i_rid < AXI_ID_W'(STREAMS) && reads_open_r[i_rid[2:0]] != '0));
     assume (!i_bvalid || (i_bid < AXI_ID_W'(WRITE_IDS) && address_open_r[i_bid[0]] != '0
                           && data_open_r != '0));
+    // 384-level jobs have no records, and their guide traffic is left to the
+    // rdma and csr benches
+    assume (!i_head_desc.coarse_fine);
   end
 
   // Record traffic at the ports. A record write is open from its AW until
@@ -429,6 +434,9 @@ module cnk_record_formal
       h_forward_empty : assert (rev || halted || records_empty);
       h_passes : assert (!(u_safe.state_r == ST_SWITCH || u_safe.state_r == ST_TURN) || rev);
       h_record_aw_reverse : assert (!(u_wdma.awvalid_r && u_wdma.aw_rec_r) || rev || halted);
+      h_no_coarse_pass : assert (!coarse && (u_safe.state_r == ST_IDLE || !desc.coarse_fine));
+      h_no_guide_walk :
+      assert (!u_rdma.g_rec[0].u_stream.guide_r && !u_rdma.g_rec[1].u_stream.guide_r);
     end
   end
 

@@ -49,6 +49,7 @@ module cnk_status_formal
   logic clear;
   logic stop_issue;
   logic rev;
+  logic coarse;
 
   cnk_csr u_csr (
       .i_clk             (i_clk),
@@ -106,6 +107,7 @@ module cnk_status_formal
       .o_clear           (clear),
       .o_stop_issue      (stop_issue),
       .o_rev             (rev),
+      .o_coarse          (coarse),
       .i_rd_idle         (i_rd_idle),
       .i_rd_err          (i_rd_err),
       .i_wr_idle         (i_wr_idle),
@@ -233,27 +235,33 @@ module cnk_status_formal
     end
   end
 
-  // Two passes of an eight-path job: the forward pass starts only after the
-  // reverse pass saw its last record response and both DMA units idle, and
-  // the pass flag moves only with a start or after a clear
+  // Two passes of an eight-path or 384-level job: the second pass starts only
+  // after the first pass saw its last write response and both DMA units idle,
+  // and each pass flag moves only with a start or after a clear
   logic rev_done_r;
   logic rev_idle_r;
   logic rev_prev_r;
+  logic coarse_prev_r;
   logic rev_fall_ok_r;
+  logic first_pass;
+
+  assign first_pass = rev || coarse;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rev_done_r <= 1'b0;
       rev_idle_r <= 1'b0;
       rev_prev_r <= 1'b0;
+      coarse_prev_r <= 1'b0;
       rev_fall_ok_r <= 1'b0;
     end else begin
       rev_prev_r <= rev;
+      coarse_prev_r <= coarse;
       rev_fall_ok_r <= clear || (u_safe.state_r == 3'd2 && u_safe.drain_expired);
       if (head_pop) begin
         rev_done_r <= 1'b0;
         rev_idle_r <= 1'b0;
-      end else if (rev && busy) begin
+      end else if (first_pass && busy) begin
         if (i_map_done) begin
           rev_done_r <= 1'b1;
         end
@@ -275,6 +283,13 @@ module cnk_status_formal
         a_rev_moves_at_pass_edges : assert ((start && rev) || (!rev && rev_fall_ok_r));
       end
       a_rev_in_eight_path_job : assert (!rev || (desc.eight_path && (busy || clear)));
+      if (start && !coarse && desc.coarse_fine) begin
+        a_fine_after_coarse : assert (rev_done_r && rev_idle_r);
+      end
+      if (coarse != coarse_prev_r) begin
+        a_coarse_moves_at_pass_edges : assert ((start && coarse) || (!coarse && rev_fall_ok_r));
+      end
+      a_coarse_in_coarse_fine_job : assert (!coarse || (desc.coarse_fine && (busy || clear)));
     end
   end
 
@@ -293,10 +308,15 @@ module cnk_status_formal
       h_room_while_running : assert (!busy || !u_csr.stat_full);
       h_drain_count : assert (32'(u_safe.drain_count_r) <= DRAIN_LIMIT);
       h_run_tag : assert (!busy || u_safe.desc_r.tag == run_tag);
-      h_switch : assert (!(u_safe.state_r == 3'd5) || (rev && rev_done_r));
-      h_turn : assert (!(u_safe.state_r == 3'd6) || (rev && rev_done_r && rev_idle_r));
+      h_switch : assert (!(u_safe.state_r == 3'd5) || (first_pass && rev_done_r));
+      h_turn : assert (!(u_safe.state_r == 3'd6) || (first_pass && rev_done_r && rev_idle_r));
       h_forward_start :
       assert (!(u_safe.start_r && !rev && desc.eight_path) || (rev_done_r && rev_idle_r));
+      h_fine_start :
+      assert (!(u_safe.start_r && !coarse && desc.coarse_fine) || (rev_done_r && rev_idle_r));
+      h_coarse_state :
+      assert (!coarse || u_safe.state_r == 3'd1 || u_safe.state_r == 3'd2
+              || u_safe.state_r == 3'd3 || u_safe.state_r == 3'd5 || u_safe.state_r == 3'd6);
       h_rev_state :
       assert (!rev || u_safe.state_r == 3'd1 || u_safe.state_r == 3'd2 || u_safe.state_r == 3'd3
               || u_safe.state_r == 3'd5 || u_safe.state_r == 3'd6);
