@@ -120,9 +120,9 @@ layout).
 | standard cells and flops of cnk_rev | | 78,512 cells and 13,642 flops (123,390 and 22,516 with the record queues in flops) | `make timing-rev` |
 | worst setup slack, cnk_sel, cnk_post | 0 or more | +392 ps, +476 ps | `make timing-sel`, `make timing-post` |
 | worst setup slack, cnk_rect, cnk_mesh | 0 or more | +914 ps, +857 ps | `make timing-rect`, `make timing-mesh` |
-| worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +897 ps, +635.1 ps | `make timing-rdma`, `make timing-wdma` |
+| worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +884.4 ps, +635.1 ps | `make timing-rdma`, `make timing-wdma` |
 | standard cells and flops of cnk_wdma | | 63,004 cells and 11,075 flops (109,930 and 20,097 with the record slots) | `make timing-wdma` |
-| worst setup slack, cnk_csr, cnk_safe | 0 or more | +332.9 ps, +790 ps | `make timing-csr`, `make timing-safe` |
+| worst setup slack, cnk_csr, cnk_safe | 0 or more | +435.3 ps, +668.0 ps | `make timing-csr`, `make timing-safe` |
 | worst setup slack of the whole engine, RAMs on macros | 0 or more | +194.7 ps (APB address to read data, port to port), +204.3 ps inside the units | `make synth` |
 | standard cells and area of the whole engine | | 1,211,835 cells, 849,571 um2, of which cnk_rev 79,304 cells and cnk_wdma 63,111 | `make synth` |
 | macros | | 286 (199 fakeram7_2048x39, 60 fakeram7_256x32, 12 fakeram7_64x28, 12 fakeregfile_128x64, 3 fakeregfile_64x64), 692,640 um2 | `make synth` |
