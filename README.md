@@ -120,9 +120,9 @@ layout).
 | standard cells and flops of cnk_rev | | 78,512 cells and 13,642 flops (123,390 and 22,516 with the record queues in flops) | `make timing-rev` |
 | worst setup slack, cnk_sel, cnk_post | 0 or more | +340 ps, +476 ps | `make timing-sel`, `make timing-post` |
 | worst setup slack, cnk_rect, cnk_mesh | 0 or more | +751 ps, +857 ps | `make timing-rect`, `make timing-mesh` |
-| worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +897 ps, +635.1 ps | `make timing-rdma`, `make timing-wdma` |
+| worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +884.4 ps, +635.1 ps | `make timing-rdma`, `make timing-wdma` |
 | standard cells and flops of cnk_wdma | | 63,004 cells and 11,075 flops (109,930 and 20,097 with the record slots) | `make timing-wdma` |
-| worst setup slack, cnk_csr, cnk_safe | 0 or more | +332.9 ps, +790 ps | `make timing-csr`, `make timing-safe` |
+| worst setup slack, cnk_csr, cnk_safe | 0 or more | +435.3 ps, +668.0 ps | `make timing-csr`, `make timing-safe` |
 | worst setup slack of the whole engine, RAMs on macros | 0 or more | +194.7 ps (APB address to read data, port to port), +204.3 ps inside the units | `make synth` |
 | standard cells and area of the whole engine | | 1,211,835 cells, 849,571 um2, of which cnk_rev 79,304 cells and cnk_wdma 63,111 | `make synth` |
 | macros | | 286 (199 fakeram7_2048x39, 60 fakeram7_256x32, 12 fakeram7_64x28, 12 fakeregfile_128x64, 3 fakeregfile_64x64), 692,640 um2 | `make synth` |
@@ -354,7 +354,8 @@ Verification (Eight-path tests):
   The record buffer points use the ports of cnk_rev and the AR channel, not
   the buffer's own storage (Cover points).
 
-384-level mode, detailed in Verification (Reference model and Accuracy):
+384-level mode, detailed in Chinook-SGM architecture (384-level mode) and
+Verification (Reference model, Accuracy and 384-level unit tests):
 
 - The model misses the 4% bad-pixel limit on five of its 17 scenes, all with
   warped meshes: `steps_n8_warp_384` (6.64%), `near_far_n8_warp_384`
@@ -370,10 +371,17 @@ Verification (Eight-path tests):
   fixed-point arithmetic alone. No other setting has been tried on them.
 - No RTL of 384-level mode has been compared with the model. The model is
   checked against its own scalar implementation and the float SGM only.
-- The job files of the top-level testbench do not carry `COARSE_FINE` and
-  `DEFAULT_START` yet, so the model keeps them out of `FIELD_BITS`, and its
-  `FEATURES_ALL` stays this build's 0x3F. A 384-level job is run in the model
-  with `FEATURES_COARSE_FINE`.
+- `FEATURES_BUILT` does not have the mode yet, so the product refuses every
+  384-level descriptor. The 384-level rules of the descriptor check and the
+  pass sequence of cnk_safe are tested in the csr bench, which sets the
+  bench-only parameter `EXTRA_FEATURES` of cnk_csr, with a stand-in datapath.
+- The guide sums take eight cycles to settle after the last guide beat. The
+  fine pass reads every guide row long before it writes its last map row, so
+  they have settled at the status push of a real job, but only an assertion
+  checks it (`a_guide_sums_settled`).
+- cnk_safe uses `cnk_rev_sig` of cnk_rev for the guide signature, so the
+  unit timing, synthesis and layout of `safe` read that file and its package
+  from rtl/rev.
 
 Verification, detailed in the section of Verification that each item names:
 
