@@ -534,3 +534,73 @@ record path of cnk_wdma, the mutant and test lists).
      - ``top8_outstanding_850``; reads 24, writes 19, a known failure,
        because the record rate of the reverse pass fits only about 18
        bursts into 850 cycles (Verification, AXI burst rules)
+
+Review of the 384-level plan
+----------------------------
+
+The section of the plan that adds 384-level mode was reviewed in the same way
+before its RTL was written, by a reviewer who had no part in it. The budget
+figures (4.02 cycles per pixel on the 1920x32 strip against 4.2, about 46
+frame pairs per second at 1920x1280 against 36, the coarse-pass reads within
+the 24 bursts in flight, the four-cycle left-path loop, and the decimator and
+window storage) were recomputed and hold. No fault was shown in the mapping of
+groups to phases, the bank schedule, the row-above check, the post credits,
+the pass switch or the drain. Each finding below was fixed in the plan and in
+the specification. The top-level tests named here are in the test lists, but
+the build does not offer the mode yet (``FEATURES.COARSE_FINE`` is clear), so
+they are listed as known failures until it does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test, status
+   * - 37
+     - Both lanes read guide row j, for rows 2j and 2j + 1, so with one read
+       sum every guide beat is counted twice and a clean job ends
+       ``CORRUPT``. Signing the reads of one lane only misses a damaged beat
+       that only the other lane receives.
+     - critical
+     - One guide read sum per lane, each compared with the write sum.
+     - ``csr_wide_random_1`` to ``_3`` (a damaged beat on lane A or lane B
+       against the bench's own sums, in the csr bench with the mode enabled
+       by its bench parameter), and the model self-checks; pass.
+       ``top384_damage_lane_b`` and the clean ``top384_`` jobs; known
+       failures until the build offers the mode
+   * - 38
+     - Row r - 1 has window start 0 at column x and row r has start 1, so
+       phase 0 of pixel x carries group 3 and its up path needs the cost of
+       level 191 above, which sits in bank 2 and is read at phase 2 of the
+       same slot. The plan gave only the up-right path the extra latency.
+     - major
+     - The up and up-right paths both wait for the wrapped boundary word,
+       and the write-back latency stays at 1 mod 3.
+     - cnk_sgm bench with window starts that differ by 1, 2 and 3 from the
+       row above and the left neighbour (``sgm_fine_steps_48x7``,
+       ``sgm_fine_steps_full``, ``sgm_fine_random_64x8`` and the other
+       ``sgm_fine_`` tests), bit-exact against the model; ``top384_windows``
+       and ``top384_windows_feat`` are known failures until the build offers
+       the mode
+   * - 39
+     - With range 192 the old rule DMIN + R <= 256 caps DMIN at 64, while the
+       new section allows 128, so DMIN 66 to 128 is refused or accepted
+       depending on the rule applied.
+     - minor
+     - In 384-level jobs DMIN must be even and at most 128, in place of the
+       old rule.
+     - ``csr_wide_check`` (DMIN 126, 127, 128 and 130 among 76 descriptors);
+       pass. ``err384_bad_desc`` and ``top384_dmin`` (a job at DMIN 128) are
+       known failures until the build offers the mode
+   * - 40
+     - The fine-pass tail was budgeted as a four-path tail, but its
+       left-right wait reaches 384 columns, about 400 cycles more.
+     - minor
+     - A fine-pass budget of 190,000 cycles and 4.02 cycles per pixel in
+       all.
+     - ``make perf`` with ``top_perf_384_1920x32`` and
+       ``top_perf_384_1920x64``, which print the budget lines; known
+       failures until the build offers the mode
