@@ -16,6 +16,9 @@ FEATURE_TESTS = (("top_perf_feat_1920x32_r64", 1), ("top_perf_feat_1920x32_r128"
                  ("top_perf_feat_1920x32", 3))
 # Eight-path 1920x32 strip at 192 levels and its limit from the specification
 EIGHT_TEST = "top_perf_8path_1920x32"
+# The same strip at the specification's 850 cycles of latency, which has no
+# limit of its own
+EIGHT_850_TEST = "top_perf_8path_1920x32_lat850"
 TARGET_EIGHT_CYCLES_PER_PIXEL = 6.4
 EIGHT_FRAME_HEIGHTS = (1280, 1080)
 # 384-level strips and the limits of the specification
@@ -116,6 +119,16 @@ def coarse_rates(out):
     return failures
 
 
+def read_peak(log):
+    """Read-burst peak from the OUTSTANDING reads line of a test log."""
+    with open(log, encoding="utf-8", errors="replace") as handle:
+        for line in handle:
+            if line.startswith("OUTSTANDING reads "):
+                fields = dict(item.split("=", 1) for item in line.split()[2:] if "=" in item)
+                return {"peak": int(fields["peak"])}
+    raise SystemExit(f"{log}: no OUTSTANDING reads line")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True, help="output folder of dv/run_tests.py for perf.tests")
@@ -204,6 +217,15 @@ def main():
     if per_pixel > TARGET_EIGHT_CYCLES_PER_PIXEL:
         failures.append(f"eight-path 1920x32 strip at {per_pixel:.3f} cycles per pixel, "
                         f"required at most {TARGET_EIGHT_CYCLES_PER_PIXEL}")
+
+    perf, verdict = read_perf(os.path.join(args.out, EIGHT_850_TEST, "run.log"))
+    peak = read_peak(os.path.join(args.out, EIGHT_850_TEST, "run.log"))
+    print(f"{EIGHT_850_TEST}: {verdict}")
+    print(f"{'eight-path 1920x32, 850 cycles latency, cyc/pixel':48} "
+          f"{float(perf['cycles_per_pixel']):>10.3f}")
+    print(f"{'  read bursts outstanding at the peak':48} {peak['peak']:>10}")
+    if "TEST PASSED" not in verdict or int(perf["cause"]) != 0:
+        failures.append(f"{EIGHT_850_TEST} failed its checks, so its figures are not a result")
 
     # A 384-level strip that did not run is a failure of its own, after the
     # figures of the other modes
