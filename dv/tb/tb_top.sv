@@ -240,23 +240,25 @@ module tb_top;
     int after_bursts;
   } damage_plan_t;
 
-  // Damage to the guide rows of a 384-level job: swapped or flipped in
-  // memory at the first guide read, or one bit flipped in what lane B reads
+  // Damage to the scratch region that reads trigger: swapped or flipped in
+  // memory at the first read of lane A or B in a range, or one bit flipped
+  // in the beat that lane B receives. The guide damage of 384-level jobs
+  // uses it, and eight-path jobs check it on records.
   typedef enum int {
-    GUIDE_SWAP,
-    GUIDE_FLIP,
-    GUIDE_FLIP_LANE_B
-  } guide_damage_e;
+    READ_SWAP,
+    READ_FLIP,
+    READ_FLIP_LANE_B
+  } read_damage_e;
 
   typedef struct {
-    guide_damage_e kind;
+    read_damage_e kind;
     longint first;
     longint second;
     int bytes;
     int bit_index;
     longint low;
     longint high;
-  } guide_damage_t;
+  } read_damage_t;
 
   // One planned bit flip in a stored RAM word. The flip goes into the word
   // of a write seen at the wrapper's ports, and counts only once that word
@@ -394,7 +396,7 @@ module tb_top;
   bit err_checks;
   error_range_t error_ranges[$];
   damage_plan_t damage_plans[$];
-  guide_damage_t guide_damages[$];
+  read_damage_t read_damages[$];
   flip_plan_t flips[$];
   logic rev_q;
   longint last_abort_cycle;
@@ -2631,19 +2633,18 @@ module tb_top;
           job.region_high[id] = value[1] + value[2] * longint'(job.height / 2 - 1) +
               longint'(job.width);
         end
-      end else if (kind == "guide_damage") begin
+      end else if (kind == "read_damage") begin
         // kind (0 swap, 1 flip, 2 flip seen by lane B), first, second (-1
-        // for none), bytes, bit, and the guide region whose first read
-        // triggers it
-        guide_damage_t plan;
+        // for none), bytes, bit, and the region whose first read triggers it
+        read_damage_t plan;
         count = 0;
         for (int field = 0; field < 7; field++) count += $fscanf(fd, "%d", value[field]);
         if (count != 7 || value[0] < 0 || value[0] > 2) begin
-          fail($sformatf("%s: bad guide_damage line", path));
+          fail($sformatf("%s: bad read_damage line", path));
           break;
         end
         plan = '{
-            kind: guide_damage_e'(value[0]),
+            kind: read_damage_e'(value[0]),
             first: value[1],
             second: value[2],
             bytes: int'(value[3]),
@@ -2651,7 +2652,7 @@ module tb_top;
             low: value[5],
             high: value[6]
         };
-        guide_damages.push_back(plan);
+        read_damages.push_back(plan);
       end else if (kind == "rec") begin
         // Records left in the scratch region, checked like a map
         map_check_t check;
@@ -3663,13 +3664,13 @@ module tb_top;
                        damage_plans[index].after_bursts,
                        16'(1 << int'(RID_REC_A)) | 16'(1 << int'(RID_REC_B)));
     end
-    foreach (guide_damages[index]) begin
-      guide_damage_t plan;
-      plan = guide_damages[index];
-      if (plan.kind == GUIDE_FLIP_LANE_B)
+    foreach (read_damages[index]) begin
+      read_damage_t plan;
+      plan = read_damages[index];
+      if (plan.kind == READ_FLIP_LANE_B)
         u_mem.add_read_flip(64'(plan.first), plan.bit_index, 16'(1 << int'(RID_REC_B)));
       else
-        u_mem.add_damage_at_read(plan.kind == GUIDE_FLIP, 64'(plan.first),
+        u_mem.add_damage_at_read(plan.kind == READ_FLIP, 64'(plan.first),
                                  (plan.second < 0) ? ~64'd0 : 64'(plan.second), plan.bytes,
                                  plan.bit_index,
                                  16'(1 << int'(RID_REC_A)) | 16'(1 << int'(RID_REC_B)),
@@ -3707,11 +3708,11 @@ module tb_top;
         read_bursts_total, write_bursts_total, u_mem.max_reads_outstanding,
         u_mem.max_writes_outstanding);
 
-    if (u_mem.damages_done() != damage_plans.size() + guide_damages.size())
+    if (u_mem.damages_done() != damage_plans.size() + read_damages.size())
       fail($sformatf(
            "%0d of %0d planned scratch damages were applied",
            u_mem.damages_done(),
-           damage_plans.size() + guide_damages.size()
+           damage_plans.size() + read_damages.size()
            ));
 
     report_outstanding();

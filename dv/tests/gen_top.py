@@ -402,6 +402,20 @@ def plan_damage(desc, kind, memory, rng):
     raise SystemExit(f"job {desc.tag}: no {kind} damage that changes the record signature")
 
 
+def plan_lane_b_record(desc, memory, rng):
+    """A flipped bit of Sb(kb) in a record of an odd row, which lane B alone
+    reads, drawn until it changes the record signature."""
+    if desc.height < 2:
+        raise SystemExit("a record of lane B needs two rows")
+    for _ in range(200):
+        y = 1 + 2 * int(rng.integers(0, desc.height // 2))
+        plan = (1, record_address(desc, int(rng.integers(0, desc.width)), y), -1, RECORD_BYTES,
+                8 + int(rng.integers(0, 11)))
+        if damage_signature_change(desc, memory, plan) != 0:
+            return plan
+    raise SystemExit(f"job {desc.tag}: no lane B flip that changes the record signature")
+
+
 def apply_damage(memory, plan):
     flip, first, second, size, bit = plan
     if flip:
@@ -421,9 +435,11 @@ def apply_damage(memory, plan):
 # flipped in two guide beats, and a start bit flipped in a beat as lane B
 # receives it. The first three are made in memory at the first guide read.
 GUIDE_DAMAGE_CASES = ("swap_beats", "move_burst", "flip_two", "lane_b")
-GUIDE_DAMAGE_SWAP = 0
-GUIDE_DAMAGE_FLIP = 1
-GUIDE_DAMAGE_LANE_B = 2
+
+# Kinds of the read_damage check line
+READ_DAMAGE_SWAP = 0
+READ_DAMAGE_FLIP = 1
+READ_DAMAGE_LANE_B = 2
 
 
 def guide_address(desc, beat, row):
@@ -447,7 +463,7 @@ def plan_guide_damage(desc, kind, memory, rng):
         if kind == "swap_beats":
             row = int(rng.integers(0, rows))
             a, b = sorted(int(v) for v in rng.choice(beats, 2, replace=False))
-            plan = (GUIDE_DAMAGE_SWAP, guide_address(desc, a, row), guide_address(desc, b, row),
+            plan = (READ_DAMAGE_SWAP, guide_address(desc, a, row), guide_address(desc, b, row),
                     model.BEAT_BYTES, 0)
         elif kind == "move_burst":
             if rows < 2:
@@ -455,27 +471,27 @@ def plan_guide_damage(desc, kind, memory, rng):
             row = int(rng.integers(0, rows - 1))
             burst = int(rng.integers(0, -(-beats // 16)))
             size = min(16, beats - 16 * burst) * model.BEAT_BYTES
-            plan = (GUIDE_DAMAGE_SWAP, guide_address(desc, 16 * burst, row),
+            plan = (READ_DAMAGE_SWAP, guide_address(desc, 16 * burst, row),
                     guide_address(desc, 16 * burst, row + 1), size, 0)
         elif kind == "flip_two":
             first = guide_address(desc, int(rng.integers(0, beats)), int(rng.integers(0, rows)))
             second = guide_address(desc, int(rng.integers(0, beats)), int(rng.integers(0, rows)))
             if first == second:
                 continue
-            plan = (GUIDE_DAMAGE_FLIP, first, second, model.BEAT_BYTES, bit)
+            plan = (READ_DAMAGE_FLIP, first, second, model.BEAT_BYTES, bit)
         elif kind == "lane_b":
-            plan = (GUIDE_DAMAGE_LANE_B,
+            plan = (READ_DAMAGE_LANE_B,
                     guide_address(desc, int(rng.integers(0, beats)), int(rng.integers(0, rows))),
                     -1, model.BEAT_BYTES, bit)
         else:
             raise SystemExit(f"unknown guide damage {kind}")
         code, first, second, size, _ = plan
-        if code == GUIDE_DAMAGE_SWAP and memory.read(first, size) == memory.read(second, size):
+        if code == READ_DAMAGE_SWAP and memory.read(first, size) == memory.read(second, size):
             continue
         damaged = memory.copy()
-        apply_damage(damaged, (1 if code != GUIDE_DAMAGE_SWAP else 0, first, second, size, bit))
+        apply_damage(damaged, (1 if code != READ_DAMAGE_SWAP else 0, first, second, size, bit))
         lane_b = guide_rows(desc, damaged)
-        lane_a = clean if code == GUIDE_DAMAGE_LANE_B else lane_b
+        lane_a = clean if code == READ_DAMAGE_LANE_B else lane_b
         sums = [model.guide_sum(lane.astype(np.uint16)) for lane in (lane_a, lane_b)]
         if sums == [write_sum, write_sum]:
             skipped += 1
@@ -688,14 +704,29 @@ def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_ki
             if desc.tag in damage:
                 # The forward pass reads the damaged records, and the map,
                 # histogram and status follow from them
-                plan = plan_damage(desc, damage[desc.tag], final, np.random.default_rng(seed + 77))
-                apply_damage(final, plan)
+                kind = damage[desc.tag]
+                damage_rng = np.random.default_rng(seed + 77)
+                if kind == "lane_b":
+                    plan = plan_lane_b_record(desc, final, damage_rng)
+                    received = final.copy()
+                    apply_damage(received, plan)
+                else:
+                    plan = plan_damage(desc, "swap_beats" if kind == "read_swap" else kind, final,
+                                       damage_rng)
+                    apply_damage(final, plan)
+                    received = final
                 result = model.run_images(desc, *model.read_inputs(desc, final), keep=counted,
-                                          records=model.read_records(desc, final))
+                                          records=model.read_records(desc, received))
                 final.write_rows(desc.map_base, desc.map_stride, result.map.astype("<u2").view(np.uint8))
                 final.write(desc.hist_base, result.hist.astype("<u4").tobytes())
-                checks.append("damage " + " ".join(str(int(value)) for value in plan)
-                              + f" {bursts_before}")
+                if kind in ("read_swap", "lane_b"):
+                    low, high = region_span(desc.scratch_base, desc.scratch_stride, desc.height,
+                                            RECORD_BYTES * desc.width)
+                    code = READ_DAMAGE_LANE_B if kind == "lane_b" else READ_DAMAGE_SWAP
+                    checks.append(f"read_damage {code} {plan[1]} {plan[2]} {plan[3]} {plan[4]} {low} {high}")
+                else:
+                    checks.append("damage " + " ".join(str(int(value)) for value in plan)
+                                  + f" {bursts_before}")
                 print(f"job {desc.tag}: {damage[desc.tag]} damage {plan}, status word "
                       f"{result.status.word:#010x}")
                 if not (result.status.corrupt and getattr(result.status, "rec_mismatch", 0)):
@@ -709,13 +740,13 @@ def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_ki
                 plan, lane_a, lane_b = plan_guide_damage(desc, damage[desc.tag], final,
                                                          np.random.default_rng(seed + 77))
                 code, first, second, size, bit = plan
-                if code != GUIDE_DAMAGE_LANE_B:
+                if code != READ_DAMAGE_LANE_B:
                     apply_damage(final, (code, first, second, size, bit))
                 result = model.run_images(desc, *model.read_inputs(desc, final), guide=(lane_a, lane_b))
                 final.write_rows(desc.map_base, desc.map_stride, result.map.astype("<u2").view(np.uint8))
                 final.write(desc.hist_base, result.hist.astype("<u4").tobytes())
                 low, high = guide_span(desc)
-                checks.append(f"guide_damage {code} {first} {second} {size} {bit} {low} {high}")
+                checks.append(f"read_damage {code} {first} {second} {size} {bit} {low} {high}")
                 changed = int(np.count_nonzero(fine_starts(lane_a.astype(np.int64), lane_b.astype(np.int64))
                                                != fine_starts(clean, clean)))
                 print(f"job {desc.tag}: {damage[desc.tag]} guide damage {plan}, {changed} window starts "
@@ -1202,8 +1233,11 @@ def eight(tag, width, height, groups=1, dmin=0, **fields):
 
 
 # Eight-path cases: the jobs, the damage of each damaged job, and the point of
-# the job started before a reset at which the reset comes
-DAMAGE_CASES = ("swap_beats", "move_burst", "flip_one", "flip_two")
+# the job started before a reset at which the reset comes. The last two
+# damages are triggered by reads, as the guide damage of 384-level jobs is: a
+# swap made at the first record read, and a flip in a record of an odd row
+# as lane B receives it, which leaves memory as it was.
+DAMAGE_CASES = ("swap_beats", "move_burst", "flip_one", "flip_two", "read_swap", "lane_b")
 
 
 def eight_case_jobs(case, seed, height_arg):
