@@ -36,9 +36,9 @@ component                      role
 ============================== ==========================================================================
 ``cnk_axi_mem``                AXI4 memory with 0 to 850 cycles of latency, random backpressure on every
                                channel from a fixed seed, SLVERR and DECERR by address range, W beats
-                               before their AW, damage of the scratch region between the passes, and
-                               protocol checks (stable valid and payload, burst length, 4 KB and
-                               256-byte crossings, WLAST)
+                               before their AW, damage of the scratch region between the passes or of
+                               one beat as one read ID receives it, and protocol checks (stable valid
+                               and payload, burst length, 4 KB and 256-byte crossings, WLAST)
 ``cnk_axi_burst_monitor``      gap-free W bursts and peak outstanding bursts (AXI burst rules)
 ``cnk_apb_host``               APB4 requester that runs the C test sequences on the sw/ driver (DPI-C)
 ``cnk_ram_1p``, ``cnk_ram_2p`` RAM models with random power-up contents and a ``flip_bit`` task
@@ -78,10 +78,12 @@ rev.tests        records and signatures against the model, record RAM flips, and
 safe.tests       ECC counters of every source, 63 events of one source in a cycle, saturation, clears
 ram_tiles.tests  macro tilings on the macro models
 top.tests        sizes, ranges, meshes, latency, backpressure, queues, reset, features, long AW and W
-                 stalls, scenes, ``top8_`` jobs
-err.tests        error responses, watchdog, abort, drain time-out, ECC, random campaigns, ``err8_`` events
+                 stalls, scenes, ``top8_`` and ``top384_`` jobs
+err.tests        error responses, watchdog, abort, drain time-out, ECC, random campaigns, ``err8_`` and
+                 ``err384_`` events
 phase.tests      events while reads and writes overlap and in the last write burst
-perf.tests       1920x32 and 1920x64 strips at 192 levels, all features at each range, an eight-path strip
+perf.tests       1920x32 and 1920x64 strips at 192 levels, all features at each range, an eight-path strip,
+                 1920x32 and 1920x64 strips at 384 levels
 accuracy.tests   one 160x32 scene in four-path and eight-path mode (Accuracy)
 spec.tests       register and same-cycle rules at the top
 ================ ==========================================================================================
@@ -124,7 +126,10 @@ latency, R timing  ``top8_lat850``, ``top8_lat_random``, ``top8_lat0_backpressur
 meshes             ``top8_mesh_outside``, ``top8_mesh_stepback`` (the generator stops unless the passes
                    flag different pixels)
 record damage      ``top8_damage_swap_beats``, ``top8_damage_move_burst``, ``top8_damage_flip_one``,
-                   ``top8_damage_flip_two``, each ending with ``CORRUPT`` and ``REC_MISMATCH``
+                   ``top8_damage_flip_two``, each ending with ``CORRUPT`` and ``REC_MISMATCH``, and
+                   ``top8_damage_read_swap`` (made at the first record read) and ``top8_damage_lane_b``
+                   (a record of an odd row flipped as ID 5 receives it, memory left as it was), which
+                   check the read-triggered damage that the 384-level tests use
 events             ``err8_bus``, ``err8_watchdog``, ``err8_abort`` and their ``_lat850`` forms (on image,
                    record and map traffic in each pass and while the last record responses are held),
                    ``err8_switch`` and ``err8_switch_read`` (Cover points), each event with one status and
@@ -141,6 +146,74 @@ The damage generator asks the model whether each damage changes the record
 signature and stops if one does not. A plain sum of record CRCs cannot see a
 burst of equal records moved to the next row, so the signature adds the squares
 of the CRCs (Design review).
+
+384-level tests
+---------------
+
+The 384-level tests compare the map, histogram, status, CRCs and the guide
+rows left in the scratch region with the model. The top bench takes the
+second start of a running 384-level job as the start of its fine pass, and
+checks at that point that every guide beat has been written and every guide
+burst answered, with nothing outstanding. It also checks that the coarse
+pass writes only guide rows on ID 0, each row once in increasing address
+order with at most two rows open, that no guide read comes before the fine
+pass, and that lane A (ID 4) and lane B (ID 5) each read every guide beat
+once in increasing address order. The image and mesh streams start again
+from row 0 in the fine pass.
+
+The generator prints the window starts that the guide gives and stops when a
+case does not get what it is for: every start from 0 to 3 and neighbours
+whose starts differ by 3 (``top384_windows``), or guide pixels with no valid
+coarse neighbour, which must hold ``DEFAULT_START`` (``top384_textureless``,
+``top384_mesh_outside``). For example, in ``top384_windows`` a band at level
+335 over the upper half of the frame, next to and above the background at
+level 40, gives starts 3 and 0 on neighbouring columns and rows.
+
+=================== ========================================================================================
+requirement         tests
+=================== ========================================================================================
+features            ``top384_feat_none``, ``top384_feat_all``, ``top384_windows_feat``
+window starts       ``top384_windows``, ``top384_windows_feat`` (bands whose windows start at 0 to 3, and
+                    neighbours along a row and down a column whose windows do not overlap)
+DMIN and sizes      ``top384_dmin`` (DMIN 0 and 128), ``top384_min_size`` (32x2, the smallest legal job)
+default start       ``top384_textureless`` (a flat quarter rejected by uniqueness, ``DEFAULT_START`` 2),
+                    ``top384_mesh_outside`` (flagged coarse pixels, ``DEFAULT_START`` 1 and 3)
+mixed queue         ``top384_mixed_queue``, ``top384_lat0_backpressure`` (384-level, four-path and
+                    eight-path jobs of different sizes in a drawn order)
+latency             ``top384_lat850``
+guide damage        ``top384_damage_swap_beats``, ``top384_damage_move_burst``, ``top384_damage_flip_two``
+                    (made in memory at the first guide read), ``top384_damage_lane_b`` (one bit of one
+                    beat as ID 5 receives it), each ending with ``CORRUPT`` and ``GUIDE_MISMATCH`` and
+                    followed by a clean 384-level job that ends OK
+events              ``err384_bus``, ``err384_abort`` and their ``_lat850`` forms, ``err384_watchdog``
+                    (image, guide and map traffic in each pass, the last guide burst at the switch, and
+                    an abort while the last guide responses are held), ``err384_switch`` (watchdog and
+                    abort sweeps around the start of the fine pass of a reference job)
+descriptor checks   ``err384_bad_desc`` (DMIN 126 and 128 run, DMIN 127 and 130, ``GROUPS`` 2,
+                    ``EIGHT_PATH``, W 48, H 5, a scratch stride below W, a wrapping guide region and
+                    one overlap with each other region are refused)
+reset in each pass  ``top384_reset_coarse``, ``top384_reset_fine``
+rate                ``top_perf_384_1920x32`` (at most 4.2 cycles per pixel), ``top_perf_384_1920x64``
+=================== ========================================================================================
+
+The damage generator asks the model whether each damage changes a guide
+signature, and the model must give ``CORRUPT`` and ``GUIDE_MISMATCH`` for it.
+The flips hit a window start bit, so the fine pass changes too. A job that
+ends with another cause may have ``GUIDE_MISMATCH`` set or clear, so the error
+tests compare ``S_WORD`` without that bit. A job that ends OK is compared with
+the model's whole ``S_WORD``, so ``REC_MISMATCH`` must be clear in a 384-level
+job, as it must in a four-path job, although the specification leaves that
+bit free outside eight-path mode. ``make perf`` prints five budget
+lines of each 384-level strip from the events that the ports show (first and
+last guide AW, start of the fine pass, histogram AW and status push) and
+derives the 1920x1280 frame rate from the two strips, which must reach 36
+frame pairs per second.
+
+Every test of this section is listed in ``dv/tests/known_failures.txt``,
+because the mode is not yet complete in the RTL. The generators were run
+against the model of the mode while it was being written, and none of these
+tests has yet been run on the engine with the mode in place. The decimator
+row RAMs and the guide buffers are not yet in the ECC tests.
 
 Specification coverage
 ----------------------

@@ -343,6 +343,14 @@ Verification (Eight-path tests):
   The record buffer points use the ports of cnk_rev and the AR channel, not
   the buffer's own storage (Cover points).
 
+384-level mode, detailed in Verification (384-level tests):
+
+- The mode is not yet complete in the RTL. Its 26 top-level tests
+  (`top384_`, `err384_`, `top_perf_384_1920x32` and `top_perf_384_1920x64`)
+  are listed in dv/tests/known_failures.txt, and `make perf` reports the
+  mode's rate and frame rate as not met until they pass.
+- The decimator row RAMs and the guide buffers are not yet in the ECC tests.
+
 Verification, detailed in the section of Verification that each item names:
 
 - Of the rule that AWVALID and WVALID wait for a complete burst, only the
