@@ -382,6 +382,11 @@ Verification (Reference model, Accuracy and 384-level unit tests):
 - cnk_safe uses `cnk_rev_sig` of cnk_rev for the guide signature, so the
   unit timing, synthesis and layout of `safe` read that file and its package
   from rtl/rev.
+- The mode is not yet complete in the RTL. Its 26 top-level tests
+  (`top384_`, `err384_`, `top_perf_384_1920x32` and `top_perf_384_1920x64`)
+  are listed in dv/tests/known_failures.txt, and `make perf` reports the
+  mode's rate and frame rate as not met until they pass.
+- The decimator row RAMs and the guide buffers are not yet in the ECC tests.
 
 Verification, detailed in the section of Verification that each item names:
 
