@@ -195,7 +195,7 @@ guide reads          ``rdma_guide_basic``, ``rdma_guide_split`` (a 1920-wide row
                      read in the coarse pass whatever the credits), ``rdma_guide_passes``,
                      ``rdma_guide_stop``, ``rdma_guide_reset``
 ==================== ==========================================================================================
-=======
+
 384-level tests
 ---------------
 
