@@ -175,8 +175,7 @@ specification. The stand-in datapath emits guide rows in the coarse pass,
 feeds every guide beat to both lanes in the fine pass, damages one beat of one
 lane on request and computes the guide signature itself.
 
-==================== ===================================================================================
-
+==================== ==========================================================================================
 requirement          tests
 ==================== ==========================================================================================
 descriptor rules     ``csr_wide_check``: DMIN 0 to 254 (126, 127, 128, 129 and 130 among them), GROUPS 0 to 2,
