@@ -608,16 +608,16 @@ cnk_wdma                           ``i_coarse``                                 
 Storage of 384-level mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-============================================ ============================== ================================
-array                                        organisation                   placement
-============================================ ============================== ================================
-decimator row, per camera                    W / 2 pair sums with flag      SECDED RAM, (15,10) words
-guide buffer, per lane in cnk_dsi            two bursts of 16 beats         flops, 4,096 bits
-cnk_dsi right windows, per lane              388 columns                    flops, read at 64 places
-cnk_sel right-view winner windows, per lane  384 x 22 bits, drain 384 x 10 flops, updated along the diagonal
-cnk_post left-right wait                     384 columns and more           per-lane queues
-row minimum, per upper path                  minimum and window start       as before, 2 bits wider
-============================================ ============================== ================================
+=========================================== ============================= =================================
+array                                       organisation                  placement
+=========================================== ============================= =================================
+decimator row, per camera                   W / 2 pair sums with flag     SECDED RAM, (15,10) words
+guide buffer, per lane in cnk_dsi           two bursts of 16 beats        flops, 4,096 bits
+cnk_dsi right windows, per lane             388 columns                   flops, read at 64 places
+cnk_sel right-view winner windows, per lane 384 x 22 bits, drain 384 x 10 flops, updated along the diagonal
+cnk_post left-right wait                    384 columns and more          per-lane queues
+row minimum, per upper path                 minimum and window start      as before, 2 bits wider
+=========================================== ============================= =================================
 
 Synthesis and layout
 --------------------
