@@ -202,7 +202,7 @@ array                                      words x bits ECC word         macro  
 rect line cache, 4 banks per camera        1920 x 156   four (39,32)     fakeram7_2048x39    4 per bank, 32   94%
 cost line buffers, 10 row slots per image  240 x 80     one (80,72)      fakeram7_256x32     3 per slot, 60   78%
 sgm path buffer, 3 banks per upper path    1920 x 702   eighteen (39,32) fakeram7_2048x39    18 per bank, 162 94%
-sgm row minimum, one per upper path        1920 x 14    one (14,9)       fakeram7_2048x39    1 per path, 3    34%
+sgm row minimum, one per upper path        1920 x 16    one (16,11)      fakeram7_2048x39    1 per path, 3    41%
 post disparity rows, 4 pixels a word       1920 x 78    two (39,32)      fakeram7_2048x39    2                94%
 mesh node rows, 4 nodes a word             64 x 156     four (39,32)     fakeram7_64x28      6 per camera, 12 93%
 rev record RAM, two ports, one per lane    256 x 156    four (39,32)     fakeregfile_128x64  6 per lane, 12   81%
@@ -495,6 +495,25 @@ then. The up and up-right paths read their neighbour's column in their own
 slot, so their recurrence waits for the phase-2 word, and the write-back
 latency stays at 1 mod 3. The row minimum RAM keeps each column's window start
 beside its minimum.
+
+In cnk_sgm the slot's three words of an upper path sit on the RAM outputs
+together only at offset 4 after group 0 issues, so the recurrence of every
+path now starts at offset 4 instead of 3, and a sum leaves eight cycles after
+its group came in. The path costs are written back at offset 7 straight from
+the path registers, which keeps L = 7, and the row minimum with its start at
+offset 13, so ``o_wb`` moves two cycles later than in release 1.1. With group
+0 the unit takes the neighbour's start and minimum of each path: the row
+minimum word of column x (up) or x + 1 (up-right), the word its lane kept from
+column x - 1 (up-left), or its lane's previous pixel (left). From these it
+decides, for each group, whether the neighbour's word and each of its two
+boundary levels are present. A level with no present term gets ``BEST_NONE``
+(1023) as its best term, which the last stage never takes, so the level becomes
+C + P2. A best term from a boundary level alone can reach 510 + P1, which is
+why the best term is 10 bits wide. For example, with s = 1 above and s = 0 here,
+group 0 has no neighbour word, and only its level 63 has a term, L(64) + P1
+from the row above's group 1. Level 191 of group 2 takes L(192) + P1 from
+the row above's group 3, whose word came at phase 0 and which the path kept
+from group 0 of its own slot.
 
 cnk_sel ranks levels by their absolute value a = 64G + k, so the tie rule, the
 second cost, the sub-pixel neighbours and the right-view winners do not depend

@@ -424,8 +424,8 @@ data in the low 32 bits and the check bits above them.
      - path buffer bank
      - eighteen (39,32)
    * - 3
-     - row minimum
-     - one (14,9)
+     - row minimum, the minimum (9 bits) and the window start in bits 10:9
+     - one (16,11)
    * - 5
      - disparity row array (four banks)
      - two (39,32)

@@ -68,7 +68,8 @@ wdma.tests       drain, histogram ECC, reset, reverse row order, record streams 
 rect.tests       meshes (identity, shifted, rotated, zooming, barrel, outside), rate, ECC, clears and reset
                  in mid-job, 64 clears that meet node pairs in flight, every case in the reverse pass
 dsi.tests        cost volume, invalid mask, priming, schedule, credits, reverse pass at DMIN 0 to 3
-sgm.tests        path sums with random empty and full slots, all ranges, widths 16 to 1920, ECC
+sgm.tests        path sums with random empty and full slots, all ranges, widths 16 to 1920, ECC, and
+                 fine-pass window starts that step by 0 to 3 against every neighbour, with path costs
 sel.tests        winners, codes, features and right-view winners from crafted sums, 12-bit sums above
                  2047, the margin of 4095
 post.tests       cnk_sel with cnk_post, feature combinations, ``LR_THRESH`` 0 to 3, median at heights 1
@@ -653,6 +654,8 @@ proof               harness, task                     depth property
                                                             arrives, at once if no check
 ``sgm_bound_upper`` ``cnk_sgm_bound_formal``,         3     a path cost never exceeds 255 + P2 on an upper path with a free buffer
                     ``upper``
+``sgm_bound_fine``  ``cnk_sgm_bound_formal``,         3     the same with the neighbour's word and each boundary level present or
+                    ``absent``                              absent at will (window starts of 384-level mode)
 ``sgm_left_min``    ``cnk_sgm_left_formal``, ``min``  2     the left-path link (Path-cost bound)
 ``sgm_left_loop``   ``cnk_sgm_left_formal``, ``loop`` 3     the bound on the left path, given the link
 =================== ================================= ===== =========================================================================
@@ -711,7 +714,11 @@ minimum), and take the job, slot order and group track from
 is free from 1 to 3 at each start, and the bound is asserted at one freely
 picked disparity. In ``upper`` the predecessor words, the neighbour from the
 next group and the row minimum are free, and a free uncorrectable-read flag
-turns the check off for the rest of the job, as ``i_bound_check`` does.
+turns the check off for the rest of the job, as ``i_bound_check`` does. Task
+``absent`` also leaves free which of the neighbour's word, its level 64G - 1
+and its level 64G + 64 take part, and the word that phase 0 takes level 64G - 1
+from, so it covers every pair of window starts and every way a term can be
+left out. Every start is 0 in ``upper``.
 
 The closed loop of the left path gets no induction answer within 10 minutes
 from bitwuzla, yices, boolector or abc pdr, so ``cnk_sgm_left_formal`` splits

@@ -1,5 +1,6 @@
 [tasks]
 upper
+absent
 
 [options]
 mode prove
@@ -9,7 +10,8 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS --top cnk_sgm_bound_formal rtl/common/cnk_pkg.sv rtl/sgm/cnk_sgm_pkg.sv rtl/sgm/cnk_sgm_path.sv cnk_sgm_formal_pkg.sv cnk_sgm_slots_formal.sv cnk_sgm_bound_formal.sv
+upper: read_slang -D SYNTHESIS -G FREE_PRESENT=0 --top cnk_sgm_bound_formal rtl/common/cnk_pkg.sv rtl/sgm/cnk_sgm_pkg.sv rtl/sgm/cnk_sgm_path.sv cnk_sgm_formal_pkg.sv cnk_sgm_slots_formal.sv cnk_sgm_bound_formal.sv
+absent: read_slang -D SYNTHESIS -G FREE_PRESENT=1 --top cnk_sgm_bound_formal rtl/common/cnk_pkg.sv rtl/sgm/cnk_sgm_pkg.sv rtl/sgm/cnk_sgm_path.sv cnk_sgm_formal_pkg.sv cnk_sgm_slots_formal.sv cnk_sgm_bound_formal.sv
 prep -top cnk_sgm_bound_formal
 
 [files]

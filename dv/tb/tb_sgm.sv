@@ -7,6 +7,7 @@ module tb_sgm;
 
   localparam int unsigned MAX_PIXELS = MAX_WIDTH * 8;
   localparam int unsigned MAX_ELEMENTS = 1_600_000;
+  localparam int unsigned MAX_PATH_ELEMENTS = 400_000;
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned DRAIN_CYCLES = 40;
   localparam int unsigned SLOT_CYCLES = 3;
@@ -30,6 +31,7 @@ module tb_sgm;
   int unsigned jobs;
   int unsigned flips;
   bit full_rate;
+  bit check_paths;
 
   // Job
   cnk_desc_t desc;
@@ -45,8 +47,12 @@ module tb_sgm;
   // Vectors from the reference model
   logic [COST_W-1:0] cost_mem[MAX_ELEMENTS];
   logic [SUM_W-1:0] expect_mem[MAX_ELEMENTS];
+  logic [PATHS-1:0][PATH_W-1:0] path_mem[MAX_PATH_ELEMENTS];
   logic [GROUP_DISP-1:0] invalid_mem[MAX_PIXELS*MAX_GROUPS];
-  logic [16:0] pixel_mem[MAX_PIXELS];
+  // P2 indices in bits 15:0, the left flag in bit 16 and the window start above
+  localparam int unsigned PIXEL_FLAG = 16;
+  localparam int unsigned PIXEL_START = 17;
+  logic [PIXEL_START+START_W-1:0] pixel_mem[MAX_PIXELS];
 
   // DUT connections
   cnk_dsi_out_t dsi;
@@ -170,7 +176,8 @@ module tb_sgm;
     dsi.row <= ROW_W'(row);
     dsi.col <= COL_W'(col);
     dsi.group <= GROUP_W'(group);
-    dsi.left_flag <= pixel_mem[pixel][16];
+    dsi.start <= pixel_mem[pixel][PIXEL_START+:START_W];
+    dsi.left_flag <= pixel_mem[pixel][PIXEL_FLAG];
     dsi.invalid <= invalid_mem[pixel*groups+group];
     dsi.p2_index <= pixel_mem[pixel][15:0];
     for (int k = 0; k < GROUP_DISP; k++) begin
@@ -299,9 +306,13 @@ module tb_sgm;
     end
     pixel = pixel_index(out_row[lane], out_col[lane]);
     base  = pixel * levels + out_group[lane] * GROUP_DISP;
-    if (sgm.left_flag !== pixel_mem[pixel][16]) begin
+    if (sgm.left_flag !== pixel_mem[pixel][PIXEL_FLAG]) begin
       fail($sformatf("o_sgm.left_flag row %0d col %0d", out_row[lane], out_col[lane]),
-           pixel_mem[pixel][16], sgm.left_flag);
+           pixel_mem[pixel][PIXEL_FLAG], sgm.left_flag);
+    end
+    if (sgm.start !== pixel_mem[pixel][PIXEL_START+:START_W]) begin
+      fail($sformatf("o_sgm.start row %0d col %0d", out_row[lane], out_col[lane]),
+           pixel_mem[pixel][PIXEL_START+:START_W], sgm.start);
     end
     if (sgm.invalid !== invalid_mem[pixel*groups+out_group[lane]]) begin
       fail($sformatf(
@@ -312,10 +323,12 @@ module tb_sgm;
     for (int k = 0; k < GROUP_DISP; k++) begin
       if (sums[k] !== expect_mem[base+k]) begin
         fail($sformatf(
-             "o_sgm.sum row %0d col %0d k %0d",
+             "o_sgm.sum row %0d col %0d level %0d",
              out_row[lane],
              out_col[lane],
-             out_group[lane] * GROUP_DISP + k
+             32'(abs_group(
+                 sgm.start, sgm.group
+             )) * GROUP_DISP + k
              ), expect_mem[base+k], sums[k]);
         break;
       end
@@ -330,6 +343,33 @@ module tb_sgm;
         out_row[lane] += LANES;
       end else begin
         out_col[lane]++;
+      end
+    end
+  endtask
+
+  // Path costs of every path, taken inside the unit where the sum is formed
+  task automatic check_path_costs();
+    cnk_sgm_pkg::cnk_sgm_ctrl_t ctrl;
+    int unsigned base;
+    ctrl = u_dut.ctrl_s;
+    if (!check_paths || !ctrl.valid) begin
+      return;
+    end
+    base = pixel_index(32'(ctrl.row), 32'(ctrl.col)) * levels + 32'(ctrl.group) * GROUP_DISP;
+    for (int unsigned path = 0; path < PATHS; path++) begin
+      for (int unsigned k = 0; k < GROUP_DISP; k++) begin
+        if (u_dut.path_cost[path][k] !== path_mem[base+k][path]) begin
+          fail($sformatf(
+               "path %0d cost row %0d col %0d level %0d",
+               path,
+               ctrl.row,
+               ctrl.col,
+               32'(abs_group(
+                   ctrl.start, ctrl.group
+               )) * GROUP_DISP + k
+               ), path_mem[base+k][path], u_dut.path_cost[path][k]);
+          return;
+        end
       end
     end
   endtask
@@ -379,6 +419,7 @@ module tb_sgm;
           "dmin": desc.dmin = DINT_W'(value);
           "groups": desc.groups = GROUP_W'(value);
           "p1": desc.p1 = COST_W'(value);
+          "coarse_fine": desc.coarse_fine = (value != 0);
           default: begin
             $display("TEST FAILED config=%s unknown config line '%s'", test_name, name);
             $finish;
@@ -433,6 +474,7 @@ module tb_sgm;
       cycle <= cycle + 1;
       if (rst_n && !failed) begin
         check_output();
+        check_path_costs();
         check_wb();
       end
       if (rst_n && !failed && feeding) begin
@@ -469,13 +511,21 @@ module tb_sgm;
       if (!$value$plusargs("lane_b_delay=%d", lane_b_delay)) lane_b_delay = 0;
       if (!$value$plusargs("jobs=%d", jobs)) jobs = 1;
       if (!$value$plusargs("flips=%d", flips)) flips = 0;
-      full_rate = $test$plusargs("full");
+      full_rate   = $test$plusargs("full");
+      check_paths = $test$plusargs("paths");
       void'($urandom(seed));
       read_config();
       $readmemh({vectors, "/cost.hex"}, cost_mem, 0, pixels * levels - 1);
       $readmemh({vectors, "/expect.hex"}, expect_mem, 0, pixels * levels - 1);
       $readmemh({vectors, "/invalid.hex"}, invalid_mem, 0, pixels * groups - 1);
       $readmemh({vectors, "/pixel.hex"}, pixel_mem, 0, pixels - 1);
+      if (check_paths) begin
+        if (pixels * levels > MAX_PATH_ELEMENTS) begin
+          $display("TEST FAILED config=%s path costs do not fit the bench", test_name);
+          $finish;
+        end
+        $readmemh({vectors, "/paths.hex"}, path_mem, 0, pixels * levels - 1);
+      end
       run_jobs();
     end
   end

@@ -1,17 +1,18 @@
 // Four-path semi-global aggregation of the cost groups from cnk_dsi. Each group
 // reads its upper-path predecessors from the path buffer in its own cycle, runs
-// the four recurrences in three stages once the data is there, and leaves as a
-// sum seven cycles after it came in. The left path keeps the lane's last pixel
-// in flops and closes its minimum loop in four cycles. The upper paths write
-// their results back seven cycles after the read, and a lane's written-back
-// column moves on once the row minimum of that column is stored as well.
+// the four recurrences in three stages once the slot's three words are there,
+// and leaves as a sum eight cycles after it came in. A neighbour's group takes
+// part only where its absolute group matches, so windows of different starts
+// meet correctly. The left path keeps the lane's last pixel in flops and
+// closes its minimum loop in four cycles, and the upper paths write back
+// seven cycles after the read, next to each column's minimum and start.
 module cnk_sgm
   import cnk_pkg::*;
   import cnk_sgm_pkg::*;
 (
     input logic      i_clk,
     input logic      i_rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */  // only size, range and penalties are used here
+    /* verilator lint_off UNUSEDSIGNAL */  // only size, range, mode and penalties are used here
     input cnk_desc_t i_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      i_start,
@@ -47,20 +48,26 @@ module cnk_sgm
   logic [PATHS-1:0][BUF_ADDR_W-1:0] rd_addr;
   logic [PATHS-1:UPPER_FIRST] min_rd_req;
   cnk_sgm_vec_t [PATHS-1:0][MAX_GROUPS-1:0] bank_data;
-  logic [PATHS-1:0][PATH_W-1:0] min_data;
+  cnk_sgm_rowmin_t [PATHS-1:0] min_data;
   logic [PATHS-1:0][BUF_EVT_W-1:0] corr_count;
   logic [PATHS-1:0][BUF_EVT_W-1:0] uncorr_count;
-  cnk_sgm_vec_t [PATHS-1:UPPER_FIRST] wr_data_r;
   logic min_wr_req;
+  cnk_sgm_rowmin_t [PATHS-1:UPPER_FIRST] min_wr_data;
 
   // Recurrence inputs and outputs
-  /* verilator lint_off UNUSEDSIGNAL */  // the pixel flag is only needed at the output
+  /* verilator lint_off UNUSEDSIGNAL */  // each stage takes only the fields it needs
+  cnk_sgm_ctrl_t ctrl_n;
   cnk_sgm_ctrl_t ctrl_p;
   cnk_sgm_ctrl_t ctrl_a;
   /* verilator lint_on UNUSEDSIGNAL */
   cnk_sgm_ctrl_t ctrl_s;
   logic [GROUP_W-1:0] group_p;
   logic [GROUP_W-1:0] group_next_p;
+  cnk_agroup_t abs_group_p;
+  logic [PATHS-1:0] pred_present;
+  logic [PATHS-1:0] lower_present;
+  logic [PATHS-1:0] upper_present;
+  logic [PATHS-1:0][PATH_W-1:0] wrap_last_p;
   cnk_sgm_cost_t cost_a;
   logic [PATHS-1:0] first_a;
   logic [PATHS-1:0][COST_W-1:0] p2_a;
@@ -72,8 +79,12 @@ module cnk_sgm
 
   // Per-lane state
   cnk_sgm_vec_t [LANES-1:0][MAX_GROUPS-1:0] left_r;
+  cnk_start_t [LANES-1:0] left_start_r;
   cnk_sgm_vec_t [LANES-1:0][MAX_GROUPS-1:0] hold_r;
-  logic [LANES-1:0][PATH_W-1:0] hold_min_r;
+  cnk_sgm_rowmin_t [LANES-1:0] hold_min_r;
+
+  // Neighbour minimum and start of the slot's pixel, per path
+  cnk_sgm_rowmin_t [PATHS-1:0] near_r;
   logic [PATHS-1:0][PATH_W-1:0] upper_min_r;
 
   // Outputs
@@ -162,13 +173,16 @@ module cnk_sgm
   end
 
   // Write-back of path costs and row minimums
+  // The path costs go to the banks straight from the path registers, because
+  // STAGE_SUM is already 1 modulo 3.
   assign min_wr_req = ctrl_r[STAGE_MIN_WRITE].valid && (ctrl_r[STAGE_MIN_WRITE].group == '0);
 
-  always_ff @(posedge i_clk) begin
-    if (ctrl_s.valid) begin
-      for (int unsigned path = UPPER_FIRST; path < PATHS; path++) begin
-        wr_data_r[path] <= path_cost[path];
-      end
+  always_comb begin
+    for (int unsigned path = UPPER_FIRST; path < PATHS; path++) begin
+      min_wr_data[path] = '{
+          start: ctrl_r[STAGE_MIN_WRITE].start,
+          min: lane_min[path][ctrl_r[STAGE_MIN_WRITE].lane]
+      };
     end
   end
 
@@ -183,13 +197,13 @@ module cnk_sgm
         .i_wr_req      (ctrl_r[STAGE_WRITE-1].valid),
         .i_wr_bank     (ctrl_r[STAGE_WRITE-1].group),
         .i_wr_addr     (BUF_ADDR_W'(ctrl_r[STAGE_WRITE-1].col)),
-        .i_wr_data     (wr_data_r[path]),
+        .i_wr_data     (path_cost[path]),
         .o_bank_data   (bank_data[path]),
         .i_min_rd_req  (min_rd_req[path]),
         .i_min_rd_addr (rd_addr[path]),
         .i_min_wr_req  (min_wr_req),
         .i_min_wr_addr (BUF_ADDR_W'(ctrl_r[STAGE_MIN_WRITE].col)),
-        .i_min_wr_data (lane_min[path][ctrl_r[STAGE_MIN_WRITE].lane]),
+        .i_min_wr_data (min_wr_data[path]),
         .o_min_data    (min_data[path]),
         .o_corr_count  (corr_count[path]),
         .o_uncorr_count(uncorr_count[path])
@@ -202,11 +216,47 @@ module cnk_sgm
   assign corr_count[PATH_LEFT] = '0;
   assign uncorr_count[PATH_LEFT] = '0;
 
+  // Neighbour minimum and start
+  // These are taken once per slot with group 0 and hold for its three
+  // groups. The row-minimum read of the slot is on the RAM output from offset
+  // 2 to 4, and the up-left path takes the column its lane kept from the
+  // previous pixel, as the left path takes the previous pixel's start.
+  assign ctrl_n = ctrl_r[STAGE_NEAR];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      near_r       <= '0;
+      left_start_r <= '0;
+      hold_min_r   <= '0;
+    end else if (ctrl_n.valid && (ctrl_n.group == '0)) begin
+      near_r[PATH_LEFT]         <= '{start: left_start_r[ctrl_n.lane], min: '0};
+      near_r[PATH_UP_LEFT]      <= hold_min_r[ctrl_n.lane];
+      near_r[PATH_UP]           <= min_data[PATH_UP];
+      near_r[PATH_UP_RIGHT]     <= min_data[PATH_UP_RIGHT];
+      left_start_r[ctrl_n.lane] <= ctrl_n.start;
+      if (ctrl_n.row != '0) begin
+        hold_min_r[ctrl_n.lane] <= min_data[PATH_UP_LEFT];
+      end
+    end
+  end
+
   // Recurrence inputs
   assign ctrl_p = ctrl_r[STAGE_PRED];
   assign ctrl_a = ctrl_r[STAGE_A];
   assign group_p = (32'(ctrl_p.group) < MAX_GROUPS) ? ctrl_p.group : '0;
   assign group_next_p = (32'(group_p) + 1 < MAX_GROUPS) ? group_p + 1'b1 : '0;
+  assign abs_group_p = abs_group(ctrl_p.start, group_p);
+
+  // A neighbour's word, and each of its two boundary levels, takes part only
+  // when the neighbour searched that absolute group
+  always_comb begin
+    for (int unsigned path = 0; path < PATHS; path++) begin
+      pred_present[path] = in_window(near_r[path].start, last_group_r, {1'b0, abs_group_p});
+      lower_present[path] = (abs_group_p != '0) &&
+          in_window(near_r[path].start, last_group_r, {1'b0, abs_group_p} - 1'b1);
+      upper_present[path] = in_window(near_r[path].start, last_group_r, {1'b0, abs_group_p} + 1'b1);
+    end
+  end
 
   always_comb begin
     for (int unsigned k = 0; k < GROUP_DISP; k++) begin
@@ -227,11 +277,14 @@ module cnk_sgm
   always_comb begin
     pred_p[PATH_LEFT] = left_r[ctrl_p.lane][group_p];
     next_first_p[PATH_LEFT] = left_r[ctrl_p.lane][group_next_p][0];
+    wrap_last_p[PATH_LEFT] = left_r[ctrl_p.lane][MAX_GROUPS-1][GROUP_DISP-1];
     pred_p[PATH_UP_LEFT] = hold_r[ctrl_p.lane][group_p];
     next_first_p[PATH_UP_LEFT] = hold_r[ctrl_p.lane][group_next_p][0];
+    wrap_last_p[PATH_UP_LEFT] = hold_r[ctrl_p.lane][MAX_GROUPS-1][GROUP_DISP-1];
     for (int unsigned path = PATH_UP; path < PATHS; path++) begin
       pred_p[path] = bank_data[path][group_p];
       next_first_p[path] = bank_data[path][group_next_p][0];
+      wrap_last_p[path] = bank_data[path][MAX_GROUPS-1][GROUP_DISP-1];
     end
   end
 
@@ -243,17 +296,14 @@ module cnk_sgm
     if (ctrl_p.valid && (ctrl_p.row != '0)) begin
       hold_r[ctrl_p.lane][group_p] <= bank_data[PATH_UP_LEFT][group_p];
     end
-    if (ctrl_a.valid && (ctrl_a.row != '0) && (ctrl_a.group == '0)) begin
-      hold_min_r[ctrl_a.lane] <= min_data[PATH_UP_LEFT];
-    end
   end
 
   // Upper-path minimums for the last stage, taken with group 0
   always_ff @(posedge i_clk) begin
     if (ctrl_a.valid && (ctrl_a.group == '0)) begin
-      upper_min_r[PATH_UP_LEFT]  <= hold_min_r[ctrl_a.lane];
-      upper_min_r[PATH_UP]       <= min_data[PATH_UP];
-      upper_min_r[PATH_UP_RIGHT] <= min_data[PATH_UP_RIGHT];
+      for (int unsigned path = UPPER_FIRST; path < PATHS; path++) begin
+        upper_min_r[path] <= near_r[path].min;
+      end
     end
   end
 
@@ -269,21 +319,24 @@ module cnk_sgm
 
   for (genvar path = 0; path < PATHS; path++) begin : g_path
     cnk_sgm_path u_path (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_clear      (i_clear),
-        .i_valid      (ctrl_p.valid),
-        .i_has_prev   (ctrl_p.group != '0),
-        .i_has_next   (!ctrl_p.last),
-        .i_pred       (pred_p[path]),
-        .i_next_first (next_first_p[path]),
-        .i_p1         (p1_r),
-        .i_first      (first_a[path]),
-        .i_cost       (cost_a),
-        .i_p2         (p2_a[path]),
-        .i_min        (min_l[path]),
-        .i_bound_check(!uncorr_seen_r),
-        .o_cost       (path_cost[path])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_clear        (i_clear),
+        .i_valid        (ctrl_p.valid),
+        .i_phase        (group_p),
+        .i_pred_present (pred_present[path]),
+        .i_lower_present(lower_present[path]),
+        .i_upper_present(upper_present[path]),
+        .i_pred         (pred_p[path]),
+        .i_next_first   (next_first_p[path]),
+        .i_wrap_last    (wrap_last_p[path]),
+        .i_p1           (p1_r),
+        .i_first        (first_a[path]),
+        .i_cost         (cost_a),
+        .i_p2           (p2_a[path]),
+        .i_min          (min_l[path]),
+        .i_bound_check  (!uncorr_seen_r),
+        .o_cost         (path_cost[path])
     );
 
     cnk_sgm_min u_min (
@@ -491,6 +544,87 @@ module cnk_sgm
 
   a_write_distance :
   assert property (@(posedge i_clk) WRITE_DISTANCE % MAX_GROUPS == 1);
+
+  a_min_write_distance :
+  assert property (@(posedge i_clk) STAGE_MIN_WRITE % MAX_GROUPS != 0);
+
+  // Window starts
+  a_start_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_dsi.valid && i_dsi.group != '0 |-> i_dsi.start == ctrl_r[1].start);
+
+  a_start_only_fine :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_dsi.valid && !i_desc.coarse_fine |-> i_dsi.start == '0);
+
+  a_fine_three_groups :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_dsi.valid && i_desc.coarse_fine |-> 32'(last_group_r) == MAX_GROUPS - 1);
+
+  // The bank of absolute group G is G mod 3, so a read and the write-back of
+  // any two windows never meet on one bank
+  a_bank_of_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_dsi.valid |-> 32'(abs_group(
+      i_dsi.start, i_dsi.group
+  )) % MAX_GROUPS == 32'(i_dsi.group));
+
+  a_bank_read_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      rd_req[PATH_UP] && ctrl_r[STAGE_WRITE].valid |-> 32'(abs_group(
+      i_dsi.start, i_dsi.group
+  )) % MAX_GROUPS != 32'(abs_group(
+      ctrl_r[STAGE_WRITE].start, ctrl_r[STAGE_WRITE].group
+  )) % MAX_GROUPS)
+  else $error("bank of group %0d read while its write-back is due", i_dsi.group);
+
+  // A neighbour term takes part exactly when the neighbour's word at that
+  // phase holds the absolute group it stands for. Paths that start at the
+  // pixel are left out, because their neighbour start is not defined.
+  logic [PATHS-1:0] first_p;
+
+  always_comb begin
+    first_p[PATH_LEFT] = (ctrl_p.col == '0);
+    first_p[PATH_UP_LEFT] = (ctrl_p.row == '0) || (ctrl_p.col == '0);
+    first_p[PATH_UP] = (ctrl_p.row == '0);
+    first_p[PATH_UP_RIGHT] = (ctrl_p.row == '0) || (ctrl_p.col == last_col_r);
+  end
+
+  for (genvar path = 0; path < PATHS; path++) begin : g_near_check
+    cnk_agroup_t same_group;
+    cnk_agroup_t lower_group;
+    cnk_agroup_t upper_group;
+
+    assign same_group = abs_group(near_r[path].start, group_p);
+    assign lower_group = abs_group(
+        near_r[path].start, (group_p == '0) ? GROUP_W'(MAX_GROUPS - 1) : group_p - 1'b1
+    );
+    assign upper_group = abs_group(
+        near_r[path].start, (32'(group_p) == MAX_GROUPS - 1) ? '0 : group_p + 1'b1
+    );
+
+    a_near_same :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+        ctrl_p.valid && !first_p[path] && pred_present[path] |-> same_group == abs_group_p)
+    else $error("path %0d uses group %0d for group %0d", path, same_group, abs_group_p);
+
+    a_near_lower :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+        ctrl_p.valid && !first_p[path] && lower_present[path] |-> lower_group + 1'b1 == abs_group_p)
+    else $error("path %0d uses group %0d below group %0d", path, lower_group, abs_group_p);
+
+    a_near_upper :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+        ctrl_p.valid && !first_p[path] && upper_present[path] |-> upper_group == abs_group_p + 1'b1)
+    else $error("path %0d uses group %0d above group %0d", path, upper_group, abs_group_p);
+
+    // With three groups every matching neighbour term must also be used
+    a_near_complete :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+        ctrl_p.valid && !first_p[path] && 32'(last_group_r) == MAX_GROUPS - 1
+        |-> pred_present[path] == (same_group == abs_group_p)
+        && lower_present[path] == (abs_group_p != '0 && lower_group + 1'b1 == abs_group_p)
+        && upper_present[path] == (upper_group == abs_group_p + 1'b1));
+  end
 `endif
 
 endmodule

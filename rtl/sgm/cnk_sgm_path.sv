@@ -1,9 +1,10 @@
 // One aggregation path for one group of 64 disparities, in three stages. The
 // first stage takes the predecessor costs and forms min(L(k), L(k-1) + P1,
-// L(k+1) + P1). The second prepares everything that is compared with or
-// subtracted from the predecessor minimum m. The third applies m with one
-// compare and one subtract, which keeps the left-path loop short. A path that
-// starts at this pixel (predecessor outside the image) gets L = C.
+// L(k+1) + P1) over the levels the predecessor searched. The second prepares
+// everything that is compared with or subtracted from the predecessor minimum
+// m. The third applies m with one compare and one subtract, which keeps the
+// left-path loop short. A path that starts at this pixel (predecessor outside
+// the image) gets L = C.
 module cnk_sgm_path
   import cnk_pkg::*;
   import cnk_sgm_pkg::*;
@@ -13,12 +14,15 @@ module cnk_sgm_path
     input logic i_clear,
 
     // Neighbour stage
-    input logic                      i_valid,
-    input logic                      i_has_prev,
-    input logic                      i_has_next,
-    input cnk_sgm_vec_t              i_pred,
-    input logic         [PATH_W-1:0] i_next_first,
-    input logic         [COST_W-1:0] i_p1,
+    input logic                       i_valid,
+    input logic         [GROUP_W-1:0] i_phase,
+    input logic                       i_pred_present,
+    input logic                       i_lower_present,
+    input logic                       i_upper_present,
+    input cnk_sgm_vec_t               i_pred,
+    input logic         [ PATH_W-1:0] i_next_first,
+    input logic         [ PATH_W-1:0] i_wrap_last,
+    input logic         [ COST_W-1:0] i_p1,
 
     // Penalty stage, one cycle later
     input logic                       i_first,
@@ -35,12 +39,16 @@ module cnk_sgm_path
 );
 
   localparam logic [AP_W-1:0] AP_NEVER = AP_W'((1 << PATH_W) - 1);
-  localparam logic [PATH_W-1:0] PATH_MAX = '1;
+  localparam logic [BEST_W-1:0] BEST_NONE = '1;
+  localparam logic [GROUP_W-1:0] LAST_PHASE = GROUP_W'(MAX_GROUPS - 1);
 
   logic [PATH_W-1:0] prev_last_r;
-  cnk_sgm_vec_t best_nxt;
+  logic [PATH_W-1:0] phase0_first_r;
+  logic [PATH_W-1:0] lower_value;
+  logic [PATH_W-1:0] upper_value;
+  cnk_sgm_best_t best_nxt;
   logic best_valid_r;
-  cnk_sgm_vec_t best_r;
+  cnk_sgm_best_t best_r;
 
   logic [GROUP_DISP-1:0][AP_W-1:0] ap_nxt;
   logic [GROUP_DISP-1:0][AC_W-1:0] ac_nxt;
@@ -57,28 +65,53 @@ module cnk_sgm_path
   logic [COST_W-1:0] l_p2_r;
 
   // Neighbour terms
+  // The boundary levels of group G sit in the neighbour's words of the other
+  // two phases. Level 64G - 1 of phase 0 and level 64G + 64 of phase 2 wrap
+  // around the slot, the first from the caller and the second from the
+  // phase-0 word seen two groups earlier.
+  assign lower_value = (i_phase == '0) ? i_wrap_last : prev_last_r;
+  assign upper_value = (i_phase == LAST_PHASE) ? phase0_first_r : i_next_first;
+
+  // Absent terms are left out. BEST_NONE is above every m + P2, so a level
+  // with no present term takes C + P2 in the last stage.
   always_comb begin
     for (int unsigned k = 0; k < GROUP_DISP; k++) begin
       logic [PATH_W-1:0] lower;
       logic [PATH_W-1:0] upper;
+      logic              lower_ok;
+      logic              upper_ok;
       logic [PATH_W-1:0] side;
       logic [SIDE_W-1:0] side_p1;
 
       if (k == 0) begin
-        lower = i_has_prev ? prev_last_r : PATH_MAX;
+        lower    = lower_value;
+        lower_ok = i_lower_present;
       end else begin
-        lower = i_pred[k-1];
+        lower    = i_pred[k-1];
+        lower_ok = i_pred_present;
       end
       if (k == GROUP_DISP - 1) begin
-        upper = i_has_next ? i_next_first : PATH_MAX;
+        upper    = upper_value;
+        upper_ok = i_upper_present;
       end else begin
-        upper = i_pred[k+1];
+        upper    = i_pred[k+1];
+        upper_ok = i_pred_present;
       end
 
-      // A missing neighbour is 511, and 511 + P1 never beats a 9-bit L(k)
-      side        = (lower < upper) ? lower : upper;
-      side_p1     = SIDE_W'(side) + SIDE_W'(i_p1);
-      best_nxt[k] = (side_p1 < SIDE_W'(i_pred[k])) ? side_p1[PATH_W-1:0] : i_pred[k];
+      if (lower_ok && (!upper_ok || lower < upper)) begin
+        side = lower;
+      end else begin
+        side = upper;
+      end
+      side_p1 = SIDE_W'(side) + SIDE_W'(i_p1);
+
+      if (!lower_ok && !upper_ok) begin
+        best_nxt[k] = i_pred_present ? BEST_W'(i_pred[k]) : BEST_NONE;
+      end else if (!i_pred_present || side_p1 < SIDE_W'(i_pred[k])) begin
+        best_nxt[k] = side_p1;
+      end else begin
+        best_nxt[k] = BEST_W'(i_pred[k]);
+      end
     end
   end
 
@@ -95,6 +128,9 @@ module cnk_sgm_path
       prev_last_r <= i_pred[GROUP_DISP-1];
       best_r      <= best_nxt;
     end
+    if (i_valid && (i_phase == '0)) begin
+      phase0_first_r <= i_pred[0];
+    end
   end
 
   // Penalty terms
@@ -107,7 +143,7 @@ module cnk_sgm_path
         ap_nxt[k] = AP_W'(best_r[k]) - AP_W'(i_p2);
         pc_nxt[k] = PATH_W'(i_cost[k]) + PATH_W'(i_p2);
       end
-      ac_nxt[k] = AC_W'(best_r[k]) + AC_W'(i_cost[k]);
+      ac_nxt[k] = best_r[k] + AC_W'(i_cost[k]);
     end
   end
 

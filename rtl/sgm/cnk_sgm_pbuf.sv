@@ -1,5 +1,6 @@
 // Row store of one upper path: three group banks of one 576-bit word per
-// column in (39,32) SECDED granules, and the row-minimum RAM. A path cost write
+// column in (39,32) SECDED granules, and the row-minimum RAM of one (16,11)
+// word per column with the pixel's window start. A path cost write
 // is requested one cycle before it happens, so that each bank's write enable
 // and address select leave a register towards the bank's 18 macros. The caller
 // keeps reads and writes of one bank in different cycles, and does the same
@@ -23,12 +24,12 @@ module cnk_sgm_pbuf
     output cnk_sgm_vec_t [MAX_GROUPS-1:0] o_bank_data,
 
     // Row minimum
-    input  logic                  i_min_rd_req,
-    input  logic [BUF_ADDR_W-1:0] i_min_rd_addr,
-    input  logic                  i_min_wr_req,
-    input  logic [BUF_ADDR_W-1:0] i_min_wr_addr,
-    input  logic [    PATH_W-1:0] i_min_wr_data,
-    output logic [    PATH_W-1:0] o_min_data,
+    input  logic                             i_min_rd_req,
+    input  logic            [BUF_ADDR_W-1:0] i_min_rd_addr,
+    input  logic                             i_min_wr_req,
+    input  logic            [BUF_ADDR_W-1:0] i_min_wr_addr,
+    input  cnk_sgm_rowmin_t                  i_min_wr_data,
+    output cnk_sgm_rowmin_t                  o_min_data,
 
     // ECC events of the reads that completed this cycle, registered
     output logic [BUF_EVT_W-1:0] o_corr_count,
@@ -99,10 +100,11 @@ module cnk_sgm_pbuf
   logic                  min_rvalid;
   logic [BUF_ADDR_W-1:0] min_err_addr;
   logic                  unused_min;
+  logic [  ROWMIN_W-1:0] min_rdata;
 
   cnk_ecc_ram #(
       .DEPTH (BUF_DEPTH),
-      .DATA_W(PATH_W)
+      .DATA_W(ROWMIN_W)
   ) u_min_ram (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -111,12 +113,13 @@ module cnk_sgm_pbuf
       .i_addr    (i_min_wr_req ? i_min_wr_addr : i_min_rd_addr),
       .i_wdata   (i_min_wr_data),
       .o_rvalid  (min_rvalid),
-      .o_rdata   (o_min_data),
+      .o_rdata   (min_rdata),
       .o_corr    (corr[BUF_FLAGS-1]),
       .o_uncorr  (uncorr[BUF_FLAGS-1]),
       .o_err_addr(min_err_addr)
   );
 
+  assign o_min_data = cnk_sgm_rowmin_t'(min_rdata);
   assign unused_min = ^{min_rvalid, min_err_addr};
 
   // Event counts
