@@ -118,8 +118,8 @@ def windowed_paths(desc, cost, invalid, lpix, starts):
     """Path costs of the fine pass (4 x H x W x 384), written from the
     recurrence of the fine pass with the levels outside a window at infinity.
 
-    This stays independent of the model's own aggregation. Levels outside the
-    pixel's window are returned as -1.
+    It shares no code with the model's aggregation and serves as a cross-check
+    of it. Levels outside the pixel's window are returned as -1.
     """
     height, width, levels = cost.shape
     none = 1 << 20
@@ -214,15 +214,12 @@ def main():
     starts = np.zeros((args.height, args.width), np.int64)
     if fine:
         starts = window_starts(args.starts, args.height, args.width, rng)
-        paths = windowed_paths(desc, cost, invalid, left, starts)
-        # With every start 0 the recurrence must be the four-path model's
-        if args.width * args.height <= 4096:
-            zero = np.zeros_like(starts)
-            narrow = WINDOW_GROUPS * GROUP_DISP
-            check = windowed_paths(desc, cost, invalid, left, zero)[..., :narrow]
-            model = cnk_model.path_costs(desc, cost[..., :narrow], invalid[..., :narrow], left)
-            if not np.array_equal(check, model):
-                raise SystemExit("windowed reference differs from the model at start 0")
+        fine_desc = desc.copy(coarse_fine=1)
+        paths = cnk_model.fine_path_costs(fine_desc, cost, invalid, starts, left).astype(np.int64)
+        window = cnk_model.window_mask(starts)
+        check = windowed_paths(desc, cost, invalid, left, starts)
+        if not np.array_equal(np.where(window[None], paths, -1), check):
+            raise SystemExit("model and windowed cross-check differ")
         sums = phase_order(paths.sum(axis=0), starts)
         paths = phase_order(paths, starts)
         cost = phase_order(cost, starts)
