@@ -747,7 +747,10 @@ at the block's utilization (``make pnr-floorplan BLOCK=<name>``), the
 ``sgm_pbuf`` row with the macros in rows and a square core. Blocks not routed
 have passed floorplan only. The ``sgm_pbuf``, ``sgm_bank``, ``sgm_path``,
 ``post_rows`` and ``dsi_pe`` rows are of release 1.0, because the RTL of those
-blocks has not changed since, and every other row is of this tree.
+blocks had not changed since, and every other row is of this tree. The window
+starts of 384-level mode have since changed ``cnk_sgm_path`` and the row
+minimum of ``cnk_sgm_pbuf`` (16 bits a word instead of 14), and the
+``sgm_pbuf`` and ``sgm_path`` floorplans have not been rerun.
 
 ============ =========================== ====== ======= ====================================== ============== ============================
 block        top module                  copies cells   macros                                 core, um2      state

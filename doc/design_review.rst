@@ -82,7 +82,8 @@ Findings on the plan
      - The plan states the four-cycle budget.
      - ``sgm_g1_full`` to ``sgm_g3_full`` (one pixel per lane every 6
        cycles, bit-exact) and ``make timing-sgm`` (worst setup slack of the
-       unit +566 ps before placement, so no stage of the loop fails); pass
+       unit +529.3 ps before placement with the window starts of 384-level
+       mode, so no stage of the loop fails); pass
    * - 7
      - A zooming mesh frees cache rows late, so a read issued 650 cycles
        before the last write response returns in the next job on the same

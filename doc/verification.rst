@@ -798,6 +798,11 @@ What the proofs leave out
 * A fault in the glue of cnk_sgm that the bound harnesses copy (a stage offset,
   the lane that selects the minimum, the path buffer addresses) is left to
   simulation.
+* Which neighbour terms take part in a 384-level job is decided in the glue of
+  cnk_sgm from the window starts. ``sgm_bound_fine`` leaves that choice free,
+  and the choice itself is checked only in simulation, by the fine-pass cases
+  of sgm.tests and by ``a_near_same``, ``a_near_lower``, ``a_near_upper`` and
+  ``a_near_complete`` in cnk_sgm, which compare it with ``abs_group``.
 * Of the concurrent forms, only ``a_min_link``, ``a_record_read_after_writes``
   and ``a_p2_index_steady`` have been run against a planted fault.
 * The P2 index has no proof. ``a_p2_index_steady`` in cnk_sgm requires every

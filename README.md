@@ -113,7 +113,7 @@ layout).
 | cycles from an error, watchdog expiry, refused descriptor or abort to the start of the next queued job | at most 4,000 | at most 1,114 seen (141 events in 37 `err_` and `err8_` tests), 875 in four-path jobs | `make test` (`err_` and `err8_` tests) |
 | cycles from an error, watchdog expiry or abort to its status | | at most 1,111 seen | `make test` (`err_` and `err8_` tests) |
 | cycles from an error, watchdog expiry or abort to the last new AR or AW | at most 3 | at most 3, checked at every event | `make test` (`err_` and `err8_` tests) |
-| worst setup slack, cnk_sgm | 0 or more | +566 ps | `make timing-sgm` |
+| worst setup slack, cnk_sgm | 0 or more | +529.3 ps | `make timing-sgm` |
 | worst setup slack, cnk_dsi | 0 or more | +446 ps | `make timing-dsi` |
 | worst setup slack, cnk_cost | 0 or more | +374 ps | `make timing-cost` |
 | worst setup slack, cnk_rev | 0 or more | +718.3 ps | `make timing-rev` |
