@@ -5,7 +5,10 @@
 // leaves on phase g a fixed DSI_LATENCY cycles after the issue. Nothing after
 // the issue can stall. In the reverse pass the right windows hold disparity k
 // at index k with the newest column at the top of the range, and the priming
-// entries at each row start shift in through a one-entry stage per lane.
+// entries at each row start shift in through a one-entry stage per lane. In
+// the fine pass of a 384-level job each pixel brings its window start s from
+// the lane's guide buffer, and phase p takes absolute group abs_group(s, p)
+// from the 384-column windows.
 module cnk_dsi
   import cnk_pkg::*;
   import cnk_dsi_pkg::*;
@@ -31,6 +34,10 @@ module cnk_dsi
     input logic    [LANES-1:0] i_post_credit,
     input logic    [LANES-1:0] i_rev_credit,
 
+    // Guide beats and burst grants, fine pass
+    input  cnk_beat_t [LANES-1:0]                      i_guide_beat,
+    output logic      [LANES-1:0][REC_BURST_CNT_W-1:0] o_guide_allowed,
+
     // Cost groups
     output cnk_dsi_out_t o_dsi
 );
@@ -45,11 +52,15 @@ module cnk_dsi
   logic           [         LANES-1:0]                                      issue;
   logic           [       PHASE_W-1:0]                                      phase;
   logic                                                                     slot_lane;
+  logic                                                                     fine;
+  logic           [         LANES-1:0]                                      guide_ready;
+  cnk_start_t     [         LANES-1:0]                                      guide_start;
 
   // Issue stage
   logic                                                                     issue_r;
   logic                                                                     issue_lane_r;
   cnk_feat_t                                                                entry_r;
+  cnk_start_t                                                               entry_start_r;
   cnk_dcol_t                                                                reach_r;
   cnk_dcol_t                                                                reach_base;
   cnk_dcol_t                                                                reach_step;
@@ -58,6 +69,8 @@ module cnk_dsi
   logic                                                                     shifted_lane_r;
   logic                                                                     group_slot_r;
   logic                                                                     group_lane_r;
+  cnk_start_t                                                               group_start_r;
+  cnk_agroup_t                                                              agroup_r;
 
   // Priming stage per lane
   logic           [         LANES-1:0]                                      priming_pop;
@@ -110,6 +123,7 @@ module cnk_dsi
       .i_wb          (i_wb),
       .i_post_credit (i_post_credit),
       .i_rev_credit  (i_rev_credit),
+      .i_guide_ready (guide_ready),
       .o_issue       (issue),
       .i_priming_room(priming_room),
       .i_priming_held(priming_held),
@@ -145,6 +159,23 @@ module cnk_dsi
     end
   end
 
+  // Window start of the pixel in the group slot, and the absolute group of
+  // the next cycle, registered ahead of the wide group multiplexers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_start_r <= '0;
+      agroup_r      <= '0;
+    end else if (i_clear || i_start) begin
+      group_start_r <= '0;
+      agroup_r      <= '0;
+    end else if (phase == LAST_PHASE) begin
+      group_start_r <= shifted_r ? entry_start_r : '0;
+      agroup_r      <= abs_group(shifted_r ? entry_start_r : '0, '0);
+    end else begin
+      agroup_r <= abs_group(group_start_r, phase + 1'b1);
+    end
+  end
+
   // Highest k inside the image is x - DMIN, or W - 1 - DMIN - x in the
   // reverse pass. The descriptor is stable, so W - 1 - DMIN is registered.
   always_ff @(posedge i_clk) begin
@@ -162,8 +193,9 @@ module cnk_dsi
   // register rather than by the late issue decision
   always_ff @(posedge i_clk) begin
     if (|issue) begin
-      entry_r <= i_feat[slot_lane];
-      reach_r <= reach_base - reach_step;
+      entry_r       <= i_feat[slot_lane];
+      entry_start_r <= guide_start[slot_lane];
+      reach_r       <= reach_base - reach_step;
     end
   end
 
@@ -225,24 +257,47 @@ module cnk_dsi
     );
   end
 
-  // Group selection, group g on phase g of the slot after the issue
+  // Guide buffers
+  assign fine = i_desc.coarse_fine && !i_rev;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_guide
+    cnk_dsi_guide u_guide (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_start    (i_start),
+        .i_clear    (i_clear),
+        .i_enable   (fine),
+        .i_row_beats(i_desc.width[COL_W-1:BEAT_COL_W]),
+        .i_height   (i_desc.height),
+        .i_beat     (i_guide_beat[lane]),
+        .o_allowed  (o_guide_allowed[lane]),
+        .i_row      (i_feat[lane].row),
+        .i_col      (i_feat[lane].col),
+        .i_issue    (issue[lane]),
+        .o_ready    (guide_ready[lane]),
+        .o_start    (guide_start[lane])
+    );
+  end
+
+  // Group selection. Phase p of the slot after the issue takes absolute group
+  // abs_group(s, p), which is p outside the fine pass.
   assign group = phase;
   assign group_valid = group_slot_r && (group < i_desc.groups);
   assign group_pixel = pixel[group_lane_r];
 
   always_comb begin
     for (int unsigned col = 0; col < GROUP_SAD_COLS; col++) begin
-      group_columns[col] = right_columns[group_lane_r][GROUP_DISP*group+col];
+      group_columns[col] = right_columns[group_lane_r][GROUP_DISP*agroup_r+col];
     end
     for (int unsigned disp = 0; disp < GROUP_DISP; disp++) begin
-      group_census[disp] = right_census[group_lane_r][GROUP_DISP*group+disp];
-      group_flags[disp]  = right_flags[group_lane_r][GROUP_DISP*group+disp];
+      group_census[disp] = right_census[group_lane_r][GROUP_DISP*agroup_r+disp];
+      group_flags[disp]  = right_flags[group_lane_r][GROUP_DISP*agroup_r+disp];
     end
   end
 
   always_comb begin
     for (int unsigned disp = 0; disp < GROUP_DISP; disp++) begin
-      group_invalid[disp] = base_invalid[group_lane_r][GROUP_DISP*group+disp] | group_flags[disp];
+      group_invalid[disp] = base_invalid[group_lane_r][GROUP_DISP*agroup_r+disp] | group_flags[disp];
     end
   end
 
@@ -254,6 +309,7 @@ module cnk_dsi
     side_nxt.col       = group_pixel.col;
     side_nxt.left_flag = group_pixel.left_flag;
     side_nxt.group     = group;
+    side_nxt.start     = group_start_r;
     side_nxt.invalid   = group_invalid;
     side_nxt.p2_index  = group_pixel.p2_index;
   end
@@ -329,6 +385,15 @@ module cnk_dsi
                      priming_write[lane] |=> !(group_slot_r && group_lane_r == lane[0]));
   end
 
+  a_start_only_fine :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_dsi.valid && !fine |-> o_dsi.start == '0);
+
+  a_agroup_follows_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_valid |-> agroup_r == abs_group(
+      group_start_r, phase
+  ));
+
   a_groups_consecutive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                    o_dsi.valid && (o_dsi.group != '0) |-> $past(
@@ -337,7 +402,9 @@ module cnk_dsi
       o_dsi.col
   ) == o_dsi.col && $past(
       o_dsi.row
-  ) == o_dsi.row);
+  ) == o_dsi.row && $past(
+      o_dsi.start
+  ) == o_dsi.start);
 `endif
 
 endmodule

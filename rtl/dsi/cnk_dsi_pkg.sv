@@ -10,14 +10,23 @@ package cnk_dsi_pkg;
   // Windows
   localparam int unsigned LEFT_COLS = SAD_SIZE;
   localparam int unsigned PRIME_COLS = SAD_SIZE - 1;
-  localparam int unsigned RIGHT_CENTRE_COLS = MAX_DISP;
-  localparam int unsigned RIGHT_SAD_COLS = MAX_DISP + SAD_SIZE - 1;
+  localparam int unsigned RIGHT_CENTRE_COLS = WIDE_LEVELS;
+  localparam int unsigned RIGHT_SAD_COLS = WIDE_LEVELS + SAD_SIZE - 1;
   localparam int unsigned GROUP_SAD_COLS = GROUP_DISP + SAD_SIZE - 1;
 
   // Issue to group 0 in the mux registers, then the cost leaf
   localparam int unsigned ISSUE_TO_MUX = SLOT_CYCLES + 1;
   localparam int unsigned PE_LATENCY = 5;
   localparam int unsigned DSI_LATENCY = ISSUE_TO_MUX + PE_LATENCY;
+
+  // Guide buffer of one lane, two bursts of beats holding only the window
+  // starts of their eight guide pixels
+  localparam int unsigned GUIDE_BEATS = 2 * MAX_BURST_BEATS;
+  localparam int unsigned GUIDE_BEAT_W = GUIDE_PER_BEAT * START_W;
+  localparam int unsigned GUIDE_COUNT_W = $clog2(GUIDE_BEATS + 1);
+  localparam int unsigned GUIDE_PIXEL_COLS = 2;
+  localparam int unsigned BEAT_COLS = GUIDE_PER_BEAT * GUIDE_PIXEL_COLS;
+  localparam int unsigned BEAT_COL_W = $clog2(BEAT_COLS);
 
   // Signed column, wide enough for x - DMIN - 128
   localparam int unsigned DCOL_W = COL_W + 2;

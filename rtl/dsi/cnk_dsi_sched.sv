@@ -1,7 +1,8 @@
 // Slot scheduler. Slots are three cycles on a phase counter restarted by
 // i_start, even slots belong to lane A and odd slots to lane B. On phase 0 the
 // slot's lane issues its next pixel when the entry is queued, the row above is
-// written back far enough and the lane holds an issue credit. Post credits
+// written back far enough, the lane holds an issue credit and, in the fine
+// pass of a 384-level job, the pixel's guide is in the lane's buffer. Post credits
 // come from cnk_post and record credits from cnk_rev. The reverse pass issues
 // on record credits alone, and the forward pass of an eight-path job needs
 // both. Priming entries of the reverse pass are taken in any cycle that the
@@ -26,6 +27,7 @@ module cnk_dsi_sched
     input  cnk_wb_t   [LANES-1:0] i_wb,
     input  logic      [LANES-1:0] i_post_credit,
     input  logic      [LANES-1:0] i_rev_credit,
+    input  logic      [LANES-1:0] i_guide_ready,
     output logic      [LANES-1:0] o_issue,
 
     // Priming entries
@@ -81,7 +83,7 @@ module cnk_dsi_sched
           && (!use_rec || (rec_credit_r[lane] != '0));
       o_issue[lane] = running_r && (phase_r == '0) && (slot_lane_r == lane[0])
           && i_feat_valid[lane] && !i_feat[lane].priming && !i_priming_held[lane]
-          && row_ready[lane] && credit_ok[lane];
+          && row_ready[lane] && credit_ok[lane] && i_guide_ready[lane];
       o_priming_pop[lane] = running_r && i_feat_valid[lane] && i_feat[lane].priming
           && i_priming_room[lane];
     end

@@ -169,9 +169,6 @@ module cnk_top
   logic                                            opix_ready;
   cnk_opix_t                                       opix;
 
-  // Guide credits of the fine pass, none granted yet
-  assign guide_allowed = '0;
-
   // Fixed AXI attributes
   assign o_axi_arlock  = 1'b0;
   assign o_axi_arcache = 4'b0011;
@@ -392,19 +389,21 @@ module cnk_top
   );
 
   cnk_dsi u_dsi (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_desc       (core_desc),
-      .i_start      (start),
-      .i_clear      (clear),
-      .i_rev        (rev),
-      .i_feat_valid (feat_valid),
-      .o_feat_ready (feat_ready),
-      .i_feat       (feat),
-      .i_wb         (wb),
-      .i_post_credit(post_credit),
-      .i_rev_credit (rev_credit),
-      .o_dsi        (dsi)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_desc         (core_desc),
+      .i_start        (start),
+      .i_clear        (clear),
+      .i_rev          (rev),
+      .i_feat_valid   (feat_valid),
+      .o_feat_ready   (feat_ready),
+      .i_feat         (feat),
+      .i_wb           (wb),
+      .i_post_credit  (post_credit),
+      .i_rev_credit   (rev_credit),
+      .i_guide_beat   (rec_beat),
+      .o_guide_allowed(guide_allowed),
+      .o_dsi          (dsi)
   );
 
   cnk_sgm u_sgm (
