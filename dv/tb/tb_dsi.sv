@@ -8,6 +8,16 @@ module tb_dsi;
   localparam int unsigned DRAIN_CYCLES = 64;
   localparam int unsigned SLOT_CYCLES = 3;
 
+  // Fine pass of a 384-level job, independent of the RTL package where the
+  // specification gives the figure
+  localparam int unsigned FINE_LEVELS = 384;
+  localparam int unsigned FINE_GROUPS = 3;
+  localparam int unsigned GUIDE_BUFFER_BEATS = 32;
+  localparam int unsigned GUIDE_PIXEL_COLS = 2;
+  localparam int unsigned GUIDE_BEAT_PIXELS = 8;
+  localparam int unsigned GUIDE_BEAT_COLS = GUIDE_PIXEL_COLS * GUIDE_BEAT_PIXELS;
+  localparam int unsigned GUIDE_BURST_BEATS = 16;
+
   // Bit flipped by +flip: left row 5 (slot 5), word 1, bit 13 of the code word
   localparam int unsigned FLIP_ROW = 5;
   localparam int unsigned FLIP_WORD = 1;
@@ -38,6 +48,11 @@ module tb_dsi;
   int unsigned rec_pct;
   int unsigned noise_pct;
   string second;
+  int unsigned guide_delay_min;
+  int unsigned guide_delay_max;
+  int unsigned guide_gap_pct;
+  int unsigned guide_in_flight;
+  int guide_rng;
 
   // Job
   cnk_desc_t desc;
@@ -46,10 +61,12 @@ module tb_dsi;
   logic rev;
   bit rev_pass;
   bit eight;
+  bit fine;
   int unsigned width;
   int unsigned height;
   int unsigned groups;
   int unsigned levels;
+  int unsigned vector_levels;
   int unsigned pixels;
   logic feeding;
 
@@ -58,6 +75,7 @@ module tb_dsi;
   logic [PIX_W:0] right_mem[MAX_PIXELS];
   logic [15:0] p2_mem[MAX_PIXELS];
   logic [PIX_W:0] expect_mem[MAX_ELEMENTS];
+  logic [15:0] guide_mem[MAX_PIXELS/4];
 
   // DUT connections
   logic left_valid;
@@ -74,6 +92,8 @@ module tb_dsi;
   logic [LANES-1:0] rev_credit;
   cnk_dsi_out_t dsi;
   cnk_ecc_evt_t ecc;
+  cnk_beat_t [LANES-1:0] guide_beat;
+  logic [LANES-1:0][REC_BURST_CNT_W-1:0] guide_allowed;
 
   // Scoreboard state
   longint cycle;
@@ -115,6 +135,24 @@ module tb_dsi;
   int unsigned corr_events;
   int unsigned uncorr_events;
 
+  // Guide reads of the fine pass, as cnk_rdma makes them: bursts granted,
+  // bursts in flight with their arrival cycle, beats delivered and freed
+  int unsigned row_beats;
+  int unsigned row_bursts;
+  int unsigned guide_rows;
+  int unsigned lane_bursts;
+  int unsigned granted_bursts[LANES];
+  int unsigned granted_beats[LANES];
+  int unsigned read_bursts[LANES];
+  longint burst_due[LANES][$];
+  int unsigned burst_first[LANES][$];
+  int unsigned burst_beats[LANES][$];
+  int unsigned beats_sent[LANES];
+  int unsigned beats_delivered[LANES];
+  int unsigned beats_freed[LANES];
+  int unsigned most_reserved[LANES];
+  int unsigned guide_stalls;
+
   cnk_cost u_cost (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -135,19 +173,21 @@ module tb_dsi;
   );
 
   cnk_dsi u_dsi (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_desc       (desc),
-      .i_start      (start),
-      .i_clear      (clear),
-      .i_rev        (rev),
-      .i_feat_valid (feat_valid),
-      .o_feat_ready (feat_ready),
-      .i_feat       (feat),
-      .i_wb         (wb),
-      .i_post_credit(post_credit),
-      .i_rev_credit (rev_credit),
-      .o_dsi        (dsi)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_desc         (desc),
+      .i_start        (start),
+      .i_clear        (clear),
+      .i_rev          (rev),
+      .i_feat_valid   (feat_valid),
+      .o_feat_ready   (feat_ready),
+      .i_feat         (feat),
+      .i_wb           (wb),
+      .i_post_credit  (post_credit),
+      .i_rev_credit   (rev_credit),
+      .i_guide_beat   (guide_beat),
+      .o_guide_allowed(guide_allowed),
+      .o_dsi          (dsi)
   );
 
   function automatic int unsigned random_range(int unsigned low, int unsigned high);
@@ -155,6 +195,40 @@ module tb_dsi;
       return low;
     end
     return low + ($urandom % (high - low + 1));
+  endfunction
+
+  // Guide timing draws from a generator of its own, so that the other streams
+  // of the older tests keep their random sequences
+  function automatic int unsigned guide_range(int unsigned low, int unsigned high);
+    int unsigned value;
+    if (high <= low) begin
+      return low;
+    end
+    value = $random(guide_rng);
+    return low + (value % (high - low + 1));
+  endfunction
+
+  // Window start of a fine-pass pixel, bits 1:0 of guide pixel (x/2, y/2)
+  function automatic int unsigned window_start(input int unsigned row, input int unsigned col);
+    return guide_mem[(row/2)*(width/2)+col/2][1:0];
+  endfunction
+
+  // Absolute group that phase p carries: the one group of the window s to
+  // s + 2 that issues at phase G mod 3
+  function automatic int unsigned absolute_group(input int unsigned start,
+                                                 input int unsigned phase);
+    for (int unsigned group = start; group < start + FINE_GROUPS; group++) begin
+      if (group % FINE_GROUPS == phase) begin
+        return group;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Beats of burst n of a guide row, 16 but the remainder of the row
+  function automatic int unsigned guide_burst_beats(input int unsigned burst);
+    return (burst + 1 < row_bursts || row_beats % GUIDE_BURST_BEATS == 0) ? GUIDE_BURST_BEATS
+        : row_beats % GUIDE_BURST_BEATS;
   endfunction
 
   task automatic fail(input string signal, input longint expected, input longint got);
@@ -237,6 +311,30 @@ module tb_dsi;
       cycle <= cycle + 1;
       for (int lane = 0; lane < LANES; lane++) begin
         int unsigned pick;
+
+        // Guide grants: a running count that never falls, within the frame,
+        // and never more beats than the buffer holds beside those not freed
+        if (!fine && guide_allowed[lane] != '0) begin
+          fail($sformatf("o_guide_allowed of lane %0d outside the fine pass", lane), 0,
+               guide_allowed[lane]);
+        end else if (fine) begin
+          if (guide_allowed[lane] < granted_bursts[lane] || guide_allowed[lane] > lane_bursts) begin
+            fail($sformatf("o_guide_allowed of lane %0d, granted before", lane),
+                 granted_bursts[lane], guide_allowed[lane]);
+          end
+          while (granted_bursts[lane] < guide_allowed[lane]) begin
+            granted_beats[lane] += guide_burst_beats(granted_bursts[lane] % row_bursts);
+            granted_bursts[lane]++;
+          end
+          if (granted_beats[lane] - beats_freed[lane] > GUIDE_BUFFER_BEATS) begin
+            fail($sformatf("guide beats of lane %0d granted and not freed", lane),
+                 GUIDE_BUFFER_BEATS, granted_beats[lane] - beats_freed[lane]);
+          end
+          if (granted_beats[lane] - beats_freed[lane] > most_reserved[lane]) begin
+            most_reserved[lane] = granted_beats[lane] - beats_freed[lane];
+          end
+        end
+
         if (feat_valid[lane] && feat_ready[lane] && feat[lane].priming) begin
           if (!rev_pass) begin
             fail($sformatf("priming entry of lane %0d in a forward pass", lane), 0, 1);
@@ -302,6 +400,17 @@ module tb_dsi;
               rec_held[lane]--;
             end
           end
+          if (fine) begin
+            int unsigned beat;
+            beat = (row / 2) * row_beats + col / GUIDE_BEAT_COLS;
+            if (beat >= beats_delivered[lane]) begin
+              fail($sformatf("issue lane %0d row %0d col %0d before its guide beat", lane, row, col
+                   ), beat, beats_delivered[lane]);
+            end
+            if (col % GUIDE_BEAT_COLS == GUIDE_BEAT_COLS - 1) begin
+              beats_freed[lane]++;
+            end
+          end
           issue_cycle[row*width+col] = cycle;
           issued++;
           last_issue = cycle;
@@ -322,6 +431,14 @@ module tb_dsi;
           credit_stalls++;
         end else if (feat_valid[lane] && !rev_pass && eight && rec_held[lane] == 0) begin
           record_stalls++;
+        end else if (feat_valid[lane] && fine && (feat[lane].row / 2) * row_beats
+                     + feat[lane].col / GUIDE_BEAT_COLS >= beats_delivered[lane]) begin
+          guide_stalls++;
+        end
+
+        // Guide beats count from the cycle after their delivery
+        if (fine && guide_beat[lane].valid) begin
+          beats_delivered[lane]++;
         end
 
         // Post credit returns, one pulse per lane and cycle at most
@@ -381,6 +498,72 @@ module tb_dsi;
     end
   end
 
+  // Guide reads. A granted burst arrives after a random latency, in order,
+  // and its beats follow with random gaps, never held back by the DUT.
+  // Outside the fine pass the same port carries random beats that the DUT
+  // must ignore, as records of an eight-path job.
+  always @(posedge clk) begin
+    if (!feeding) begin
+      guide_beat <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        cnk_beat_t beat;
+        beat = '0;
+        if (fine) begin
+          while (read_bursts[lane] < granted_bursts[lane]
+                 && burst_due[lane].size() < guide_in_flight) begin
+            int unsigned burst;
+            longint due;
+            burst = read_bursts[lane] % row_bursts;
+            due   = cycle + guide_range(guide_delay_min, guide_delay_max);
+            if (burst_due[lane].size() != 0 && burst_due[lane][$] > due) begin
+              due = burst_due[lane][$];
+            end
+            burst_due[lane].push_back(due);
+            burst_first[lane].push_back(
+                read_bursts[lane] / row_bursts * row_beats + burst * GUIDE_BURST_BEATS);
+            burst_beats[lane].push_back(guide_burst_beats(burst));
+            read_bursts[lane]++;
+          end
+          if (burst_due[lane].size() != 0 && burst_due[lane][0] <= cycle && guide_range(
+                  0, 99
+              ) >= guide_gap_pct) begin
+            int unsigned row;
+            int unsigned word;
+            if (beats_sent[lane] != burst_first[lane][0]) begin
+              fail($sformatf("guide bench of lane %0d, next beat", lane), burst_first[lane][0],
+                   beats_sent[lane]);
+            end
+            row = beats_sent[lane] / row_beats;
+            word = beats_sent[lane] % row_beats;
+            beat.valid = 1'b1;
+            beat.row = ROW_W'(row);
+            beat.word = WORD_W'(word);
+            for (int unsigned pixel = 0; pixel < GUIDE_BEAT_PIXELS; pixel++) begin
+              beat.data[16*pixel+:16] = guide_mem[row*(width/2)+GUIDE_BEAT_PIXELS*word+pixel];
+            end
+            beats_sent[lane]++;
+            burst_first[lane][0]++;
+            burst_beats[lane][0]--;
+            if (burst_beats[lane][0] == 0) begin
+              void'(burst_due[lane].pop_front());
+              void'(burst_first[lane].pop_front());
+              void'(burst_beats[lane].pop_front());
+            end
+          end
+        end else if (guide_range(0, 99) < noise_pct) begin
+          beat.valid = 1'b1;
+          beat.row   = ROW_W'(guide_range(0, 2047));
+          beat.word  = WORD_W'(guide_range(0, 127));
+          for (int unsigned part = 0; part < 4; part++) begin
+            beat.data[32*part+:32] = $random(guide_rng);
+          end
+        end
+        guide_beat[lane] <= beat;
+      end
+    end
+  end
+
   // Written-back progress seen by the other lane, from the groups that came out
   always @(posedge clk) begin
     if (!feeding) begin
@@ -403,11 +586,15 @@ module tb_dsi;
       int unsigned col;
       int unsigned group;
       int unsigned pixel;
-      lane  = dsi.lane;
-      row   = dsi.row;
-      col   = dsi.col;
+      int unsigned start;
+      int unsigned agroup;
+      lane = dsi.lane;
+      row = dsi.row;
+      col = dsi.col;
       group = dsi.group;
       pixel = row * width + col;
+      start = fine ? window_start(row, col) : 0;
+      agroup = fine ? absolute_group(start, group) : group;
       if (lane != row % 2) begin
         fail("o_dsi.lane", row % 2, lane);
       end else if (group >= groups) begin
@@ -417,6 +604,9 @@ module tb_dsi;
       end else if (row != next_out_row[lane] || col != next_out_col[lane]) begin
         fail($sformatf("o_dsi position of lane %0d", lane),
              next_out_row[lane] * width + next_out_col[lane], pixel);
+      end else if (dsi.start != start) begin
+        fail($sformatf("o_dsi.start at row %0d col %0d phase %0d", row, col, group), start,
+             dsi.start);
       end else begin
         if (group == 0) begin
           if (latency < 0) begin
@@ -436,13 +626,13 @@ module tb_dsi;
         for (int disp = 0; disp < GROUP_DISP; disp++) begin
           logic [PIX_W:0] expected;
           int unsigned level;
-          level = group * GROUP_DISP + disp;
-          expected = expect_mem[pixel*levels+level];
+          level = agroup * GROUP_DISP + disp;
+          expected = expect_mem[pixel*vector_levels+level];
           if (dsi.invalid[disp] != expected[PIX_W]) begin
-            fail($sformatf("o_dsi.invalid at row %0d col %0d k %0d", row, col, level),
+            fail($sformatf("o_dsi.invalid at row %0d col %0d level %0d", row, col, level),
                  expected[PIX_W], dsi.invalid[disp]);
           end else if (!expected[PIX_W] && dsi.cost[disp] != expected[PIX_W-1:0]) begin
-            fail($sformatf("o_dsi.cost at row %0d col %0d k %0d", row, col, level),
+            fail($sformatf("o_dsi.cost at row %0d col %0d level %0d", row, col, level),
                  expected[PIX_W-1:0], dsi.cost[disp]);
           end
         end
@@ -519,6 +709,7 @@ module tb_dsi;
     desc = '0;
     rev_pass = 1'b0;
     eight = 1'b0;
+    fine = 1'b0;
     while ($fscanf(
         file, "%s %d\n", name, value
     ) == 2) begin
@@ -532,6 +723,7 @@ module tb_dsi;
         "cost_shift": desc.cost_shift = SHIFT_W'(value);
         "rev": rev_pass = value != 0;
         "eight": eight = value != 0;
+        "fine": fine = value != 0;
         default: begin
           $display("TEST FAILED config=%s unknown config line '%s'", test_name, name);
           $finish;
@@ -540,12 +732,24 @@ module tb_dsi;
     end
     $fclose(file);
     desc.eight_path = eight;
+    desc.coarse_fine = fine;
     width = desc.width;
     height = desc.height;
     groups = desc.groups;
     levels = groups * GROUP_DISP;
+    vector_levels = fine ? FINE_LEVELS : levels;
     pixels = width * height;
-    if (pixels == 0 || pixels > MAX_PIXELS || pixels * levels > MAX_ELEMENTS) begin
+    row_beats = width / GUIDE_BEAT_COLS;
+    row_bursts = (row_beats + GUIDE_BURST_BEATS - 1) / GUIDE_BURST_BEATS;
+    guide_rows = height / 2;
+    lane_bursts = guide_rows * row_bursts;
+    if (fine && (groups != FINE_GROUPS || width % (2 * GUIDE_BEAT_COLS) != 0 || height % 2 != 0))
+        begin
+      $display("TEST FAILED config=%s fine pass outside 384-level limits (%0d x %0d, %0d groups)",
+               test_name, width, height, groups);
+      $finish;
+    end
+    if (pixels == 0 || pixels > MAX_PIXELS || pixels * vector_levels > MAX_ELEMENTS) begin
       $display("TEST FAILED config=%s vectors do not fit the bench (%0d x %0d x %0d)", test_name,
                width, height, levels);
       $finish;
@@ -553,7 +757,10 @@ module tb_dsi;
     $readmemh({folder, "/left.hex"}, left_mem, 0, pixels - 1);
     $readmemh({folder, "/right.hex"}, right_mem, 0, pixels - 1);
     $readmemh({folder, "/p2.hex"}, p2_mem, 0, pixels - 1);
-    $readmemh({folder, "/expect.hex"}, expect_mem, 0, pixels * levels - 1);
+    $readmemh({folder, "/expect.hex"}, expect_mem, 0, pixels * vector_levels - 1);
+    if (fine) begin
+      $readmemh({folder, "/guide.hex"}, guide_mem, 0, pixels / 4 - 1);
+    end
   endtask
 
   task automatic reset_scoreboard();
@@ -575,6 +782,7 @@ module tb_dsi;
     flip_reads = 0;
     corr_events = 0;
     uncorr_events = 0;
+    guide_stalls = 0;
     for (int lane = 0; lane < LANES; lane++) begin
       next_issue_row[lane] = lane;
       next_issue_col[lane] = 0;
@@ -593,6 +801,16 @@ module tb_dsi;
       rec_supplied[lane] = 0;
       lane_pixels[lane] = (height + 1 - lane) / LANES * width;
       priming_seen[lane] = 0;
+      granted_bursts[lane] = 0;
+      granted_beats[lane] = 0;
+      read_bursts[lane] = 0;
+      burst_due[lane].delete();
+      burst_first[lane].delete();
+      burst_beats[lane].delete();
+      beats_sent[lane] = 0;
+      beats_delivered[lane] = 0;
+      beats_freed[lane] = 0;
+      most_reserved[lane] = 0;
     end
   endtask
 
@@ -610,6 +828,7 @@ module tb_dsi;
     right_pix = '0;
     post_credit = '0;
     rev_credit = '0;
+    guide_beat = '0;
     rev = 1'b0;
     wb = '0;
     selected = $value$plusargs("bench=%s", bench_name) && bench_name == "dsi";
@@ -639,6 +858,11 @@ module tb_dsi;
       if (!$value$plusargs("rec_pct=%d", rec_pct)) rec_pct = 30;
       if (!$value$plusargs("noise=%d", noise_pct)) noise_pct = 20;
       if (!$value$plusargs("second=%s", second)) second = "";
+      if (!$value$plusargs("guide_min=%d", guide_delay_min)) guide_delay_min = 20;
+      if (!$value$plusargs("guide_max=%d", guide_delay_max)) guide_delay_max = 400;
+      if (!$value$plusargs("guide_gap=%d", guide_gap_pct)) guide_gap_pct = 25;
+      if (!$value$plusargs("guide_in_flight=%d", guide_in_flight)) guide_in_flight = 8;
+      guide_rng = int'(seed) ^ 32'h5a17_c0de;
       if ((abort_at != 0 || reset_at != 0 || second != "") && jobs < 2) jobs = 2;
       if (rec_queue == 0 || rec_queue > REV_CREDITS) begin
         $display("TEST FAILED config=%s +rec_queue=%0d outside 1 to %0d", test_name, rec_queue,
@@ -669,7 +893,8 @@ module tb_dsi;
       feeding <= 1'b1;
       start_cycle = cycle;
       limit = 40000 + longint'(pixels) * (24 + 2 * gap_pct) + longint'(credit_delay_max) * 4
-          + longint'(wb_delay_max) * height;
+          + longint'(wb_delay_max) * height
+          + (fine ? longint'(guide_delay_max) * (lane_bursts + 1) : 0);
       // First job cut short by a clear or a reset in mid-frame
       if (job == 0 && (abort_at != 0 || reset_at != 0)) begin
         while (pixels_done < pixels && !failed && cycle < longint'(abort_at + reset_at)) begin
@@ -711,6 +936,16 @@ module tb_dsi;
       end
       if (!failed && rev_pass && priming_total != height * (levels + SAD_SIZE - 2)) begin
         fail("priming entries in the pass", height * (levels + SAD_SIZE - 2), priming_total);
+      end
+      for (int lane = 0; lane < LANES && fine && !failed; lane++) begin
+        if (granted_bursts[lane] != lane_bursts) begin
+          fail($sformatf("guide bursts granted to lane %0d", lane), lane_bursts,
+               granted_bursts[lane]);
+        end else if (beats_delivered[lane] != guide_rows * row_beats
+                     || beats_freed[lane] != guide_rows * row_beats) begin
+          fail($sformatf("guide beats delivered and freed in lane %0d", lane),
+               guide_rows * row_beats, beats_freed[lane]);
+        end
       end
       if (!failed && uncorr_events != 0) begin
         fail("o_ecc.uncorr events", 0, uncorr_events);
@@ -757,6 +992,11 @@ module tb_dsi;
         if (eight && !rev_pass) begin
           $display("tb_dsi job %0d: eight-path forward pass, %0d cycles waiting for a record", job,
                    record_stalls);
+        end
+        if (fine) begin
+          $display(
+              "tb_dsi job %0d: fine pass, %0d cycles waiting for a guide beat, most beats reserved %0d/%0d",
+              job, guide_stalls, most_reserved[LANE_A], most_reserved[LANE_B]);
         end
         if (rev_pass) begin
           $display("tb_dsi job %0d: reverse pass, %0d priming entries, most record slots %0d/%0d",

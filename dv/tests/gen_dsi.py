@@ -4,6 +4,11 @@
 With --rev the images are those of a reverse pass. The model computes the
 costs in image coordinates, and the images, flags, costs and P2 indices are
 then turned by 180 degrees into the scan order in which the pass sees them.
+
+With --fine the vectors are those of the fine pass of a 384-level job. The
+guide map of W/2 x H/2 pixels is made up here, and the expected costs are the
+model's cost volume over all 384 levels, from which the bench takes the
+window of each pixel.
 """
 
 import argparse
@@ -19,6 +24,10 @@ import cnk_model  # noqa: E402
 MAX_BENCH_PIXELS = 1920 * 64
 MAX_BENCH_ELEMENTS = 1_600_000
 EDGE_BAND = 8
+FINE_GROUPS = 3
+WIDE_GROUPS = 6
+MAX_START = WIDE_GROUPS - FINE_GROUPS
+GUIDE_EDGE_COLS = 3
 
 
 def hex_lines(values, digits):
@@ -30,8 +39,28 @@ def strong_band(rng, height, columns):
     return rng.choice(np.array([10, 245], np.uint8), size=(height, columns))
 
 
+def guide_map(args, rng):
+    """Guide pixels with random upper fields and window starts in bits 1:0."""
+    rows, cols = args.height // 2, args.width // 2
+    if args.starts == "apart":
+        # Neighbours in both directions alternate between windows 0 to 191
+        # and 192 to 383, with a few random starts in between
+        starts = 3 * ((np.arange(rows)[:, None] + np.arange(cols)[None, :]) % 2)
+        mixed = rng.random((rows, cols)) < 0.2
+        starts = np.where(mixed, rng.integers(0, MAX_START + 1, (rows, cols)), starts)
+    else:
+        starts = rng.integers(0, MAX_START + 1, (rows, cols))
+    if args.starts == "edge":
+        # Window 0 at the left edge of most rows, so that columns 0 to 4 have
+        # valid levels at DMIN 0
+        starts[:, :GUIDE_EDGE_COLS] = np.where(rng.random((rows, 1)) < 0.8, 0,
+                                               starts[:, :GUIDE_EDGE_COLS])
+    upper = rng.integers(0, 1 << 12, (rows, cols)) << 4
+    return (upper | starts).astype(np.int64)
+
+
 def scene(args, rng):
-    levels = 64 * args.groups
+    levels = 64 * (WIDE_GROUPS if args.fine else args.groups)
     if args.case == "edges":
         # The left-edge scene with a strong pattern across its right edge too,
         # in both views where they see the same world columns
@@ -90,6 +119,9 @@ def main():
                         help="forward pass of an eight-path job")
     parser.add_argument("--both", action="store_true",
                         help="reverse pass in {out}/rev and forward pass in {out}/fwd")
+    parser.add_argument("--fine", action="store_true", help="fine pass of a 384-level job")
+    parser.add_argument("--starts", choices=["random", "apart", "edge"], default="random",
+                        help="window starts of the guide map in the fine pass")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -100,15 +132,34 @@ def main():
         else int(rng.integers(0, 16)),
         weight_sad=args.weight_sad if args.weight_sad is not None else int(rng.integers(0, 16)),
         cost_shift=args.shift if args.shift is not None else int(rng.integers(0, 8)))
-    levels = desc.levels
+    if args.fine:
+        if args.groups != FINE_GROUPS or args.rev or args.eight or args.both:
+            raise SystemExit("the fine pass has three groups and is a forward pass")
+        if args.dmin % 2 or args.dmin > 128 or args.width % 32 or args.height % 2:
+            raise SystemExit("descriptor outside the specification's limits of 384-level mode")
+        wide = desc.copy(groups=WIDE_GROUPS)
+        levels = wide.levels
+    else:
+        levels = desc.levels
+        if args.dmin + levels > cnk_model.DISP_LIMIT or args.width % 16 or args.width < 16:
+            raise SystemExit("descriptor outside the specification's limits")
     if args.width * args.height > MAX_BENCH_PIXELS or \
             args.width * args.height * levels > MAX_BENCH_ELEMENTS:
         raise SystemExit("case is larger than the bench arrays")
-    if args.dmin + levels > cnk_model.DISP_LIMIT or args.width % 16 or args.width < 16:
-        raise SystemExit("descriptor outside the specification's limits")
 
     args.rev = args.rev or args.both
     left, left_flag, right, right_flag = scene(args, rng)
+    if args.fine:
+        cost, invalid = cnk_model.cost_volume(wide, left, left_flag, right, right_flag)
+        guide = guide_map(args, rng)
+        write_pass(args.out, desc, False, False, left, left_flag, right, right_flag, cost,
+                   invalid, guide)
+        starts = np.bincount((guide & MAX_START).ravel(), minlength=MAX_START + 1)
+        print(f"gen_dsi: {args.case} {args.width}x{args.height} dmin {args.dmin} fine pass, "
+              f"weights {desc.weight_census}/{desc.weight_sad} shift {desc.cost_shift}, "
+              f"window starts 0 to 3 on {'/'.join(str(count) for count in starts)} guide "
+              f"pixels, {int(invalid.sum())} of {invalid.size} elements invalid")
+        return
     cost, invalid = cnk_model.cost_volume(desc, left, left_flag, right, right_flag)
     if args.both:
         write_pass(os.path.join(args.out, "rev"), desc, True, True, left, left_flag, right,
@@ -125,7 +176,8 @@ def main():
           f"{int(invalid.sum())} of {invalid.size} elements invalid")
 
 
-def write_pass(out, desc, rev, eight, left, left_flag, right, right_flag, cost, invalid):
+def write_pass(out, desc, rev, eight, left, left_flag, right, right_flag, cost, invalid,
+               guide=None):
     """Bench files of one pass. A reverse pass sees every array turned by 180 degrees."""
     if rev:
         left, left_flag, right, right_flag = (
@@ -139,7 +191,7 @@ def write_pass(out, desc, rev, eight, left, left_flag, right, right_flag, cost, 
         for name in ("width", "height", "dmin", "groups", "weight_census", "weight_sad",
                      "cost_shift"):
             handle.write(f"{name} {getattr(desc, name)}\n")
-        handle.write(f"rev {int(rev)}\neight {int(eight)}\n")
+        handle.write(f"rev {int(rev)}\neight {int(eight)}\nfine {int(guide is not None)}\n")
     for name, pix, flag in (("left", left, left_flag), ("right", right, right_flag)):
         with open(os.path.join(out, f"{name}.hex"), "w", encoding="utf-8") as handle:
             handle.write(hex_lines(pix.astype(np.int64) | (flag.astype(np.int64) << 8), 3))
@@ -148,6 +200,9 @@ def write_pass(out, desc, rev, eight, left, left_flag, right, right_flag, cost, 
     packed = sum(p2[path].astype(np.int64) << (4 * path) for path in range(cnk_model.PATHS))
     with open(os.path.join(out, "p2.hex"), "w", encoding="utf-8") as handle:
         handle.write(hex_lines(packed, 4))
+    if guide is not None:
+        with open(os.path.join(out, "guide.hex"), "w", encoding="utf-8") as handle:
+            handle.write(hex_lines(guide, 4))
 
 
 if __name__ == "__main__":
