@@ -502,6 +502,35 @@ on the group order. ``cnk_disp_t`` and ``cnk_rwin_t`` carry 9-bit integer
 disparities, and ``disp16`` of ``cnk_disp_t`` is the map's disparity field,
 in 1/8 pixel in the fine pass.
 
+Guide buffer and wide windows of cnk_dsi
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each lane of cnk_dsi (``cnk_dsi_guide``) keeps the guide beats of its own
+rows. cnk_rdma delivers a lane's guide rows in ascending order, and the lane
+uses every guide row for exactly one image row, so the beats arrive in the
+order in which the lane issues its pixels. The buffer is therefore a queue of
+32 beats whose head always covers the lane's next 16 pixels. We keep only bits
+1:0 of each guide pixel, 16 bits a beat, because the other fields are for
+software and cnk_safe takes the read sums from cnk_rdma's beats directly.
+
+Bursts are granted on ``o_guide_allowed`` as a running count, the convention
+of the record credits of cnk_rev. A burst is granted once its beats fit beside
+the beats granted and not yet freed, so a beat always finds room and cnk_rdma
+never holds one back. A guide row of W bytes is read in bursts of 16 beats and
+a last one of (W mod 256) / 16 beats when that is not zero. At W = 1920, for
+example, a row is seven bursts of 16 beats and one of 8. The head is freed
+when the lane issues its sixteenth pixel, which W being a multiple of 32 makes
+the same as the beat's last pixel. One burst covers 256 pixels of a lane, about
+1,500 cycles at full rate, so the second burst hides up to that much read
+latency once the first is freed.
+
+In the fine pass the scheduler issues a pixel only while its lane's buffer is
+not empty. The pixel's start s is taken from the head at guide pixel (x >> 1)
+mod 8 and is registered with the issued entry. The group multiplexers choose
+among six groups of the right windows, which hold 384 census words and flags
+and 388 SAD columns in every mode. The absolute group of each phase is
+registered a cycle ahead, and outside the fine pass it is the phase.
+
 New unit interfaces
 ~~~~~~~~~~~~~~~~~~~
 
@@ -525,7 +554,7 @@ Storage of 384-level mode
 array                                        organisation                   placement
 ============================================ ============================== ================================
 decimator row, per camera                    W / 2 pair sums with flag      SECDED RAM, (15,10) words
-guide buffer, per lane in cnk_dsi            two bursts of 16 beats         flops, 4,096 bits
+guide buffer, per lane in cnk_dsi            32 beats of 8 window starts    flops, 512 bits
 cnk_dsi right windows, per lane              388 columns                    flops, read at 64 places
 cnk_sel right-view winner windows            384 columns                    flops, updated along the diagonal
 cnk_post left-right wait                     384 columns and more           per-lane queues

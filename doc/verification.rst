@@ -67,7 +67,8 @@ rdma.tests,      burst shapes, credits, order, 24 bursts outstanding at 850 cycl
 wdma.tests       drain, histogram ECC, reset, reverse row order, record streams and bursts of both lanes
 rect.tests       meshes (identity, shifted, rotated, zooming, barrel, outside), rate, ECC, clears and reset
                  in mid-job, 64 clears that meet node pairs in flight, every case in the reverse pass
-dsi.tests        cost volume, invalid mask, priming, schedule, credits, reverse pass at DMIN 0 to 3
+dsi.tests        cost volume, invalid mask, priming, schedule, credits, reverse pass at DMIN 0 to 3,
+                 fine pass with guide beats early, late and random, window starts 0 to 3
 sgm.tests        path sums with random empty and full slots, all ranges, widths 16 to 1920, ECC
 sel.tests        winners, codes, features and right-view winners from crafted sums, 12-bit sums above
                  2047, the margin of 4095
