@@ -146,10 +146,24 @@ module cnk_dsi_guide
 
   // Assertions
 `ifndef SYNTHESIS
-  cnk_row_t              beat_row_r;
-  logic     [WORD_W-1:0] beat_word_r;
-  cnk_row_t              head_row_r;
-  logic     [WORD_W-1:0] head_word_r;
+  cnk_row_t                       beat_row_r;
+  logic     [         WORD_W-1:0] beat_word_r;
+  cnk_row_t                       head_row_r;
+  logic     [         WORD_W-1:0] head_word_r;
+
+  logic     [REC_BURST_CNT_W-1:0] allowed_before_r;
+  logic                           restarted_r;
+
+  // Grant count of the cycle before, unless a clear or start came between
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restarted_r      <= 1'b1;
+      allowed_before_r <= '0;
+    end else begin
+      restarted_r      <= i_clear || i_start;
+      allowed_before_r <= allowed_r;
+    end
+  end
 
   // Expected position of the next beat and of the head
   always_ff @(posedge i_clk) begin
@@ -201,9 +215,7 @@ module cnk_dsi_guide
 
   a_allowed_never_falls :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !i_clear && !i_start |=> allowed_r >= $past(
-      allowed_r
-  ));
+                   !restarted_r |-> allowed_r >= allowed_before_r);
 `endif
 
 endmodule
