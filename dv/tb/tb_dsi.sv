@@ -76,6 +76,7 @@ module tb_dsi;
   logic [15:0] p2_mem[MAX_PIXELS];
   logic [PIX_W:0] expect_mem[MAX_ELEMENTS];
   logic [15:0] guide_mem[MAX_PIXELS/4];
+  logic [3:0] starts_mem[MAX_PIXELS];
 
   // DUT connections
   logic left_valid;
@@ -206,11 +207,6 @@ module tb_dsi;
     end
     value = $random(guide_rng);
     return low + (value % (high - low + 1));
-  endfunction
-
-  // Window start of a fine-pass pixel, bits 1:0 of guide pixel (x/2, y/2)
-  function automatic int unsigned window_start(input int unsigned row, input int unsigned col);
-    return guide_mem[(row/2)*(width/2)+col/2][1:0];
   endfunction
 
   // Absolute group that phase p carries: the one group of the window s to
@@ -593,7 +589,7 @@ module tb_dsi;
       col = dsi.col;
       group = dsi.group;
       pixel = row * width + col;
-      start = fine ? window_start(row, col) : 0;
+      start = fine ? starts_mem[pixel] : 0;
       agroup = fine ? absolute_group(start, group) : group;
       if (lane != row % 2) begin
         fail("o_dsi.lane", row % 2, lane);
@@ -760,6 +756,7 @@ module tb_dsi;
     $readmemh({folder, "/expect.hex"}, expect_mem, 0, pixels * vector_levels - 1);
     if (fine) begin
       $readmemh({folder, "/guide.hex"}, guide_mem, 0, pixels / 4 - 1);
+      $readmemh({folder, "/starts.hex"}, starts_mem, 0, pixels - 1);
     end
   endtask
 

@@ -6,9 +6,9 @@ costs in image coordinates, and the images, flags, costs and P2 indices are
 then turned by 180 degrees into the scan order in which the pass sees them.
 
 With --fine the vectors are those of the fine pass of a 384-level job. The
-guide map of W/2 x H/2 pixels is made up here, and the expected costs are the
-model's cost volume over all 384 levels, from which the bench takes the
-window of each pixel.
+guide map of W/2 x H/2 pixels is made up here. The model gives the window
+start of every pixel and the costs over all 384 levels, from which the bench
+takes the window of each pixel.
 """
 
 import argparse
@@ -25,8 +25,6 @@ MAX_BENCH_PIXELS = 1920 * 64
 MAX_BENCH_ELEMENTS = 1_600_000
 EDGE_BAND = 8
 FINE_GROUPS = 3
-WIDE_GROUPS = 6
-MAX_START = WIDE_GROUPS - FINE_GROUPS
 GUIDE_EDGE_COLS = 3
 
 
@@ -45,11 +43,11 @@ def guide_map(args, rng):
     if args.starts == "apart":
         # Neighbours in both directions alternate between windows 0 to 191
         # and 192 to 383, with a few random starts in between
-        starts = 3 * ((np.arange(rows)[:, None] + np.arange(cols)[None, :]) % 2)
+        starts = cnk_model.MAX_START * ((np.arange(rows)[:, None] + np.arange(cols)[None, :]) % 2)
         mixed = rng.random((rows, cols)) < 0.2
-        starts = np.where(mixed, rng.integers(0, MAX_START + 1, (rows, cols)), starts)
+        starts = np.where(mixed, rng.integers(0, cnk_model.MAX_START + 1, (rows, cols)), starts)
     else:
-        starts = rng.integers(0, MAX_START + 1, (rows, cols))
+        starts = rng.integers(0, cnk_model.MAX_START + 1, (rows, cols))
     if args.starts == "edge":
         # Window 0 at the left edge of most rows, so that columns 0 to 4 have
         # valid levels at DMIN 0
@@ -60,7 +58,7 @@ def guide_map(args, rng):
 
 
 def scene(args, rng):
-    levels = 64 * (WIDE_GROUPS if args.fine else args.groups)
+    levels = cnk_model.WIDE_LEVELS if args.fine else 64 * args.groups
     if args.case == "edges":
         # The left-edge scene with a strong pattern across its right edge too,
         # in both views where they see the same world columns
@@ -122,6 +120,9 @@ def main():
     parser.add_argument("--fine", action="store_true", help="fine pass of a 384-level job")
     parser.add_argument("--starts", choices=["random", "apart", "edge"], default="random",
                         help="window starts of the guide map in the fine pass")
+    parser.add_argument("--then-four", action="store_true",
+                        help="fine pass in {out}/fine and a four-path job of the same images "
+                             "in {out}/four")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -137,8 +138,8 @@ def main():
             raise SystemExit("the fine pass has three groups and is a forward pass")
         if args.dmin % 2 or args.dmin > 128 or args.width % 32 or args.height % 2:
             raise SystemExit("descriptor outside the specification's limits of 384-level mode")
-        wide = desc.copy(groups=WIDE_GROUPS)
-        levels = wide.levels
+        desc = desc.copy(coarse_fine=1)
+        levels = cnk_model.WIDE_LEVELS
     else:
         levels = desc.levels
         if args.dmin + levels > cnk_model.DISP_LIMIT or args.width % 16 or args.width < 16:
@@ -150,11 +151,21 @@ def main():
     args.rev = args.rev or args.both
     left, left_flag, right, right_flag = scene(args, rng)
     if args.fine:
-        cost, invalid = cnk_model.cost_volume(wide, left, left_flag, right, right_flag)
+        cost, invalid = cnk_model.cost_volume(desc, left, left_flag, right, right_flag,
+                                              levels=cnk_model.WIDE_LEVELS)
         guide = guide_map(args, rng)
-        write_pass(args.out, desc, False, False, left, left_flag, right, right_flag, cost,
+        fine_out = os.path.join(args.out, "fine") if args.then_four else args.out
+        write_pass(fine_out, desc, False, False, left, left_flag, right, right_flag, cost,
                    invalid, guide)
-        starts = np.bincount((guide & MAX_START).ravel(), minlength=MAX_START + 1)
+        if args.then_four:
+            four = desc.copy(coarse_fine=0)
+            if args.dmin + four.levels > cnk_model.DISP_LIMIT:
+                raise SystemExit("the four-path job is outside the specification's limits")
+            cost4, invalid4 = cnk_model.cost_volume(four, left, left_flag, right, right_flag)
+            write_pass(os.path.join(args.out, "four"), four, False, False, left, left_flag,
+                       right, right_flag, cost4, invalid4)
+        starts = np.bincount((guide & cnk_model.MAX_START).ravel(),
+                             minlength=cnk_model.MAX_START + 1)
         print(f"gen_dsi: {args.case} {args.width}x{args.height} dmin {args.dmin} fine pass, "
               f"weights {desc.weight_census}/{desc.weight_sad} shift {desc.cost_shift}, "
               f"window starts 0 to 3 on {'/'.join(str(count) for count in starts)} guide "
@@ -203,6 +214,8 @@ def write_pass(out, desc, rev, eight, left, left_flag, right, right_flag, cost, 
     if guide is not None:
         with open(os.path.join(out, "guide.hex"), "w", encoding="utf-8") as handle:
             handle.write(hex_lines(guide, 4))
+        with open(os.path.join(out, "starts.hex"), "w", encoding="utf-8") as handle:
+            handle.write(hex_lines(cnk_model.window_starts(guide), 1))
 
 
 if __name__ == "__main__":
