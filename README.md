@@ -114,7 +114,8 @@ layout).
 | cycles from an error, watchdog expiry or abort to its status | | at most 1,111 seen | `make test` (`err_` and `err8_` tests) |
 | cycles from an error, watchdog expiry or abort to the last new AR or AW | at most 3 | at most 3, checked at every event | `make test` (`err_` and `err8_` tests) |
 | worst setup slack, cnk_sgm | 0 or more | +566 ps | `make timing-sgm` |
-| worst setup slack, cnk_dsi | 0 or more | +446 ps | `make timing-dsi` |
+| worst setup slack, cnk_dsi | 0 or more | +398.8 ps | `make timing-dsi` |
+| standard cells and flops of cnk_dsi, with the 384-column windows | | 606,089 cells and 108,409 flops | `make timing-dsi` |
 | worst setup slack, cnk_cost | 0 or more | +374 ps | `make timing-cost` |
 | worst setup slack, cnk_rev | 0 or more | +718.3 ps | `make timing-rev` |
 | standard cells and flops of cnk_rev | | 78,512 cells and 13,642 flops (123,390 and 22,516 with the record queues in flops) | `make timing-rev` |
