@@ -49,8 +49,6 @@ typedef struct cnk_job {
   uint32_t watchdog;
   uint32_t scratch_base;
   uint32_t scratch_stride;
-  uint8_t coarse_fine;
-  uint8_t default_start;
 } cnk_job_t;
 
 typedef struct cnk_status {
