@@ -2,8 +2,8 @@
 // the release of a bank only its row's lane writes it, word by word in order,
 // the emitters read only words that row has written, and a bank is released
 // only when no emitter will read its row again. The left-right check, the
-// median network and the row array RAMs are cut points, so verdicts, medians
-// and read data are free.
+// median network, the guide rule and the row array RAMs are cut points, so
+// verdicts, medians, guide pixels and read data are free.
 module cnk_post_banks_formal
   import cnk_pkg::*;
   import cnk_post_pkg::*;
@@ -13,6 +13,7 @@ module cnk_post_banks_formal
     input cnk_desc_t             i_desc,
     input logic                  i_start,
     input logic                  i_clear,
+    input logic                  i_coarse,
     input cnk_disp_t             i_disp,
     input cnk_rwin_t [LANES-1:0] i_rwin,
     input logic                  i_opix_ready
@@ -29,6 +30,7 @@ module cnk_post_banks_formal
       .i_desc      (i_desc),
       .i_start     (i_start),
       .i_clear     (i_clear),
+      .i_coarse    (i_coarse),
       .i_disp      (i_disp),
       .i_rwin      (i_rwin),
       .o_credit    (credit),
@@ -73,12 +75,17 @@ module cnk_post_banks_formal
     end
   end
 
+  assign window_en = i_desc.median_en || i_coarse;
+
   // The descriptor changes only between a clear and the next start, as the
   // sequencer loads it after clearing the datapath
   cnk_desc_t desc_r;
+  logic coarse_r;
+  logic window_en;
   logic cleared_r;
   always_ff @(posedge i_clk) begin
-    desc_r <= i_desc;
+    desc_r   <= i_desc;
+    coarse_r <= i_coarse;
     if (!i_rst_n || i_clear) begin
       cleared_r <= 1'b1;
     end else if (i_start) begin
@@ -90,7 +97,7 @@ module cnk_post_banks_formal
     if (first_cycle) begin
       assume (!i_rst_n);
     end
-    assume (first_cycle || cleared_r || i_desc == desc_r);
+    assume (first_cycle || cleared_r || (i_desc == desc_r && i_coarse == coarse_r));
     assume (!i_start || cleared_r);
     assume (i_desc.width >= cnk_col_t'(MIN_WIDTH) && i_desc.width <= cnk_col_t'(24));
     assume (i_desc.width[SLOT_W-1:0] == '0);
@@ -129,7 +136,7 @@ module cnk_post_banks_formal
                                 && BANK_COUNT_W'(u_dut.fill_write_addr[OWNER]) == written));
         a_release_unread :
         assert (!release_now || (u_dut.fetch_row[OWNER] > row
-                                   && (!i_desc.median_en || row + cnk_row_t'(1) >= i_desc.height
+                                   && (!window_en || row + cnk_row_t'(1) >= i_desc.height
                                    || u_dut.fetch_row[OTHER] > row + cnk_row_t'(1))));
         for (int unsigned lane = 0; lane < LANES; lane++) begin
           if (u_dut.emit_grant[lane] && u_dut.emit_read_bank[lane] == BANK_SEL_W'(bank)) begin
@@ -226,17 +233,16 @@ module cnk_post_banks_formal
         assert (read_row <= i_desc.height + cnk_row_t'(1)
                                  && u_dut.g_fill[lane].u_fill.row_r <= i_desc.height + cnk_row_t'(1));
         h_emit_part :
-        assert (read_part <= PART_W'(PART_DOWN)
-                              && (i_desc.median_en || read_part == PART_W'(PART_UP)));
+        assert (read_part <= PART_W'(PART_DOWN) && (window_en || read_part == PART_W'(PART_UP)));
         if (read_row < i_desc.height) begin
           if (holds_row) begin
             h_emit_written : assert (read_word <= u_dut.bank_written[bank]);
             h_emit_middle_read :
-            assert (!(i_desc.median_en && read_part == PART_W'(PART_DOWN))
+            assert (!(window_en && read_part == PART_W'(PART_DOWN))
                                          || read_word < u_dut.bank_written[bank]);
           end else begin
             h_emit_waiting :
-            assert (read_word == '0 && (!i_desc.median_en || read_part <= PART_W'(PART_MID)));
+            assert (read_word == '0 && (!window_en || read_part <= PART_W'(PART_MID)));
           end
         end
       end

@@ -5,20 +5,21 @@ module cnk_post_lr_formal
   import cnk_pkg::*;
   import cnk_post_pkg::*;
 (
-    input logic                   i_clk,
-    input logic                   i_rst_n,
-    input logic                   i_start,
-    input logic                   i_clear,
-    input logic                   i_push,
-    input logic                   i_pix_valid,
-    input logic      [DINT_W-1:0] i_dint,
-    input cnk_rwin_t              i_rwin,
-    input logic                   i_verdict_pop,
-    input logic                   i_pick
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic                        i_start,
+    input logic                        i_clear,
+    input logic                        i_push,
+    input logic                        i_pix_valid,
+    input logic      [WIDE_DINT_W-1:0] i_dint,
+    input cnk_rwin_t                   i_rwin,
+    input logic                        i_verdict_pop,
+    input logic                        i_pick
 );
 
   localparam logic LANE = 1'b0;
   localparam int unsigned CREDIT_W = $clog2(INBUF_DEPTH + 1);
+  localparam int unsigned PTR_W = $clog2(INBUF_DEPTH);
 
   // Job settings that hold for the whole run
   cnk_col_t width;
@@ -117,7 +118,7 @@ module cnk_post_lr_formal
   cnk_row_t row_r;
   cnk_col_t col_r;
   logic check_r;
-  logic [DINT_W-1:0] dint_r;
+  logic [WIDE_DINT_W-1:0] dint_r;
   logic decide;
   logic pick;
   cnk_col_t need_col;
@@ -169,7 +170,7 @@ module cnk_post_lr_formal
       h_tracked : assert (!tracked_r || ahead_r < u_dut.pend_count);
       h_pending :
       assert (32'(u_dut.u_pending.count_r) <= INBUF_DEPTH
-                          && 8'(u_dut.u_pending.rd_ptr_r + u_dut.u_pending.count_r[7:0])
+                          && PTR_W'(u_dut.u_pending.rd_ptr_r + u_dut.u_pending.count_r[PTR_W-1:0])
                           == u_dut.u_pending.wr_ptr_r);
       h_decision_rows :
       assert (u_dut.dec_row_r[0] == LANE && u_dut.dec_col_r < width
@@ -189,7 +190,7 @@ module cnk_post_lr_formal
         h_order :
         assert (raster(u_dut.dec_row_r, u_dut.dec_col_r) + 32'(ahead_r) == raster(row_r, col_r));
         for (int unsigned slot = 0; slot < INBUF_DEPTH; slot++) begin
-          if (8'(u_dut.u_pending.rd_ptr_r + ahead_r[7:0]) == 8'(slot)) begin
+          if (PTR_W'(u_dut.u_pending.rd_ptr_r + ahead_r[PTR_W-1:0]) == PTR_W'(slot)) begin
             assert (u_dut.u_pending.entry_r[slot] == {check_r, dint_r});
           end
         end

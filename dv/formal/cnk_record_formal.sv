@@ -199,6 +199,7 @@ module cnk_record_formal
       .i_clear      (clear),
       .i_stop_issue (stop_issue),
       .i_rev        (rev),
+      .i_coarse     (1'b0),
       .i_opix_valid (i_opix_valid),
       .o_opix_ready (opix_ready),
       .i_opix       (i_opix),

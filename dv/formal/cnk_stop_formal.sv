@@ -176,6 +176,7 @@ module cnk_stop_formal
       .i_clear      (clear),
       .i_stop_issue (stop_issue),
       .i_rev        (1'b0),
+      .i_coarse     (1'b0),
       .i_opix_valid (i_opix_valid),
       .o_opix_ready (opix_ready),
       .i_opix       (i_opix),

@@ -57,6 +57,7 @@ module cnk_wdma_formal
       .i_clear      (i_clear),
       .i_stop_issue (i_stop_issue),
       .i_rev        (i_rev),
+      .i_coarse     (1'b0),
       .i_opix_valid (i_opix_valid),
       .o_opix_ready (opix_ready),
       .i_opix       (i_opix),

@@ -140,8 +140,8 @@ package cnk_pkg;
   // Queues and credits
   localparam int unsigned DESC_QUEUE_DEPTH = 4;
   localparam int unsigned STAT_QUEUE_DEPTH = 4;
-  localparam int unsigned POST_CREDITS = 256;
-  localparam int unsigned POST_CREDIT_W = 9;
+  localparam int unsigned POST_CREDITS = 512;
+  localparam int unsigned POST_CREDIT_W = 10;
   localparam int unsigned DRAIN_LIMIT = 16384;
   localparam int unsigned HIST_BINS = 256;
   localparam int unsigned HIST_BYTES = HIST_BINS * 4;

@@ -3,8 +3,9 @@
 // check has decided them against the lane's right-view winners. They are then
 // packed into words of four and written to the row bank of row mod 4. One
 // emitter per lane reads its rows back in order with their neighbour rows for
-// the 3x3 median, so at most two rows are being emitted at once, and a
-// round-robin picks between the two lanes.
+// the 3x3 median, or for the guide rule in the coarse pass of a 384-level job,
+// so at most two rows are being emitted at once, and a round-robin picks
+// between the two lanes.
 module cnk_post
   import cnk_pkg::*;
   import cnk_post_pkg::*;
@@ -17,6 +18,7 @@ module cnk_post
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      i_start,
     input logic      i_clear,
+    input logic      i_coarse,
 
     input  cnk_disp_t             i_disp,
     input  cnk_rwin_t [LANES-1:0] i_rwin,
@@ -43,6 +45,7 @@ module cnk_post
   cnk_post_word_t [       LANES-1:0]                   fill_write_data;
 
   // Banks
+  logic                                                window_en;
   logic           [BANK_COUNT_W-1:0]                   words;
   logic           [       BANKS-1:0]                   bank_claim;
   logic           [       BANKS-1:0]                   bank_write;
@@ -73,8 +76,9 @@ module cnk_post
   // Codes, invalid codes carry a zero disparity field and a valid pixel's
   // confidence is 0 with CONF_EN clear
   assign in_code = ((i_disp.code < CODE_NO_MATCH) && !i_desc.conf_en) ? '0 : i_disp.code;
-  assign in_pix  = {in_code, (i_disp.code < CODE_NO_MATCH) ? i_disp.disp16 : DISP16_W'(0)};
-  assign words   = BANK_COUNT_W'(i_desc.width[COL_W-1:SLOT_W]);
+  assign in_pix = {in_code, (i_disp.code < CODE_NO_MATCH) ? i_disp.disp16 : DISP16_W'(0)};
+  assign words = BANK_COUNT_W'(i_desc.width[COL_W-1:SLOT_W]);
+  assign window_en = i_desc.median_en || i_coarse;
 
   // Lane input buffers, left-right check and word assembly
   for (genvar lane = 0; lane < LANES; lane++) begin : g_fill
@@ -94,7 +98,7 @@ module cnk_post
         .i_lr_thresh  (i_desc.lr_thresh),
         .i_push       (push[lane]),
         .i_pix        (in_pix),
-        .i_dint       (i_disp.dint[DINT_W-1:0]),
+        .i_dint       (i_disp.dint),
         .i_row        (i_disp.row),
         .i_col        (i_disp.col),
         .i_rwin       (i_rwin[lane]),
@@ -126,7 +130,7 @@ module cnk_post
         && (fill_write_bank[OWNER] == BANK_SEL_W'(unsigned'(bank)));
 
     // Release once every row that reads the bank has fetched its last word:
-    // the row itself and, with the median on, the rows above and below. The
+    // the row itself and, with a 3x3 window, the rows above and below. The
     // emitters fetch their rows in order, so a lane's fetch row past a row
     // means that row is done.
     //
@@ -137,15 +141,16 @@ module cnk_post
     // winners by itself and the row's pixels sit ahead of row q + 4 in their
     // lane buffer. The credits held by row q + 4 therefore never block the rows
     // it waits for. With the check on, a pixel keeps its credit for up to R - 1
-    // columns of winner wait plus the issue-to-post pipeline and packing, about
-    // 200 columns at 192 levels, so 256 credits keep the slot scheduler running.
+    // columns of winner wait plus the issue-to-post pipeline and packing. That
+    // is about 400 columns in the fine pass of a 384-level job, so 512 credits
+    // keep the slot scheduler running.
     assign row = bank_row[bank];
     assign done = fetch_row[OWNER] > row;
     assign above_done = (row == '0) || (fetch_row[OTHER] > row - cnk_row_t'(1));
     assign below_done = (row + cnk_row_t'(1) >= i_desc.height)
         || (fetch_row[OTHER] > row + cnk_row_t'(1));
     assign bank_release[bank] = bank_busy[bank] && done
-        && (!i_desc.median_en || (above_done && below_done));
+        && (!window_en || (above_done && below_done));
 
     cnk_post_bank u_bank (
         .i_clk      (i_clk),
@@ -189,25 +194,28 @@ module cnk_post
     cnk_post_emit #(
         .LANE(lane[0])
     ) u_emit (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_start       (i_start),
-        .i_clear       (i_clear),
-        .i_width       (i_desc.width),
-        .i_height      (i_desc.height),
-        .i_median_en   (i_desc.median_en),
-        .i_bank_busy   (bank_busy),
-        .i_bank_row    (bank_row),
-        .i_bank_written(bank_written),
-        .o_read        (emit_read[lane]),
-        .o_read_bank   (emit_read_bank[lane]),
-        .o_read_addr   (emit_read_addr[lane]),
-        .i_read_grant  (emit_grant[lane]),
-        .i_rdata       (rows_rdata),
-        .o_fetch_row   (fetch_row[lane]),
-        .o_valid       (emit_valid[lane]),
-        .i_ready       (emit_ready[lane]),
-        .o_opix        (emit_opix[lane])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_start        (i_start),
+        .i_clear        (i_clear),
+        .i_width        (i_desc.width),
+        .i_height       (i_desc.height),
+        .i_median_en    (i_desc.median_en),
+        .i_coarse       (i_coarse),
+        .i_dmin         (i_desc.dmin),
+        .i_default_start(i_desc.default_start),
+        .i_bank_busy    (bank_busy),
+        .i_bank_row     (bank_row),
+        .i_bank_written (bank_written),
+        .o_read         (emit_read[lane]),
+        .o_read_bank    (emit_read_bank[lane]),
+        .o_read_addr    (emit_read_addr[lane]),
+        .i_read_grant   (emit_grant[lane]),
+        .i_rdata        (rows_rdata),
+        .o_fetch_row    (fetch_row[lane]),
+        .o_valid        (emit_valid[lane]),
+        .i_ready        (emit_ready[lane]),
+        .o_opix         (emit_opix[lane])
     );
   end
 
@@ -254,6 +262,13 @@ module cnk_post
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                    i_disp.valid |-> i_disp.row[0] == i_disp.lane);
 
+  // Coarse results are integer disparities
+  a_coarse_field_integer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   i_disp.valid && i_coarse && i_disp.code < CODE_NO_MATCH
+                   |-> i_disp.disp16 == {i_disp.dint[DINT_W-1:0], 4'b0000}
+                   && !i_disp.dint[WIDE_DINT_W-1]);
+
   a_output_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                    o_opix_valid && !i_opix_ready |=> o_opix_valid && $stable(
@@ -269,7 +284,7 @@ module cnk_post
     a_release_after_neighbours :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
                      bank_release[bank] |-> fetch_row[bank%LANES] > bank_row[bank]
-                     && (!i_desc.median_en || bank_row[bank] + cnk_row_t'(1) >= i_desc.height
+                     && (!window_en || bank_row[bank] + cnk_row_t'(1) >= i_desc.height
                      || fetch_row[1-bank%LANES] > bank_row[bank] + cnk_row_t'(1)));
   end
 `endif

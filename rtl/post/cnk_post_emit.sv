@@ -1,9 +1,10 @@
 // Row emitter of one lane. It fetches the words of its row and, with the
-// median on, of the rows above and below (clamped to the image), each as soon as
-// that row has written it, into one small queue per window row. A column walk
-// turns the words into 3x3 windows with clamped ends, one pixel per cycle, for
-// the median pipeline, and the results leave through an output queue that
-// reserves a place for every pixel in the pipeline.
+// median on or in the coarse pass, of the rows above and below (clamped to the
+// image), each as soon as that row has written it, into one small queue per
+// window row. A column walk turns the words into 3x3 windows with clamped ends,
+// one pixel per cycle, for the median or the guide pipeline, and the results
+// leave through an output queue that reserves a place for every pixel in the
+// pipeline.
 module cnk_post_emit
   import cnk_pkg::*;
   import cnk_post_pkg::*;
@@ -17,6 +18,10 @@ module cnk_post_emit
     input cnk_col_t i_width,
     input cnk_row_t i_height,
     input logic     i_median_en,
+    input logic     i_coarse,
+
+    input logic       [DINT_W-1:0] i_dmin,
+    input cnk_start_t              i_default_start,
 
     input logic     [BANKS-1:0]                   i_bank_busy,
     input cnk_row_t [BANKS-1:0]                   i_bank_row,
@@ -35,6 +40,8 @@ module cnk_post_emit
 );
 
   localparam int unsigned FLIGHT_W = $clog2(MEDIAN_STAGES + 1);
+
+  logic                                                  window_en;
 
   // Fetch
   logic                                                  running_r;
@@ -87,6 +94,8 @@ module cnk_post_emit
   logic                                                  median_valid;
   cnk_post_pix_t                                         median_pix;
   logic             [    FLIGHT_W-1:0]                   median_flight;
+  cnk_post_pix_t                                         guide_pix;
+  cnk_post_pix_t                                         result_pix;
   logic                                                  out_room;
   logic                                                  out_empty;
   cnk_post_pix_t                                         out_head;
@@ -96,13 +105,16 @@ module cnk_post_emit
   logic                                                  out_last;
   logic                                                  fire;
 
+  // Both the median and the guide rule read the rows above and below
+  assign window_en = i_median_en || i_coarse;
+
   // Window rows of the row being fetched
   assign words = BANK_COUNT_W'(i_width[COL_W-1:SLOT_W]);
   assign up_row = (read_row_r == '0) ? read_row_r : read_row_r - cnk_row_t'(1);
   assign down_row = (read_row_r + cnk_row_t'(1) < i_height) ? read_row_r + cnk_row_t'(1)
       : read_row_r;
-  assign part = i_median_en ? read_part_r : PART_W'(PART_MID);
-  assign last_part = !i_median_en || (read_part_r == PART_W'(PART_DOWN));
+  assign part = window_en ? read_part_r : PART_W'(PART_MID);
+  assign last_part = !window_en || (read_part_r == PART_W'(PART_DOWN));
   assign last_word = BANK_COUNT_W'(read_word_r) == words - BANK_COUNT_W'(1'b1);
 
   always_comb begin
@@ -176,7 +188,7 @@ module cnk_post_emit
     assign queue_push[queue] = pipe_valid_r[READ_LATENCY-1]
         && (pipe_part_r[READ_LATENCY-1] == PART_W'(queue));
     assign queue_pop[queue] = take && (slot == SLOT_W'(WORD_PIXELS - 1))
-        && (i_median_en || (queue == PART_MID));
+        && (window_en || (queue == PART_MID));
 
     cnk_fifo #(
         .WIDTH(BANK_DATA_W),
@@ -195,16 +207,16 @@ module cnk_post_emit
     );
   end
 
-  // Column of the walk, rows above and below repeat the row with the median off
+  // Column of the walk, rows above and below repeat the row without a window
   assign slot = step_col_r[SLOT_W-1:0];
   assign column_ready = !queue_empty[PART_MID]
-      && (!i_median_en || (!queue_empty[PART_UP] && !queue_empty[PART_DOWN]));
+      && (!window_en || (!queue_empty[PART_UP] && !queue_empty[PART_DOWN]));
 
   always_comb begin
     column[PART_MID]  = queue_head[PART_MID][slot*OPIX_W+:OPIX_W];
     column[PART_UP]   = queue_head[PART_UP][slot*OPIX_W+:OPIX_W];
     column[PART_DOWN] = queue_head[PART_DOWN][slot*OPIX_W+:OPIX_W];
-    if (!i_median_en) begin
+    if (!window_en) begin
       column[PART_UP]   = column[PART_MID];
       column[PART_DOWN] = column[PART_MID];
     end
@@ -264,6 +276,19 @@ module cnk_post_emit
       .o_in_flight(median_flight)
   );
 
+  cnk_post_guide u_guide (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (i_clear || i_start),
+      .i_dmin         (i_dmin),
+      .i_default_start(i_default_start),
+      .i_valid        (launch && i_coarse),
+      .i_window       (window),
+      .o_pix          (guide_pix)
+  );
+
+  assign result_pix = i_coarse ? guide_pix : median_pix;
+
   // Output queue and position
   cnk_fifo #(
       .WIDTH(OPIX_W),
@@ -273,7 +298,7 @@ module cnk_post_emit
       .i_rst_n(i_rst_n),
       .i_clear(i_clear || i_start),
       .i_push (median_valid),
-      .i_wdata(median_pix),
+      .i_wdata(result_pix),
       .o_full (out_full),
       .i_pop  (fire),
       .o_rdata(out_head),
@@ -319,12 +344,12 @@ module cnk_post_emit
     end
   end
 
-  // The block SDC gives the paths from i_height and i_median_en to the row
-  // array read two cycles. That holds only while both stay put for the whole
-  // job and no read leaves outside a job or in its start cycle.
+  // The block SDC gives the paths from i_height, i_median_en and i_coarse to
+  // the row array read two cycles. That holds only while they stay put for the
+  // whole job and no read leaves outside a job or in its start cycle.
   a_desc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_job_r && !i_start |-> $stable(
-      {i_height, i_median_en}
+      {i_height, i_median_en, i_coarse, i_dmin, i_default_start}
   ));
 
   a_idle_outside_job :

@@ -18,16 +18,16 @@ module cnk_post_fill
     input logic           i_lr_en,
     input logic     [1:0] i_lr_thresh,
 
-    input  logic                       i_push,
-    input  cnk_post_pix_t              i_pix,
-    input  logic          [DINT_W-1:0] i_dint,
+    input  logic                            i_push,
+    input  cnk_post_pix_t                   i_pix,
+    input  logic          [WIDE_DINT_W-1:0] i_dint,
     // Position of the pushed pixel, checked against the lane order
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cnk_row_t                   i_row,
-    input  cnk_col_t                   i_col,
+    input  cnk_row_t                        i_row,
+    input  cnk_col_t                        i_col,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  cnk_rwin_t                  i_rwin,
-    output logic                       o_credit,
+    input  cnk_rwin_t                       i_rwin,
+    output logic                            o_credit,
 
     output logic     o_claim,
     output cnk_row_t o_row,

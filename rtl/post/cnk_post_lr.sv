@@ -17,13 +17,13 @@ module cnk_post_lr
     input logic           i_lr_en,
     input logic     [1:0] i_lr_thresh,
 
-    input logic                  i_push,
-    input logic                  i_pix_valid,
-    input logic     [DINT_W-1:0] i_dint,
+    input logic                       i_push,
+    input logic                       i_pix_valid,
+    input logic     [WIDE_DINT_W-1:0] i_dint,
     // Position of the pushed pixel, checked against the decision order
     /* verilator lint_off UNUSEDSIGNAL */
-    input cnk_row_t              i_row,
-    input cnk_col_t              i_col,
+    input cnk_row_t                   i_row,
+    input cnk_col_t                   i_col,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input cnk_rwin_t i_rwin,
@@ -33,17 +33,17 @@ module cnk_post_lr
     input  logic i_verdict_pop
 );
 
-  localparam int unsigned PEND_W = 1 + DINT_W;
+  localparam int unsigned PEND_W = 1 + WIDE_DINT_W;
 
   // Winner ring and arrival position
-  logic     [       DINT_W-1:0] ring_r        [RING];
+  logic     [  WIDE_DINT_W-1:0] ring_r        [RING];
   cnk_row_t                     win_row_r;
   cnk_col_t                     win_col_r;
 
   // Pending queue
   logic     [       PEND_W-1:0] pend_head;
   logic                         pend_check;
-  logic     [       DINT_W-1:0] pend_dint;
+  logic     [  WIDE_DINT_W-1:0] pend_dint;
   logic                         pend_empty;
   // Occupancy is bounded by the credits, which the fill side checks
   /* verilator lint_off UNUSEDSIGNAL */
@@ -61,16 +61,16 @@ module cnk_post_lr
   logic                         decide;
   logic                         check_r;
   logic                         decided_r;
-  logic     [       DINT_W-1:0] dint_r;
-  logic     [       DINT_W-1:0] right_r;
-  logic     [       DINT_W-1:0] distance;
+  logic     [  WIDE_DINT_W-1:0] dint_r;
+  logic     [  WIDE_DINT_W-1:0] right_r;
+  logic     [  WIDE_DINT_W-1:0] distance;
   logic                         fail;
   logic                         verdict_empty;
 
   // Winner ring
   always_ff @(posedge i_clk) begin
     if (i_rwin.valid) begin
-      ring_r[i_rwin.col[RING_W-1:0]] <= i_rwin.dint[DINT_W-1:0];
+      ring_r[i_rwin.col[RING_W-1:0]] <= i_rwin.dint;
     end
   end
 
@@ -105,8 +105,8 @@ module cnk_post_lr
       .o_count(pend_count)
   );
 
-  assign pend_check = pend_head[DINT_W];
-  assign pend_dint = pend_head[DINT_W-1:0];
+  assign pend_check = pend_head[WIDE_DINT_W];
+  assign pend_dint = pend_head[WIDE_DINT_W-1:0];
 
   // Winner presence. Winners come in column order, so winner x - dint is in the
   // ring once the arrival position has passed it in the pixel's row or a later
@@ -119,9 +119,9 @@ module cnk_post_lr
   // The ring keeps winner x - dint until the pixel is decided. At that point the
   // newest winner is at most x - DMIN, because every earlier pixel was decided
   // as soon as its winner came, and x - dint >= x - DMIN - R + 1, so the two are
-  // at most 191 columns apart and the ring slot has not been reused. The next
-  // row's winners start only after its first R - 1 pixels, long after this
-  // row's last pixel was decided.
+  // at most 383 columns apart (R = 384 in the fine pass of a 384-level job) and
+  // the ring slot has not been reused. The next row's winners start only after
+  // its first R - 1 pixels, long after this row's last pixel was decided.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || i_start) begin
       dec_row_r <= cnk_row_t'(LANE);
@@ -150,7 +150,7 @@ module cnk_post_lr
 
   // Verdict
   assign distance = (dint_r > right_r) ? dint_r - right_r : right_r - dint_r;
-  assign fail = check_r && (distance > DINT_W'(i_lr_thresh));
+  assign fail = check_r && (distance > WIDE_DINT_W'(i_lr_thresh));
 
   cnk_fifo #(
       .WIDTH(1),

@@ -26,7 +26,7 @@ package cnk_post_pkg;
   localparam int unsigned INBUF_COUNT_W = $clog2(INBUF_DEPTH + 1);
 
   // Right-view winners kept per lane, indexed by column modulo RING
-  localparam int unsigned RING = 256;
+  localparam int unsigned RING = 512;
   localparam int unsigned RING_W = $clog2(RING);
 
   // Words read ahead per row of the median window, and the read latency

@@ -4,5 +4,6 @@ rtl/post/cnk_post_fill.sv
 rtl/post/cnk_post_bank.sv
 rtl/post/cnk_post_rows.sv
 rtl/post/cnk_post_median.sv
+rtl/post/cnk_post_guide.sv
 rtl/post/cnk_post_emit.sv
 rtl/post/cnk_post.sv

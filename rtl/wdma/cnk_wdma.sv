@@ -6,7 +6,9 @@
 // beats from the lane's head FIFO. A burst is launched only when the AW
 // register and the W sender are both free, so its address and first data beat
 // are raised together and every launched burst is finished even after a stop.
-// The histogram bursts follow once every map burst has been launched.
+// The histogram bursts follow once every map burst has been launched. In the
+// coarse pass of a 384-level job the map path carries the guide rows and no
+// histogram is counted or written.
 module cnk_wdma
   import cnk_pkg::*;
   import cnk_wdma_pkg::*;
@@ -23,6 +25,7 @@ module cnk_wdma
     input logic      i_clear,
     input logic      i_stop_issue,
     input logic      i_rev,
+    input logic      i_coarse,
 
     // Output pixels
     input  logic      i_opix_valid,
@@ -360,7 +363,7 @@ module cnk_wdma
   end
 
   // Histogram
-  assign hist_count = pix_fire && !pix.data[CODE_INVALID_BIT];
+  assign hist_count = pix_fire && !pix.data[CODE_INVALID_BIT] && !i_coarse;
 
   cnk_wdma_hist u_hist (
       .i_clk       (i_clk),
@@ -387,7 +390,7 @@ module cnk_wdma
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || i_start) begin
       hist_phase_r <= 1'b0;
-      hist_left_r  <= HIST_LEFT_W'(HIST_BEATS);
+      hist_left_r  <= i_coarse ? '0 : HIST_LEFT_W'(HIST_BEATS);
       hist_addr_r  <= i_desc.hist_base[AXI_ADDR_W-1:BEAT_SHIFT];
     end else begin
       if (map_flushed) begin
@@ -635,6 +638,16 @@ module cnk_wdma
   a_record_launch_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    launch_rec |-> launch_addr[BLOCK_SLOT_W-1:0] == '0);
+
+  a_no_histogram_in_coarse_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_coarse && active_r |-> !hist_count && !launch_hist);
+
+  a_coarse_pass_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   active_r && !i_start && !i_clear |-> $stable(
+      i_coarse
+  ));
 
   a_record_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

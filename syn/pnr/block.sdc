@@ -182,10 +182,10 @@ dict set held_paths cnk_cost_lane {{i_height} {o_left_read o_right_read}}
 # descriptor field. It grows during the job and its path stays single-cycle.
 dict set held_paths cnk_cost_linebuf {{i_height} {o_pix_ready}}
 
-# The height and the median switch pick the window row and bank of a read,
-# and a read only leaves while the emitter runs. The bank is only used with a
-# read.
-dict set held_paths cnk_post_emit {{i_height i_median_en} {o_read o_read_bank}}
+# The height, the median switch and the coarse pass flag pick the window row
+# and bank of a read, and a read only leaves while the emitter runs. The bank
+# is only used with a read.
+dict set held_paths cnk_post_emit {{i_height i_median_en i_coarse} {o_read o_read_bank}}
 
 # The height ends the lane's rows. A pixel leaves the buffer with its credit,
 # and a bank is claimed, only while the lane runs.

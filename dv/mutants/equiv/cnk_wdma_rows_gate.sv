@@ -151,6 +151,7 @@ module cnk_wdma_rows_gate
       .i_clear     (i_clear),
       .i_stop_issue(i_stop_issue),
       .i_rev       (1'b0),
+      .i_coarse    (1'b0),
       .i_opix_valid(pixel_valid),
       .o_opix_ready(o_opix_ready),
       .i_opix      (pixel),

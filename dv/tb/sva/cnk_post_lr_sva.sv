@@ -5,18 +5,18 @@ module cnk_post_lr_sva
 #(
     parameter logic LANE = 1'b0
 ) (
-    input logic                   i_clk,
-    input logic                   i_rst_n,
-    input logic                   i_start,
-    input logic                   i_clear,
-    input cnk_col_t               i_width,
-    input cnk_rwin_t              i_rwin,
-    input logic                   pend_empty,
-    input logic                   pend_check,
-    input logic      [DINT_W-1:0] pend_dint,
-    input cnk_row_t               dec_row,
-    input cnk_col_t               dec_col,
-    input logic                   decide
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic                        i_start,
+    input logic                        i_clear,
+    input cnk_col_t                    i_width,
+    input cnk_rwin_t                   i_rwin,
+    input logic                        pend_empty,
+    input logic                        pend_check,
+    input logic      [WIDE_DINT_W-1:0] pend_dint,
+    input cnk_row_t                    dec_row,
+    input cnk_col_t                    dec_col,
+    input logic                        decide
 );
 
   // Winner position seen at the port

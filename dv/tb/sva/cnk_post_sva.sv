@@ -8,7 +8,7 @@ module cnk_post_sva
     input logic                                                i_clear,
     input logic                                                i_start,
     input cnk_row_t                                            height,
-    input logic                                                median_en,
+    input logic                                                window_en,
     input logic           [BANK_COUNT_W-1:0]                   words,
     input logic           [       BANKS-1:0]                   bank_busy,
     input cnk_row_t       [       BANKS-1:0]                   bank_row,
@@ -40,7 +40,7 @@ module cnk_post_sva
     a_release_unread :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear || i_start)
                      bank_release[bank] |-> fetch_row[OWNER] > bank_row[bank]
-                     && (!median_en || bank_row[bank] + cnk_row_t'(1) >= height
+                     && (!window_en || bank_row[bank] + cnk_row_t'(1) >= height
                      || fetch_row[OTHER] > bank_row[bank] + cnk_row_t'(1)));
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_reader
@@ -65,7 +65,7 @@ bind cnk_post cnk_post_sva u_post_sva (
     .i_clear        (i_clear),
     .i_start        (i_start),
     .height         (i_desc.height),
-    .median_en      (i_desc.median_en),
+    .window_en      (window_en),
     .words          (words),
     .bank_busy      (bank_busy),
     .bank_row       (bank_row),
