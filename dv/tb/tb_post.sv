@@ -1,4 +1,6 @@
-// Unit bench for cnk_sel with cnk_post, selected with +bench=post
+// Unit bench for cnk_sel with cnk_post, selected with +bench=post. Vectors of a
+// 384-level fine pass drive cnk_post alone, with cnk_sel's timing of the left
+// and right winners modelled here.
 module tb_post;
   import cnk_pkg::*;
   import cnk_tb_pkg::*;
@@ -11,10 +13,11 @@ module tb_post;
   localparam int unsigned DRAIN_CYCLES = 40;
   localparam int unsigned SLOT_CYCLES = 3;
   localparam int unsigned LANE_CYCLES = 2 * SLOT_CYCLES;
-  localparam int unsigned PIXEL_W = 25;
-  localparam int unsigned FLAG_BIT = 24;
-  localparam int unsigned RWIN_W = 9;
-  localparam int unsigned FOUND_BIT = 8;
+  localparam int unsigned PIXEL_W = 26;
+  localparam int unsigned FLAG_BIT = 25;
+  localparam int unsigned DINT_LSB = 16;
+  localparam int unsigned RWIN_W = 10;
+  localparam int unsigned FOUND_BIT = 9;
   localparam int unsigned BANKS = 4;
   localparam int unsigned GRANULES = 2;
   localparam int unsigned GRANULE_CODE_W = 32 + cnk_secded_pkg::secded_check_width(32);
@@ -41,6 +44,8 @@ module tb_post;
   int unsigned flips;
   int unsigned double_flips;
   int unsigned min_burst;
+  int max_credit_waits;
+  int unsigned direct_latency;
 
   // Job
   cnk_desc_t desc;
@@ -52,6 +57,9 @@ module tb_post;
   int unsigned levels;
   int unsigned pixels;
   logic feeding;
+  logic coarse;
+  bit direct;
+  int unsigned direct_levels;
 
   // Vectors from the reference model
   logic [SUM_W-1:0] sum_mem[MAX_ELEMENTS];
@@ -62,6 +70,10 @@ module tb_post;
 
   // DUT connections
   cnk_sgm_out_t sgm;
+  cnk_disp_t sel_disp;
+  cnk_rwin_t [LANES-1:0] sel_rwin;
+  cnk_disp_t bench_disp;
+  cnk_rwin_t [LANES-1:0] bench_rwin;
   cnk_disp_t disp;
   cnk_rwin_t [LANES-1:0] rwin;
   cnk_ecc_evt_t sel_ecc;
@@ -86,6 +98,12 @@ module tb_post;
   int unsigned issued;
   int unsigned credit_waits;
   longint issue_cycle[LANES][$];
+  longint direct_due[LANES][$];
+  int unsigned direct_pixel[LANES][$];
+  int unsigned disp_row[LANES];
+  int unsigned disp_cols[LANES];
+  int unsigned bench_right_row[LANES];
+  int unsigned bench_right_col[LANES];
 
   // Scoreboard
   int unsigned sel_row[LANES];
@@ -144,10 +162,13 @@ module tb_post;
       .i_start(start),
       .i_clear(clear),
       .i_sum  (sgm_sum),
-      .o_disp (disp),
-      .o_rwin (rwin),
+      .o_disp (sel_disp),
+      .o_rwin (sel_rwin),
       .o_ecc  (sel_ecc)
   );
+
+  assign disp = direct ? bench_disp : sel_disp;
+  assign rwin = direct ? bench_rwin : sel_rwin;
 
   cnk_post u_post (
       .i_clk       (clk),
@@ -155,6 +176,7 @@ module tb_post;
       .i_desc      (desc),
       .i_start     (start),
       .i_clear     (clear),
+      .i_coarse    (coarse),
       .i_disp      (disp),
       .i_rwin      (rwin),
       .o_credit    (credit),
@@ -245,6 +267,11 @@ module tb_post;
           credits[slot_lane]--;
           issued++;
           issue_cycle[slot_lane].push_back(cycle + 1);
+          if (direct) begin
+            direct_due[slot_lane].push_back(cycle + longint'(direct_latency));
+            direct_pixel[slot_lane].push_back(pixel_index(next_row[slot_lane],
+                                                          next_col[slot_lane]));
+          end
           if (next_col[slot_lane] + 1 == width) begin
             next_col[slot_lane] = 0;
             next_row[slot_lane] += LANES;
@@ -254,7 +281,7 @@ module tb_post;
         end
       end
     end
-    if (slot_busy && phase < groups) begin
+    if (slot_busy && phase < groups && !direct) begin
       drive_group(slot_lane, slot_row, slot_col, phase);
     end else begin
       sgm <= '0;
@@ -264,6 +291,64 @@ module tb_post;
       slot_lane ^= 1;
     end else begin
       phase++;
+    end
+  endtask
+
+  // Left winners at a fixed latency after issue, and each right winner once
+  // left column xr + DMIN + R - 1 of its row has gone in or the row has ended,
+  // at most one per lane and cycle, as cnk_sel gives them
+  task automatic drive_direct();
+    int unsigned pixel;
+    int unsigned row;
+    int unsigned col;
+    bit due;
+    bench_disp <= '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      row = bench_right_row[lane];
+      col = bench_right_col[lane];
+      due = row < height && (row < disp_row[lane]
+          || (row == disp_row[lane] && disp_cols[lane] >= col + desc.dmin + direct_levels));
+      if (due) begin
+        pixel = pixel_index(row, col);
+        bench_rwin[lane] <= '{
+            valid: 1'b1,
+            row: ROW_W'(row),
+            col: COL_W'(col),
+            found: rwin_mem[pixel][FOUND_BIT],
+            dint: rwin_mem[pixel][WIDE_DINT_W-1:0]
+        };
+        if (col + 1 == width) begin
+          bench_right_col[lane] = 0;
+          bench_right_row[lane] += LANES;
+        end else begin
+          bench_right_col[lane]++;
+        end
+      end else begin
+        bench_rwin[lane] <= '0;
+      end
+    end
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (direct_due[lane].size() > 0 && direct_due[lane][0] <= cycle) begin
+        void'(direct_due[lane].pop_front());
+        pixel = direct_pixel[lane].pop_front();
+        row = pixel / width;
+        col = pixel % width;
+        bench_disp <= '{
+            valid: 1'b1,
+            lane: lane[0],
+            row: ROW_W'(row),
+            col: COL_W'(col),
+            disp16: pixel_mem[pixel][11:0],
+            dint: pixel_mem[pixel][DINT_LSB+:WIDE_DINT_W],
+            code: pixel_mem[pixel][15:12]
+        };
+        if (col + 1 == width) begin
+          disp_row[lane] += LANES;
+          disp_cols[lane] = 0;
+        end else begin
+          disp_cols[lane]++;
+        end
+      end
     end
   endtask
 
@@ -288,9 +373,9 @@ module tb_post;
     if (rwin[lane].found !== rwin_mem[pixel_index(row, col)][FOUND_BIT]) begin
       fail($sformatf("o_rwin[%0d].found row %0d col %0d", lane, row, col), rwin_mem[pixel_index(
            row, col)][FOUND_BIT], rwin[lane].found);
-    end else if (rwin[lane].dint !== rwin_mem[pixel_index(row, col)][DINT_W-1:0]) begin
+    end else if (rwin[lane].dint !== rwin_mem[pixel_index(row, col)][WIDE_DINT_W-1:0]) begin
       fail($sformatf("o_rwin[%0d].dint row %0d col %0d", lane, row, col), rwin_mem[pixel_index(
-           row, col)][DINT_W-1:0], rwin[lane].dint);
+           row, col)][WIDE_DINT_W-1:0], rwin[lane].dint);
     end
     right_done++;
     rwin_due = 1'b1;
@@ -339,9 +424,9 @@ module tb_post;
     end else if (disp.disp16 !== pixel_mem[pixel][11:0]) begin
       fail($sformatf("o_disp.disp16 row %0d col %0d", sel_row[lane], sel_col[lane]),
            pixel_mem[pixel][11:0], disp.disp16);
-    end else if (disp.dint !== pixel_mem[pixel][23:16]) begin
+    end else if (disp.dint !== pixel_mem[pixel][DINT_LSB+:WIDE_DINT_W]) begin
       fail($sformatf("o_disp.dint row %0d col %0d", sel_row[lane], sel_col[lane]),
-           pixel_mem[pixel][23:16], disp.dint);
+           pixel_mem[pixel][DINT_LSB+:WIDE_DINT_W], disp.dint);
     end
     sel_done++;
     if (sel_col[lane] + 1 == width) begin
@@ -459,8 +544,8 @@ module tb_post;
     int unsigned last;
     int unsigned emit_row;
     int unsigned emit_word;
-    first = (desc.median_en && row > 0) ? row - 1 : row;
-    last  = (desc.median_en && row + 1 < height) ? row + 1 : row;
+    first = ((desc.median_en || coarse) && row > 0) ? row - 1 : row;
+    last  = ((desc.median_en || coarse) && row + 1 < height) ? row + 1 : row;
     ahead = 1'b0;
     for (int unsigned reader = first; reader <= last; reader++) begin
       emit_position(reader % LANES, emit_row, emit_word);
@@ -532,10 +617,23 @@ module tb_post;
       $finish;
     end
     desc = '0;
+    coarse = 1'b0;
+    direct = 1'b0;
+    direct_levels = 0;
     while ($fscanf(
         file, "%s %d\n", name, value
     ) == 2) begin
-      if (!set_feature_field(desc, name, value)) begin
+      if (name == "coarse") begin
+        coarse = 1'(value);
+      end else if (name == "default_start") begin
+        desc.default_start = START_W'(value);
+      end else if (name == "coarse_fine") begin
+        desc.coarse_fine = 1'(value);
+      end else if (name == "direct") begin
+        direct = 1'(value);
+      end else if (name == "levels") begin
+        direct_levels = value;
+      end else if (!set_feature_field(desc, name, value)) begin
         $display("TEST FAILED config=%s unknown config line '%s'", test_name, name);
         $finish;
       end
@@ -546,7 +644,12 @@ module tb_post;
     groups = desc.groups;
     levels = groups * GROUP_DISP;
     pixels = width * height;
-    if (pixels == 0 || groups == 0 || pixels > MAX_PIXELS || pixels * levels > MAX_ELEMENTS) begin
+    if (direct && direct_levels == 0) begin
+      $display("TEST FAILED config=%s direct vectors without their levels", test_name);
+      $finish;
+    end
+    if (pixels == 0 || groups == 0 || pixels > MAX_PIXELS
+        || (!direct && pixels * levels > MAX_ELEMENTS)) begin
       $display("TEST FAILED config=%s vectors do not fit the bench (%0d x %0d x %0d)", test_name,
                width, height, levels);
       $finish;
@@ -590,6 +693,12 @@ module tb_post;
       credits[lane] = POST_CREDITS;
       credit_blocked[lane] = 1'b0;
       issue_cycle[lane].delete();
+      direct_due[lane].delete();
+      direct_pixel[lane].delete();
+      disp_row[lane] = lane;
+      disp_cols[lane] = 0;
+      bench_right_row[lane] = lane;
+      bench_right_col[lane] = 0;
     end
     for (int unsigned row = 0; row < height; row++) begin
       row_next[row] = 0;
@@ -610,8 +719,13 @@ module tb_post;
       if (rst_n && !failed && feeding) begin
         inject();
         schedule();
+        if (direct) begin
+          drive_direct();
+        end
       end else begin
         sgm <= '0;
+        bench_disp <= '0;
+        bench_rwin <= '0;
       end
     end
   end
@@ -626,6 +740,10 @@ module tb_post;
     cycle = 0;
     desc = '0;
     sgm = '0;
+    bench_disp = '0;
+    bench_rwin = '0;
+    coarse = 1'b0;
+    direct = 1'b0;
     opix_ready = 1'b0;
     selected = $value$plusargs("bench=%s", bench_name) && bench_name == "post";
     if (selected) begin
@@ -648,12 +766,16 @@ module tb_post;
       if (!$value$plusargs("flips=%d", flips)) flips = 0;
       if (!$value$plusargs("double_flips=%d", double_flips)) double_flips = 0;
       if (!$value$plusargs("min_burst=%d", min_burst)) min_burst = 0;
+      if (!$value$plusargs("max_credit_waits=%d", max_credit_waits)) max_credit_waits = -1;
+      if (!$value$plusargs("direct_latency=%d", direct_latency)) direct_latency = 30;
       if (stall_len == 0) stall_len = 1;
       void'($urandom(seed));
       random_state = seed ^ 32'h9e37_79b9;
       read_config();
-      $readmemh({vectors, "/sum.hex"}, sum_mem, 0, pixels * levels - 1);
-      $readmemh({vectors, "/invalid.hex"}, invalid_mem, 0, pixels * groups - 1);
+      if (!direct) begin
+        $readmemh({vectors, "/sum.hex"}, sum_mem, 0, pixels * levels - 1);
+        $readmemh({vectors, "/invalid.hex"}, invalid_mem, 0, pixels * groups - 1);
+      end
       $readmemh({vectors, "/pixel.hex"}, pixel_mem, 0, pixels - 1);
       $readmemh({vectors, "/map.hex"}, map_mem, 0, pixels - 1);
       $readmemh({vectors, "/rwin.hex"}, rwin_mem, 0, pixels - 1);
@@ -714,13 +836,17 @@ module tb_post;
         if (!failed && credit_waits < min_credit_waits) begin
           fail("slots without a credit", min_credit_waits, credit_waits);
         end
+        // Tests of the credit count must never run out
+        if (!failed && max_credit_waits >= 0 && credit_waits > max_credit_waits) begin
+          fail("slots without a credit, at most", max_credit_waits, credit_waits);
+        end
         // After a long stall the emitters must drain at one pixel per cycle
         if (!failed && longest_burst < min_burst) begin
           fail("longest run of pixels on consecutive cycles", min_burst, longest_burst);
         end
         // The median can read a disparity row for each of three output rows,
         // and the specification leaves open whether each read counts.
-        reads = desc.median_en ? 3 : 1;
+        reads = (desc.median_en || coarse) ? 3 : 1;
         if (!failed && flips_done != flips) begin
           fail("single-bit flips placed", flips, flips_done);
         end
@@ -735,8 +861,10 @@ module tb_post;
         end
         if (!failed) begin
           checked_jobs++;
-          $display("tb_post job %0d: %0dx%0d, dmin %0d, %0d levels, %0d cycles, sel latency %0d",
-                   job_index, width, height, desc.dmin, levels, cycle - job_start, sel_latency);
+          $display("tb_post job %0d: %0dx%0d, dmin %0d, %0d levels, %0d cycles, sel latency %0d%s",
+                   job_index, width, height, desc.dmin, direct ? direct_levels : levels,
+                   cycle - job_start, sel_latency,
+                   direct ? ", winners driven by the bench" : (coarse ? ", coarse pass" : ""));
           $display("tb_post job %0d: %0d rows at most in emission, %0d slots without a credit",
                    job_index, most_rows_open, credit_waits);
           $display("tb_post job %0d: %0d single-bit errors placed, %0d corrected", job_index,

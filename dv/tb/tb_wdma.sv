@@ -36,6 +36,7 @@ module tb_wdma;
     int unsigned stall_max;
     bit expect_row_pileup;
     bit rev;
+    bit coarse;
     longint unsigned scratch_base;
     longint unsigned scratch_stride;
     int unsigned rec_delay_max;
@@ -164,6 +165,7 @@ module tb_wdma;
   // Record side of cnk_rev: complete bursts offered per lane in the order
   // they complete, and the beats of a taken burst from the lane's head FIFO
   logic rev;
+  logic coarse;
   logic [LANES-1:0] burst_valid;
   cnk_row_t [LANES-1:0] burst_row;
   cnk_col_t [LANES-1:0] burst_col;
@@ -214,6 +216,7 @@ module tb_wdma;
       .i_clear      (clear),
       .i_stop_issue (stop_issue),
       .i_rev        (rev),
+      .i_coarse     (coarse),
       .i_opix_valid (opix_valid),
       .o_opix_ready (opix_ready),
       .i_opix       (opix),
@@ -399,7 +402,8 @@ module tb_wdma;
       end
       split_region(cfg.map_base + longint'(row) * cfg.map_stride, cfg.width / 8, map_bursts);
     end
-    if (!cfg.rev) split_region(cfg.hist_base, 64, hist_bursts);
+    // The coarse pass of a 384-level job writes guide rows and no histogram
+    if (!cfg.rev && !cfg.coarse) split_region(cfg.hist_base, 64, hist_bursts);
     errors_expected = 0;
     first_error_expected = '1;
     foreach (map_bursts[index]) begin
@@ -512,6 +516,7 @@ module tb_wdma;
     cfg.stall_max = 0;
     cfg.expect_row_pileup = 1'b0;
     cfg.rev = 1'b0;
+    cfg.coarse = 1'b0;
     cfg.scratch_base = 64'h000C_0000;
     cfg.scratch_stride = 64'(16 * width);
     cfg.rec_delay_max = 0;
@@ -528,7 +533,7 @@ module tb_wdma;
   function automatic void choose_cfg();
     // Jobs above MAX_ROWS rows do not fit the bench arrays
     case (test_name)
-      "basic": default_cfg(64, 4);
+      "basic":      default_cfg(64, 4);
       "unaligned": begin
         default_cfg(256, 8);
         cfg.map_base   = 64'h0001_0130;
@@ -552,6 +557,17 @@ module tb_wdma;
         cfg.wr_lat_max = 850;
         cfg.ready_pct  = 70;
         cfg.valid_pct  = 60;
+      end
+      // Guide rows of a 1920-wide job, 960 pixels each, in the scratch region
+      "coarse", "coarse_then_fine": begin
+        default_cfg(960, 6);
+        cfg.coarse      = 1'b1;
+        cfg.map_base    = 64'h0010_0100;
+        cfg.map_stride  = 64'h0000_0800;
+        cfg.wr_lat_max  = 850;
+        cfg.ready_pct   = 70;
+        cfg.valid_pct   = 60;
+        cfg.invalid_pct = 40;
       end
       "same_bin": begin
         default_cfg(512, 6);
@@ -1080,6 +1096,7 @@ module tb_wdma;
       rec_free_cycles[lane] = 0;
     end
     rev = cfg.rev;
+    coarse = cfg.coarse;
     u_mem.clear_errors();
     if (error_size != 0) u_mem.add_error(error_base, error_size, error_resp);
     u_mem.configure(0, 0, cfg.wr_lat_min, cfg.wr_lat_max, cfg.ready_pct, test_seed);
@@ -1152,6 +1169,9 @@ module tb_wdma;
     while (!done && !failed) @(posedge clk);
     if (cfg.rev && u_mem.writes_outstanding() != 0) begin
       fail($sformatf("o_done with %0d record bursts unanswered", u_mem.writes_outstanding()));
+    end
+    if (cfg.coarse && u_mem.writes_outstanding() != 0) begin
+      fail($sformatf("o_done with %0d guide bursts unanswered", u_mem.writes_outstanding()));
     end
     check_ecc_events();
     producing = 1'b0;
@@ -1481,6 +1501,7 @@ module tb_wdma;
     opix_valid = 1'b0;
     opix = '0;
     rev = 1'b0;
+    coarse = 1'b0;
     burst_valid = '0;
     burst_row = '0;
     burst_col = '0;
@@ -1518,6 +1539,17 @@ module tb_wdma;
         cfg.scratch_base = 64'h0010_0000;
         cfg.rec_delay_max = 10;
       end
+      start_job();
+      finish_job();
+    end else if (test_name == "coarse_then_fine") begin
+      // The fine pass of the same job follows at twice the width, with its
+      // map and histogram
+      start_job();
+      finish_job();
+      cfg.coarse     = 1'b0;
+      cfg.width      = 2 * cfg.width;
+      cfg.map_base   = 64'h0001_0000;
+      cfg.map_stride = 64'(2 * cfg.width);
       start_job();
       finish_job();
     end else if (test_name == "rec_then_map") begin
