@@ -502,6 +502,36 @@ on the group order. ``cnk_disp_t`` and ``cnk_rwin_t`` carry 9-bit integer
 disparities, and ``disp16`` of ``cnk_disp_t`` is the map's disparity field,
 in 1/8 pixel in the fine pass.
 
+Guide pixels and the left-right wait
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the coarse pass the emitters of cnk_post fetch the rows above and below as
+they do for the median, and each sends its 3x3 windows to a guide pipeline
+(``cnk_post_guide``) in place of the median network. The guide pipeline has
+the four stages of the median, so the reservation of the output queue does
+not change. Stage 1 takes the lowest and highest coarse disparity of the
+valid taps from their fields, which are 16 x dint in the coarse pass. Stage 2
+forms the levels 2 (dint - ``dmin``), the middle start and the margin tests of
+all four starts in parallel, and stage 3 applies the rule order and packs the
+guide pixel. Row banks are released as with the median on. cnk_wdma writes
+the guide rows through its map path, counts no histogram, starts no
+histogram burst and raises ``o_done`` once every guide burst has its
+response.
+
+In the fine pass a left pixel x with dint = DMIN + a waits for right winner
+x - dint, which cnk_sel releases after left column x - a + 383. A pixel can
+therefore hold its credit for 383 later columns of its lane, plus the pipeline
+from the issue to cnk_post and the word packing. ``POST_CREDITS`` is 512, and
+the input queue, the pending queue and the verdict queue of each lane are 512
+deep. The winner ring has 512 entries of 9 bits, because the newest winner is
+at most 383 columns ahead of the one that the head pixel reads. Four-path and
+eight-path jobs use the same structures with the same results, and only see
+more credits.
+
+For example, at DMIN 0 pixel 500 with dint 3 needs winner 497, which is final
+after left column 880. Lane A then holds the credits of pixels 500 to 880 and
+of those still between cnk_dsi and cnk_post, about 400 in all.
+
 New unit interfaces
 ~~~~~~~~~~~~~~~~~~~
 
@@ -528,7 +558,8 @@ decimator row, per camera                    W / 2 pair sums with flag      SECD
 guide buffer, per lane in cnk_dsi            two bursts of 16 beats         flops, 4,096 bits
 cnk_dsi right windows, per lane              388 columns                    flops, read at 64 places
 cnk_sel right-view winner windows            384 columns                    flops, updated along the diagonal
-cnk_post left-right wait                     384 columns and more           per-lane queues
+cnk_post left-right wait, per lane           512 places of input, pending   flops, about 37 kbit for both
+                                             and verdict queue, 512 winners lanes
 row minimum, per upper path                  minimum and window start       as before, 2 bits wider
 ============================================ ============================== ================================
 

@@ -1243,7 +1243,9 @@ so the centre's level 250 gives s = fit(250) = 2.
 
 The guide pixel of (X, Y) holds the window start in bits 1:0, zero in bits
 3:2, dc in bits 11:4 (zero when the coarse pixel is invalid) and the coarse
-pixel's code in bits 15:12, so software can read the coarse result.
+pixel's code in bits 15:12, so software can read the coarse result. The code
+is the one a map pixel of the coarse job would carry (Selection and codes,
+Confidence), so a valid coarse pixel has code 0 when ``CONF_EN`` is clear.
 
 Fine pass
 ~~~~~~~~~

@@ -64,7 +64,8 @@ common.tests     SECDED at 64, 72 and 128 bits, ECC RAM latency and events, FIFO
 csr.tests        registers, queues, interrupt, error log, stop, idle, descriptor check, abort, watchdog,
                  drain time-out, reset in mid-traffic, events in either pass and at the switch
 rdma.tests,      burst shapes, credits, order, 24 bursts outstanding at 850 cycles, error addresses, stop,
-wdma.tests       drain, histogram ECC, reset, reverse row order, record streams and bursts of both lanes
+wdma.tests       drain, histogram ECC, reset, reverse row order, record streams and bursts of both lanes,
+                 guide rows of the coarse pass without a histogram
 rect.tests       meshes (identity, shifted, rotated, zooming, barrel, outside), rate, ECC, clears and reset
                  in mid-job, 64 clears that meet node pairs in flight, every case in the reverse pass
 dsi.tests        cost volume, invalid mask, priming, schedule, credits, reverse pass at DMIN 0 to 3
@@ -72,7 +73,8 @@ sgm.tests        path sums with random empty and full slots, all ranges, widths 
 sel.tests        winners, codes, features and right-view winners from crafted sums, 12-bit sums above
                  2047, the margin of 4095
 post.tests       cnk_sel with cnk_post, feature combinations, ``LR_THRESH`` 0 to 3, median at heights 1
-                 and 2, row order, credits, long stalls, ECC
+                 and 2, row order, credits, long stalls, ECC, guide pixels of the coarse pass, the
+                 left-right wait of the 384-level fine pass
 rev.tests        records and signatures against the model, record RAM flips, and a model of cnk_wdma's
                  side of the burst interface with random takes and pops
 safe.tests       ECC counters of every source, 63 events of one source in a cycle, saturation, clears
@@ -94,6 +96,21 @@ word depends on where the row meets the others. ``make test`` first runs
 ``make test-layout``, the 49 cases of rect.tests at most 512 wide
 (``dv/tests/layout.list``) on ``tb_rect`` built alone at the layout width of
 512, because the line cache address depends on the bank depth.
+
+The ``post_coarse_`` cases run a coarse pass through cnk_sel and cnk_post and
+expect guide pixels. Their winners are crafted so that every rule of the
+guide (no valid neighbour, the range fits, the centre, the highest level), the
+examples of the specification and both ends of the level range occur, and the
+generator stops when a case lacks the rules it asks for. The ``post_fine384_``
+cases drive cnk_post alone with the winners of a 384-level fine pass, at
+DMIN 0 and 128 and widths up to 1920. The bench issues pixels under the credit
+count of cnk_dsi and releases right winner xr once left column xr + DMIN + 383
+of its row has gone in or the row has ended, one per lane and cycle, as
+cnk_sel does. With ``+max_credit_waits=0`` the full-rate cases fail if a slot
+ever finds no credit. The expected map comes from the check, median and
+packing of the model on the generated winners. The model has no guide rule
+yet, so ``gen_post.py`` computes the guide pixels with its own implementation
+of the Guide rule of the specification.
 
 A failing test stays in its list, is named with its reason in
 ``dv/tests/known_failures.txt`` and in the known issues of the README, and does

@@ -292,8 +292,11 @@ Design, detailed in Chinook-SGM architecture:
   cnk_dsi, which shift every pixel and are read at 64 places, the group delay
   line of cnk_sel and the raw-sum store of cnk_rev_encode, which is read whole
   in one cycle (Storage arrays).
-- cnk_post keeps about 17 kbit of queues in flops, and its left-right pending
-  queue is deeper than needed (Storage arrays).
+- cnk_post keeps about 37 kbit of queues and winner rings in flops, each
+  queue of a lane 512 places deep for the left-right wait of 384-level jobs.
+  The input queue (8,192 bits a lane), the pending queue (5,120) and the ring
+  (4,608) are each above 4,096 bits and are not yet on macros (Chinook-SGM
+  architecture, 384-level mode).
 - The single-port row array of cnk_post can briefly be asked for more than
   its port gives. The measured rate shows no loss (Memories).
 - cnk_sel relies on the slot schedule to drain a row's winners in time, which
