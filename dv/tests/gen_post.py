@@ -2,8 +2,9 @@
 """Vectors for the cnk_sel and cnk_post bench, with expected pixels from the reference model.
 
 With --coarse the job is the coarse pass of a 384-level job and the expected
-pixels are guide pixels. With --direct the bench drives cnk_post alone with
-the winners of a 384-level fine pass, written here from the specification.
+pixels are guide pixels of the model, checked against a second implementation
+of the guide rule written here from the specification. With --direct the bench
+drives cnk_post alone with the winners of a 384-level fine pass made up here.
 """
 
 import argparse
@@ -311,7 +312,14 @@ def main():
     sel_map = cnk_model.pack_map(chosen.disp16, chosen.code)
     stats = corners(desc, chosen, found, d_right, checked, code, filtered)
     if args.coarse:
-        out_map = guide_pixels(desc.dmin, dint, code, args.default_start)
+        valid = code < cnk_model.CODE_FIRST_INVALID
+        level = np.where(valid, 2 * (dint - desc.dmin), 0)
+        start = cnk_model.guide_starts(level, valid, args.default_start)
+        out_map = cnk_model.guide_pixels(start, dint, code)
+        differ = int((out_map != guide_pixels(desc.dmin, dint, code, args.default_start)).sum())
+        if differ:
+            raise SystemExit(f"the model and the guide rule of this generator differ at {differ} "
+                             "pixels")
         _, rule = guide_map(desc.dmin, dint, code)
         for index, name in enumerate(("default", "fits", "centre", "highest")):
             stats[f"guide_{name}"] = int((rule == index + 1).sum())
