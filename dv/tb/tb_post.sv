@@ -790,6 +790,7 @@ module tb_post;
     bit cut;
     int unsigned checked_jobs;
     int unsigned reads;
+    string mode_text;
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
     checked_jobs = 0;
@@ -861,10 +862,12 @@ module tb_post;
         end
         if (!failed) begin
           checked_jobs++;
+          mode_text = "";
+          if (direct) mode_text = ", winners driven by the bench";
+          else if (coarse) mode_text = ", coarse pass";
           $display("tb_post job %0d: %0dx%0d, dmin %0d, %0d levels, %0d cycles, sel latency %0d%s",
                    job_index, width, height, desc.dmin, direct ? direct_levels : levels,
-                   cycle - job_start, sel_latency,
-                   direct ? ", winners driven by the bench" : (coarse ? ", coarse pass" : ""));
+                   cycle - job_start, sel_latency, mode_text);
           $display("tb_post job %0d: %0d rows at most in emission, %0d slots without a credit",
                    job_index, most_rows_open, credit_waits);
           $display("tb_post job %0d: %0d single-bit errors placed, %0d corrected", job_index,
