@@ -33,6 +33,8 @@ module cnk_post_guide
   cnk_post_pix_t [TAPS-1:0] window_r;
   logic [TAPS-1:0] tap_valid;
   dint_t [TAPS-1:0] tap_dint;
+  dint_t [TAPS-1:0] low_in;
+  dint_t [TAPS-1:0] high_in;
   dint_t lowest;
   dint_t highest;
 
@@ -95,19 +97,37 @@ module cnk_post_guide
     end
   end
 
-  // Lowest and highest valid disparity
+  function automatic dint_t smaller(dint_t first, dint_t second);
+    return (second < first) ? second : first;
+  endfunction
+
+  function automatic dint_t larger(dint_t first, dint_t second);
+    return (second > first) ? second : first;
+  endfunction
+
+  // Invalid taps lose both comparisons. With no valid tap the range is unused.
   always_comb begin
-    lowest  = '1;
-    highest = '0;
     for (int unsigned tap = 0; tap < TAPS; tap++) begin
-      if (tap_valid[tap] && tap_dint[tap] < lowest) begin
-        lowest = tap_dint[tap];
-      end
-      if (tap_valid[tap] && tap_dint[tap] > highest) begin
-        highest = tap_dint[tap];
-      end
+      low_in[tap]  = tap_valid[tap] ? tap_dint[tap] : '1;
+      high_in[tap] = tap_valid[tap] ? tap_dint[tap] : '0;
     end
   end
+
+  // Lowest and highest valid disparity, a tree of four levels
+  assign lowest = smaller(
+      smaller(
+          smaller(low_in[0], low_in[1]), smaller(low_in[2], low_in[3])
+      ),
+      smaller(
+          smaller(low_in[4], low_in[5]), smaller(low_in[6], smaller(low_in[7], low_in[8])))
+  );
+  assign highest = larger(
+      larger(
+          larger(high_in[0], high_in[1]), larger(high_in[2], high_in[3])
+      ),
+      larger(
+          larger(high_in[4], high_in[5]), larger(high_in[6], larger(high_in[7], high_in[8])))
+  );
 
   always_ff @(posedge i_clk) begin
     any_r         <= |tap_valid;
