@@ -118,7 +118,8 @@ layout).
 | worst setup slack, cnk_cost | 0 or more | +374 ps | `make timing-cost` |
 | worst setup slack, cnk_rev | 0 or more | +718.3 ps | `make timing-rev` |
 | standard cells and flops of cnk_rev | | 78,512 cells and 13,642 flops (123,390 and 22,516 with the record queues in flops) | `make timing-rev` |
-| worst setup slack, cnk_sel, cnk_post | 0 or more | +392 ps, +476 ps | `make timing-sel`, `make timing-post` |
+| worst setup slack, cnk_sel, cnk_post | 0 or more | +392 ps, +333.5 ps | `make timing-sel`, `make timing-post` |
+| standard cells and flops of cnk_post | | 212,651 cells and 40,693 flops, 2 RAM black boxes | `make timing-post` |
 | worst setup slack, cnk_rect, cnk_mesh | 0 or more | +914 ps, +857 ps | `make timing-rect`, `make timing-mesh` |
 | worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +897 ps, +635.1 ps | `make timing-rdma`, `make timing-wdma` |
 | standard cells and flops of cnk_wdma | | 63,004 cells and 11,075 flops (109,930 and 20,097 with the record slots) | `make timing-wdma` |
