@@ -75,14 +75,15 @@ module cnk_post_banks_formal
     end
   end
 
-  assign window_en = i_desc.median_en || i_coarse;
-
   // The descriptor changes only between a clear and the next start, as the
   // sequencer loads it after clearing the datapath
   cnk_desc_t desc_r;
   logic coarse_r;
   logic window_en;
   logic cleared_r;
+
+  assign window_en = i_desc.median_en || i_coarse;
+
   always_ff @(posedge i_clk) begin
     desc_r   <= i_desc;
     coarse_r <= i_coarse;
