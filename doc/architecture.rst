@@ -636,6 +636,36 @@ among six groups of the right windows, which hold 384 census words and flags
 and 388 SAD columns in every mode. The absolute group of each phase is
 registered a cycle ahead, and outside the fine pass it is the phase.
 
+Guide pixels and the left-right wait
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the coarse pass the emitters of cnk_post fetch the rows above and below as
+they do for the median, and each sends its 3x3 windows to a guide pipeline
+(``cnk_post_guide``) in place of the median network. The guide pipeline has
+the four stages of the median, so the reservation of the output queue does
+not change. Stage 1 takes the lowest and highest coarse disparity of the
+valid taps from their fields, which are 16 x dint in the coarse pass. Stage 2
+forms the levels 2 (dint - ``dmin``), the middle start and the margin tests of
+all four starts in parallel, and stage 3 applies the rule order and packs the
+guide pixel. Row banks are released as with the median on. cnk_wdma writes
+the guide rows through its map path, counts no histogram, starts no
+histogram burst and raises ``o_done`` once every guide burst has its
+response.
+
+In the fine pass a left pixel x with dint = DMIN + a waits for right winner
+x - dint, which cnk_sel releases after left column x - a + 383. A pixel can
+therefore hold its credit for 383 later columns of its lane, plus the pipeline
+from the issue to cnk_post and the word packing. ``POST_CREDITS`` is 512, and
+the input queue, the pending queue and the verdict queue of each lane are 512
+deep. The winner ring has 512 entries of 9 bits, because the newest winner is
+at most 383 columns ahead of the one that the head pixel reads. Four-path and
+eight-path jobs use the same structures with the same results, and only see
+more credits.
+
+For example, at DMIN 0 pixel 500 with dint 3 needs winner 497, which is final
+after left column 880. Lane A then holds the credits of pixels 500 to 880 and
+of those still between cnk_dsi and cnk_post, about 400 in all.
+
 New unit interfaces
 ~~~~~~~~~~~~~~~~~~~
 
@@ -656,16 +686,16 @@ cnk_wdma                           ``i_coarse``                                 
 Storage of 384-level mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=========================================== ============================= =================================
-array                                       organisation                  placement
-=========================================== ============================= =================================
-decimator row, per camera                   W / 2 pair sums with flag     SECDED RAM, (15,10) words
-guide buffer, per lane in cnk_dsi           32 beats of 8 window starts   flops, 512 bits
-cnk_dsi right windows, per lane             388 columns                   flops, read at 64 places
-cnk_sel right-view winner windows, per lane 384 x 22 bits, drain 384 x 10 flops, updated along the diagonal
-cnk_post left-right wait, per lane          512-entry queues and ring     flops
-row minimum, per upper path                 minimum and window start      (16,11) SECDED words
-=========================================== ============================= =================================
+=========================================== =================================== ===================================
+array                                       organisation                        placement
+=========================================== =================================== ===================================
+decimator row, per camera                   W / 2 pair sums with flag           SECDED RAM, (15,10) words
+guide buffer, per lane in cnk_dsi           32 beats of 8 window starts         flops, 512 bits
+cnk_dsi right windows, per lane             388 columns                         flops, read at 64 places
+cnk_sel right-view winner windows, per lane 384 x 22 bits, drain 384 x 10       flops, updated along the diagonal
+cnk_post left-right wait, per lane          three 512-place queues, 512 winners flops, about 37 kbit for both lanes
+row minimum, per upper path                 minimum and window start            (16,11) SECDED words
+=========================================== =================================== ===================================
 
 Synthesis and layout
 --------------------

@@ -119,7 +119,8 @@ layout).
 | worst setup slack, cnk_cost | 0 or more | +374 ps | `make timing-cost` |
 | worst setup slack, cnk_rev | 0 or more | +718.3 ps | `make timing-rev` |
 | standard cells and flops of cnk_rev | | 78,512 cells and 13,642 flops (123,390 and 22,516 with the record queues in flops) | `make timing-rev` |
-| worst setup slack, cnk_sel, cnk_post | 0 or more | +340 ps, +476 ps | `make timing-sel`, `make timing-post` |
+| worst setup slack, cnk_sel, cnk_post | 0 or more | +340 ps, +333.5 ps | `make timing-sel`, `make timing-post` |
+| standard cells and flops of cnk_post | | 212,651 cells and 40,693 flops, 2 RAM black boxes | `make timing-post` |
 | worst setup slack, cnk_rect, cnk_mesh | 0 or more | +751 ps, +857 ps | `make timing-rect`, `make timing-mesh` |
 | worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +884.4 ps, +635.1 ps | `make timing-rdma`, `make timing-wdma` |
 | standard cells and flops of cnk_wdma | | 63,004 cells and 11,075 flops (109,930 and 20,097 with the record slots) | `make timing-wdma` |
@@ -304,8 +305,11 @@ Design, detailed in Chinook-SGM architecture:
   in one cycle (Storage arrays), and the right-view winner windows of cnk_sel
   (384 x 22 bits per lane for the 384-level search), where every group updates
   64 entries along the diagonal in one cycle (384-level mode).
-- cnk_post keeps about 17 kbit of queues in flops, and its left-right pending
-  queue is deeper than needed (Storage arrays).
+- cnk_post keeps about 37 kbit of queues and winner rings in flops, each
+  queue of a lane 512 places deep for the left-right wait of 384-level jobs.
+  The input queue (8,192 bits a lane), the pending queue (5,120) and the ring
+  (4,608) are each above 4,096 bits and are not yet on macros (Chinook-SGM
+  architecture, 384-level mode).
 - The single-port row array of cnk_post can briefly be asked for more than
   its port gives. The measured rate shows no loss (Memories).
 - cnk_sel relies on the slot schedule to drain a row's winners in time, which
