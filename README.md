@@ -31,16 +31,17 @@ specification. Chinook-SGM architecture explains the design, Verification
 holds the test plan with its results, and Design review keeps the review of
 the plan with the test that covers each finding. All four are in doc/.
 
-This tree is release 1.1, which adds eight-path mode to release 1.0, and its
-`VERSION` register reads 1.1 (0x00010001). Four-path jobs stay bit-exact with
-the reference model, run at 3.106 cycles per pixel on the 1920x32 strip (3.105
-in release 1.0), and keep the accuracy figures of release 1.0. Measured
-results are of this tree unless a row says otherwise, and Known issues lists
-every miss, waiver and weakness still open. Of the layout blocks, the line
-cache and sampler of one camera (`rect`), the mesh expansion (`mesh`), one
-group bank of the path buffer (`sgm_bank`) and the four parts of cnk_rev are
-routed with this tree. The other blocks and the glue between them are not laid
-out (Layout).
+This tree is release 1.1, which adds eight-path mode to release 1.0, with the
+384-level coarse-to-fine mode under construction, and its `VERSION` register
+reads 1.1 (0x00010001). Every unit has its part of the 384-level mode and
+passes its own bench with it, but no 384-level job has yet run through the
+whole engine, so the build does not offer the mode: `FEATURES.COARSE_FINE` is
+clear and a 384-level descriptor ends with `BAD_DESC`. Four-path and
+eight-path jobs stay bit-exact with the reference model and within their rate
+limits. Measured results are of this tree unless a row says otherwise, and
+Known issues lists every miss, waiver and weakness still open. The rows of
+`make synth`, `make gls` and the layouts are of the release 1.1 RTL, before
+the units took up the 384-level mode, and have not been run again (Layout).
 
 ## Features
 
@@ -60,6 +61,7 @@ out (Layout).
 | RAM arrays above 4,096 bits on ASAP7 fakeram or fakeregfile macros, whole-engine synthesis and timing | built (`make synth`), with four arrays above that size kept in flops (Known issues) |
 | eight-path mode: reverse pass through every unit, records in a scratch region, 12-bit sums, squared record signature, `REC_MISMATCH` | built, 6.257 cycles per pixel on 1920x32 at 192 levels (`make perf`), about 28 frame pairs per second at 1920x1280, below the 30 of four-path mode |
 | 24 read and 24 write bursts outstanding, record streams on read IDs 4 and 5 and write ID 1 | built |
+| 384-level mode: coarse pass over images averaged over 2x2 blocks, guide map in the scratch region, fine pass over three of six 64-level groups per pixel, 1/8-pixel field, guide signature with one read sum per lane, `GUIDE_MISMATCH` | in every unit and tested in the unit benches, not offered by `FEATURES` yet; its top-level tests are known failures (Known issues) |
 | place and route of single blocks at a reduced width | built (`make pnr`). `rect`, `mesh`, one group bank of the path buffer (`sgm_bank`) and the four parts of cnk_rev are routed with this tree (see Layout). |
 
 ## Running
@@ -95,8 +97,8 @@ of every check are in Verification.
 Performance figures come from jobs with 200 cycles of memory latency and 75%
 random ready on every channel, counted from the first descriptor write to the
 status push. The figures of `make perf`, `make accuracy`, `make test`,
-`make timing`, `make synth` and `make gls` come from runs of the RTL as it
-stands. The timing method is in Chinook-SGM architecture (Synthesis and
+and `make timing` come from runs of the RTL as it stands, and those of
+`make synth` and `make gls` from the release 1.1 RTL. The timing method is in Chinook-SGM architecture (Synthesis and
 layout).
 
 | figure | target | measured | make target |
@@ -108,6 +110,7 @@ layout).
 | frame pairs per second at 1920x1280, derived from the two strips | 30 with margin | 57.6 | `make perf` |
 | cycles per output pixel, eight-path, 1920x32, 192 levels, integer | at most 6.4 | 6.257 | `make perf` (also `top_perf_8path_1920x32` in `make test`) |
 | eight-path frame pairs per second at 1920x1280 and 1920x1080, from the strip rate alone | below 30 at 1920x1280 by decision | 27.6 and 32.8 | `make perf` |
+| cycles per output pixel, eight-path, 1920x32, 192 levels, at the specification's 850 cycles of latency, and the read bursts outstanding at the peak | | 6.460, 24 read bursts (the engine's limit) | `make perf` (`top_perf_8path_1920x32_lat850`) |
 | rectifier samples per cycle, near-identity mesh, 1920 wide | | 1.94 and 1.90 (two cameras), 1.96 and 1.89 in the reverse pass, 1.94 and 1.90 in the coarse pass of a 384-level job | `make test` (`rect_rate_1920`, `rect_rate_1920_rev`, `rect_coarse_rate_1920`) |
 | read rate per image stream at 850 cycles of latency | | 2.20 B per cycle | `make test` (`rdma_bandwidth_s1`) |
 | cycles from an error, watchdog expiry, refused descriptor or abort to the start of the next queued job | at most 4,000 | at most 1,114 seen (141 events in 37 `err_` and `err8_` tests), 875 in four-path jobs | `make test` (`err_` and `err8_` tests) |
@@ -125,14 +128,14 @@ layout).
 | worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +884.4 ps, +635.1 ps | `make timing-rdma`, `make timing-wdma` |
 | standard cells and flops of cnk_wdma | | 63,004 cells and 11,075 flops (109,930 and 20,097 with the record slots) | `make timing-wdma` |
 | worst setup slack, cnk_csr, cnk_safe | 0 or more | +435.3 ps, +668.0 ps | `make timing-csr`, `make timing-safe` |
-| worst setup slack of the whole engine, RAMs on macros | 0 or more | +194.7 ps (APB address to read data, port to port), +204.3 ps inside the units | `make synth` |
-| standard cells and area of the whole engine | | 1,211,835 cells, 849,571 um2, of which cnk_rev 79,304 cells and cnk_wdma 63,111 | `make synth` |
-| macros | | 286 (199 fakeram7_2048x39, 60 fakeram7_256x32, 12 fakeram7_64x28, 12 fakeregfile_128x64, 3 fakeregfile_64x64), 692,640 um2 | `make synth` |
+| worst setup slack of the whole engine, RAMs on macros | 0 or more | +194.7 ps (APB address to read data, port to port), +204.3 ps inside the units, release 1.1 RTL | `make synth` |
+| standard cells and area of the whole engine | | 1,211,835 cells, 849,571 um2, of which cnk_rev 79,304 cells and cnk_wdma 63,111, release 1.1 RTL | `make synth` |
+| macros | | 286 (199 fakeram7_2048x39, 60 fakeram7_256x32, 12 fakeram7_64x28, 12 fakeregfile_128x64, 3 fakeregfile_64x64), 692,640 um2, release 1.1 RTL | `make synth` |
 | wall time and peak memory of `make synth` (3 units at once, on a machine shared with a layout) | | 7 min 24 s, 3.7 GB | `make synth` |
-| whole synthesized netlist (1,211,835 cells, 286 macros) reset from X in Icarus | every control output known after reset | every control port known from the end of reset | `make gls` |
-| the same netlist running the smallest four-path job (16x1) | the job passes | bit-exact in 500 cycles, as on the RTL | `make gls` |
-| the same netlist running the smallest eight-path job (16x2, both passes) | the job passes | bit-exact in 948 cycles, as on the RTL | `make gls` |
-| every unit netlist reset from X on its own | every control output known after reset | known in all twelve units | `make gls` |
+| whole synthesized netlist (1,211,835 cells, 286 macros) reset from X in Icarus | every control output known after reset | every control port known from the end of reset, release 1.1 RTL | `make gls` |
+| the same netlist running the smallest four-path job (16x1) | the job passes | bit-exact in 500 cycles, as on the RTL, release 1.1 RTL | `make gls` |
+| the same netlist running the smallest eight-path job (16x2, both passes) | the job passes | bit-exact in 948 cycles, as on the RTL, release 1.1 RTL | `make gls` |
+| every unit netlist reset from X on its own | every control output known after reset | known in all twelve units, release 1.1 RTL | `make gls` |
 | Icarus build of the whole netlist, the eight-path job on it, and the whole `make gls` run, on a machine shared with CI and two layouts | | 12 min 32 s and 14.8 GB, 23 min 53 s, about 64 min | `make gls` |
 | `make test` | every test passes | 49 passed at the layout width and 587 passed at 1920, 1 known failure (`top8_outstanding_850`, Known issues) | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 76 rows: 62 killed, 11 equivalent (9 by miter proof, 2 by identical netlist), 2 waived, 1 survivor (row 71, Known issues) | `make mutants` |
@@ -187,13 +190,13 @@ Chinook-SGM architecture (Synthesis and layout).
 | `rev_sig` (one of the two record signature blocks of cnk_rev) | 6,615 | none | 1,567 | 56.9% | +587.7 ps | +67.0 ps | +888.6 ps | +23.2 ps | 0, no unrouted net | 6 min on 4 cores | 3.0 GB | `make pnr BLOCK=rev_sig` |
 
 The figures are read from the final reports by syn/pnr/check.py, and the
-targets are those of the requirements at 2353 ps. The `rect` and `mesh` rows
-are of this tree, with the 20 ps hold repair margin. The router of `rect` was
+targets are those of the requirements at 2353 ps. Every row is of the release
+1.1 RTL. The `rect` and `mesh` rows have the 20 ps hold repair margin. The router of `rect` was
 paused for about 9 minutes while `make gls` finished, so that the two would
 not run out of memory together. The `sgm_bank` row is its second run, the
 first with that margin, and its RAM wrapper has not changed since release 1.0.
 cnk_rev is laid out part by part, because its parts meet only in its small
-body, and its rows are of this tree. The `rev_decode` row is its second run.
+body. The `rev_decode` row is its second run.
 The first failed setup by 169.5 ps (WC) and 84.9 ps (BC) on a path from the
 path sums (`i_sgm`) to the pop of the lane's head record (`o_pop`), which
 crossed the block without a register and so was charged both port budgets. The
@@ -255,6 +258,10 @@ is in the interface specification (Recommended settings).
 Layout and sign-off, detailed in Chinook-SGM architecture (Synthesis and
 layout):
 
+- No block has been laid out, and `make synth` and `make gls` have not run,
+  since the units took up the 384-level mode. cnk_dsi has grown to 606,089
+  cells and cnk_post to 212,651 in `make timing`, and the decimator RAMs are
+  not in the macro count.
 - The whole path buffer of one upper path (`sgm_pbuf`) is not routed,
   because its detailed router needs more than the 24 GB of the build machine.
   It is laid out as three copies of one group bank (`sgm_bank`), and its
@@ -391,7 +398,15 @@ Verification (Reference model, Accuracy and 384-level unit tests):
   (`top384_`, `err384_`, `top_perf_384_1920x32` and `top_perf_384_1920x64`)
   are listed in dv/tests/known_failures.txt, and `make perf` reports the
   mode's rate and frame rate as not met until they pass.
-- The decimator row RAMs and the guide buffers are not yet in the ECC tests.
+- The decimator row RAMs and the guide buffers are not yet in the ECC tests
+  of the top level. The decimator RAM has its single and double flips in the
+  rect bench only.
+- The 384-level RTL has no cover points and no mutant rows of its own yet,
+  and `make mutants` runs only the rows drawn before it.
+- The csr bench enables the mode through `EXTRA_FEATURES`, a parameter of
+  cnk_csr that the product leaves at 0.
+- The tiling bench still tests the row-minimum RAM at 1920 x 14, while the
+  row minimum is now 1920 x 16 with the window start.
 
 Verification, detailed in the section of Verification that each item names:
 
@@ -407,6 +422,13 @@ Verification, detailed in the section of Verification that each item names:
   latency on a copy of the memory model. The read peak of 24 is reached as
   the reverse pass starts, and the forward-pass peak is printed, not
   checked (AXI burst rules).
+- At the specification's 850 cycles of latency an eight-path 1920x32 job
+  takes 6.460 cycles per pixel, against 6.257 at 200 cycles, for which the
+  specification sets its limit of 6.4. Its read bursts reach the engine's
+  limit of 24, the specification's minimum, as the reverse pass starts, and
+  on a copy of the tree of release 1.1 with 32 read bursts the same job took
+  6.339 (`make perf`, `top_perf_8path_1920x32_lat850`, and a run outside the
+  project for the copy).
 - The abort while idle (`spec_abort_idle`), the abort from two cycles before
   to three after the take of its tag (`spec_abort_take`) and FATAL alone
   enabled (`spec_irq_fatal`) are checked at the top level, but the take cycle
