@@ -110,7 +110,7 @@ layout).
 | frame pairs per second at 1920x1280, derived from the two strips | 30 with margin | 57.6 | `make perf` |
 | cycles per output pixel, eight-path, 1920x32, 192 levels, integer | at most 6.4 | 6.257 | `make perf` (also `top_perf_8path_1920x32` in `make test`) |
 | eight-path frame pairs per second at 1920x1280 and 1920x1080, from the strip rate alone | below 30 at 1920x1280 by decision | 27.6 and 32.8 | `make perf` |
-| cycles per output pixel, eight-path, 1920x32, 192 levels, at the specification's 850 cycles of latency, and the read bursts outstanding at the peak | | 6.460, 24 read bursts (the engine's limit) | `make perf` (`top_perf_8path_1920x32_lat850`) |
+| cycles per output pixel, eight-path, 1920x32, 192 levels, at the specification's 850 cycles of latency, and the read bursts outstanding at the peak | | 6.459, 24 read bursts (the engine's limit) | `make perf` (`top_perf_8path_1920x32_lat850`) |
 | rectifier samples per cycle, near-identity mesh, 1920 wide | | 1.94 and 1.90 (two cameras), 1.96 and 1.89 in the reverse pass, 1.94 and 1.90 in the coarse pass of a 384-level job | `make test` (`rect_rate_1920`, `rect_rate_1920_rev`, `rect_coarse_rate_1920`) |
 | read rate per image stream at 850 cycles of latency | | 2.20 B per cycle | `make test` (`rdma_bandwidth_s1`) |
 | cycles from an error, watchdog expiry, refused descriptor or abort to the start of the next queued job | at most 4,000 | at most 1,114 seen (141 events in 37 `err_` and `err8_` tests), 875 in four-path jobs | `make test` (`err_` and `err8_` tests) |
@@ -398,6 +398,10 @@ Verification (Reference model, Accuracy and 384-level unit tests):
   (`top384_`, `err384_`, `top_perf_384_1920x32` and `top_perf_384_1920x64`)
   are listed in dv/tests/known_failures.txt, and `make perf` reports the
   mode's rate and frame rate as not met until they pass.
+- `spec_meet` fails and is listed in dv/tests/known_failures.txt. None of
+  its six job ends met one of its `D_PUSH` writes after the job timing
+  changed with the 384-level units, so its sweep needs new offsets. It has
+  not been examined further.
 - The decimator row RAMs and the guide buffers are not yet in the ECC tests
   of the top level. The decimator RAM has its single and double flips in the
   rect bench only.
@@ -423,7 +427,7 @@ Verification, detailed in the section of Verification that each item names:
   the reverse pass starts, and the forward-pass peak is printed, not
   checked (AXI burst rules).
 - At the specification's 850 cycles of latency an eight-path 1920x32 job
-  takes 6.460 cycles per pixel, against 6.257 at 200 cycles, for which the
+  takes 6.459 cycles per pixel, against 6.258 at 200 cycles, for which the
   specification sets its limit of 6.4. Its read bursts reach the engine's
   limit of 24, the specification's minimum, as the reverse pass starts, and
   on a copy of the tree of release 1.1 with 32 read bursts the same job took
