@@ -1002,6 +1002,9 @@ Same-cycle rules
      - one APB transfer per cycle, so they never meet
    * - ``CTRL.STOP`` set while a job runs
      - the job completes, no further job starts
+   * - an event in the cycle in which the forward or fine pass starts
+     - the order is free: the pass may start, and the event ends the job
+       with its drain and status as in any other cycle
 
 Eight-path mode
 ---------------

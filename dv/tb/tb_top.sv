@@ -914,7 +914,8 @@ module tb_top;
     running.switch_cycle = cycle;
     $display("[%0d] job %0d: fine pass starts, %0d guide bursts written, %0d answered", cycle,
              running.tag, running.guide_bursts_written, running.guide_responses);
-    if (job_event_cycle(running) >= 0)
+    // An event in the cycle of the switch meets it, and the order is free
+    if (job_event_cycle(running) >= 0 && job_event_cycle(running) < cycle)
       fail($sformatf("job %0d: fine pass starts after an event", running.tag));
     if (running.guide_beats_written != guide_beats(running) ||
         running.guide_responses != running.guide_bursts_written)

@@ -120,6 +120,8 @@ module cnk_top
   cnk_beat_t    [      LANES-1:0]                  rec_beat;
   logic         [      LANES-1:0][REC_BURST_CNT_W-1:0] rec_allowed;
   logic         [      LANES-1:0][REC_BURST_CNT_W-1:0] guide_allowed;
+  cnk_beat_t    [      LANES-1:0]                  record_beat;
+  cnk_beat_t    [      LANES-1:0]                  guide_beat;
 
   // Rectification
   logic                                            left_bounds_valid;
@@ -389,6 +391,17 @@ module cnk_top
       .o_ecc        (ecc[ECC_COST])
   );
 
+  // Read IDs 4 and 5 carry records in eight-path jobs and guide beats in
+  // 384-level jobs, so each consumer sees the beats of its own mode only.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      record_beat[lane] = rec_beat[lane];
+      record_beat[lane].valid = rec_beat[lane].valid & core_desc.eight_path;
+      guide_beat[lane] = rec_beat[lane];
+      guide_beat[lane].valid = rec_beat[lane].valid & core_desc.coarse_fine;
+    end
+  end
+
   cnk_dsi u_dsi (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -402,7 +415,7 @@ module cnk_top
       .i_wb           (wb),
       .i_post_credit  (post_credit),
       .i_rev_credit   (rev_credit),
-      .i_guide_beat   (rec_beat),
+      .i_guide_beat   (guide_beat),
       .o_guide_allowed(guide_allowed),
       .o_dsi          (dsi)
   );
@@ -436,7 +449,7 @@ module cnk_top
       .o_beat_valid  (beat_valid),
       .o_beat        (beat),
       .i_beat_pop    (beat_pop),
-      .i_rec_beat    (rec_beat),
+      .i_rec_beat    (record_beat),
       .o_rec_allowed (rec_allowed),
       .o_rec_mismatch(rec_mismatch),
       .o_ecc         (ecc[ECC_REV])
