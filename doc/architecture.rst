@@ -676,7 +676,9 @@ cnk_safe to every unit             ``o_coarse``, ``o_core_desc``                
 cnk_rect to cnk_cost               ``cnk_rpix_t``                                   In the coarse pass the coarse pixels of W / 2 x H / 2 in raster order.
 cnk_rdma to cnk_dsi                ``o_rec_beat`` per lane, ``i_guide_allowed``     In the fine pass lane A's guide beats (ID 4) and lane B's (ID 5), ``row`` the
                                                                                     guide row j and ``word`` the beat index n in that row. cnk_dsi grants bursts
-                                                                                    as a count of bursts allowed, as cnk_rev does for records.
+                                                                                    as a count of bursts allowed, as cnk_rev does for records. cnk_top passes
+                                                                                    the beats of IDs 4 and 5 to cnk_rev only in eight-path jobs and to cnk_dsi
+                                                                                    only in the fine pass, so neither unit sees the other's beats.
 cnk_rdma to cnk_safe               ``o_rec_beat`` per lane                          The same beats, signed into the per-lane read sums.
 cnk_safe to cnk_rdma               ``o_coarse``                                     No guide stream starts while it is high.
 cnk_post to cnk_wdma, cnk_safe     ``cnk_opix_t``                                   In the coarse pass guide pixels, row j and column X, each row in column order.

@@ -276,11 +276,10 @@ last guide AW, start of the fine pass, histogram AW and status push) and
 derives the 1920x1280 frame rate from the two strips, which must reach 36
 frame pairs per second.
 
-Every test of this section is listed in ``dv/tests/known_failures.txt``,
-because the mode is not yet complete in the RTL. The generators were run
-against the model of the mode while it was being written, and none of these
-tests has yet been run on the engine with the mode in place. The decimator
-row RAMs and the guide buffers are not yet in the ECC tests.
+The tests of this section run on the engine as built, which offers the mode,
+and compare every map, guide row, histogram and status word with the model.
+The decimator row RAMs and the guide buffers are not yet in the ECC tests of
+the top level.
 
 Specification coverage
 ----------------------

@@ -72,100 +72,100 @@ module cnk_top
 );
 
   // Queue and sequencer
-  logic                                            head_valid;
-  cnk_desc_t                                       head_desc;
-  logic                                            head_ok;
-  logic                                            head_pop;
-  logic                                            stop;
-  logic                                            abort_req;
-  logic         [            7:0]                  abort_tag;
-  logic                                            stat_room;
-  logic                                            stat_push;
-  cnk_status_t                                     stat_entry;
-  logic                                            busy;
-  logic                                            idle;
-  logic                                            halted;
-  logic         [            7:0]                  run_tag;
-  logic         [ECC_SOURCES-1:0][ECC_COUNT_W-1:0] ecc_corr_count;
-  logic         [ECC_SOURCES-1:0][ECC_COUNT_W-1:0] ecc_uncorr_count;
-  logic                                            ecc_clear;
-  logic                                            ecc_event;
-  cnk_ecc_evt_t [ECC_SOURCES-1:0]                  ecc;
+  logic                                                 head_valid;
+  cnk_desc_t                                            head_desc;
+  logic                                                 head_ok;
+  logic                                                 head_pop;
+  logic                                                 stop;
+  logic                                                 abort_req;
+  logic          [            7:0]                      abort_tag;
+  logic                                                 stat_room;
+  logic                                                 stat_push;
+  cnk_status_t                                          stat_entry;
+  logic                                                 busy;
+  logic                                                 idle;
+  logic                                                 halted;
+  logic          [            7:0]                      run_tag;
+  logic          [ECC_SOURCES-1:0][    ECC_COUNT_W-1:0] ecc_corr_count;
+  logic          [ECC_SOURCES-1:0][    ECC_COUNT_W-1:0] ecc_uncorr_count;
+  logic                                                 ecc_clear;
+  logic                                                 ecc_event;
+  cnk_ecc_evt_t  [ECC_SOURCES-1:0]                      ecc;
 
   // Job control
-  cnk_desc_t                                       desc;
-  logic                                            start;
-  logic                                            clear;
-  logic                                            stop_issue;
-  logic                                            rev;
-  cnk_desc_t                                       core_desc;
-  logic                                            coarse;
+  cnk_desc_t                                            desc;
+  logic                                                 start;
+  logic                                                 clear;
+  logic                                                 stop_issue;
+  logic                                                 rev;
+  cnk_desc_t                                            core_desc;
+  logic                                                 coarse;
 
   // DMA state
-  logic                                            rd_idle;
-  cnk_axi_err_t                                    rd_err;
-  logic                                            wr_idle;
-  cnk_axi_err_t                                    wr_err;
-  logic                                            map_done;
+  logic                                                 rd_idle;
+  cnk_axi_err_t                                         rd_err;
+  logic                                                 wr_idle;
+  cnk_axi_err_t                                         wr_err;
+  logic                                                 map_done;
 
   // Read streams
-  cnk_beat_t                                       left_beat;
-  cnk_beat_t                                       right_beat;
-  cnk_beat_t                                       lmesh_beat;
-  cnk_beat_t                                       rmesh_beat;
-  cnk_rowcnt_t                                     left_rows_allowed;
-  cnk_rowcnt_t                                     right_rows_allowed;
-  cnk_rowcnt_t                                     lmesh_rows_allowed;
-  cnk_rowcnt_t                                     rmesh_rows_allowed;
-  cnk_beat_t    [      LANES-1:0]                  rec_beat;
-  logic         [      LANES-1:0][REC_BURST_CNT_W-1:0] rec_allowed;
-  logic         [      LANES-1:0][REC_BURST_CNT_W-1:0] guide_allowed;
-  cnk_beat_t    [      LANES-1:0]                  record_beat;
-  cnk_beat_t    [      LANES-1:0]                  guide_beat;
+  cnk_beat_t                                            left_beat;
+  cnk_beat_t                                            right_beat;
+  cnk_beat_t                                            lmesh_beat;
+  cnk_beat_t                                            rmesh_beat;
+  cnk_rowcnt_t                                          left_rows_allowed;
+  cnk_rowcnt_t                                          right_rows_allowed;
+  cnk_rowcnt_t                                          lmesh_rows_allowed;
+  cnk_rowcnt_t                                          rmesh_rows_allowed;
+  cnk_beat_t     [      LANES-1:0]                      rec_beat;
+  logic          [      LANES-1:0][REC_BURST_CNT_W-1:0] rec_allowed;
+  logic          [      LANES-1:0][REC_BURST_CNT_W-1:0] guide_allowed;
+  cnk_beat_t     [      LANES-1:0]                      record_beat;
+  cnk_beat_t     [      LANES-1:0]                      guide_beat;
 
   // Rectification
-  logic                                            left_bounds_valid;
-  logic                                            left_bounds_ready;
-  cnk_bounds_t                                     left_bounds;
-  logic                                            left_pos_valid;
-  logic                                            left_pos_ready;
-  cnk_pos_t                                        left_pos;
-  logic                                            right_bounds_valid;
-  logic                                            right_bounds_ready;
-  cnk_bounds_t                                     right_bounds;
-  logic                                            right_pos_valid;
-  logic                                            right_pos_ready;
-  cnk_pos_t                                        right_pos;
-  logic                                            left_pix_valid;
-  logic                                            left_pix_ready;
-  cnk_rpix_t                                       left_pix;
-  logic                                            right_pix_valid;
-  logic                                            right_pix_ready;
-  cnk_rpix_t                                       right_pix;
+  logic                                                 left_bounds_valid;
+  logic                                                 left_bounds_ready;
+  cnk_bounds_t                                          left_bounds;
+  logic                                                 left_pos_valid;
+  logic                                                 left_pos_ready;
+  cnk_pos_t                                             left_pos;
+  logic                                                 right_bounds_valid;
+  logic                                                 right_bounds_ready;
+  cnk_bounds_t                                          right_bounds;
+  logic                                                 right_pos_valid;
+  logic                                                 right_pos_ready;
+  cnk_pos_t                                             right_pos;
+  logic                                                 left_pix_valid;
+  logic                                                 left_pix_ready;
+  cnk_rpix_t                                            left_pix;
+  logic                                                 right_pix_valid;
+  logic                                                 right_pix_ready;
+  cnk_rpix_t                                            right_pix;
 
   // Matching core
-  logic         [      LANES-1:0]                  feat_valid;
-  logic         [      LANES-1:0]                  feat_ready;
-  cnk_feat_t    [      LANES-1:0]                  feat;
-  cnk_wb_t      [      LANES-1:0]                  wb;
-  logic         [      LANES-1:0]                  post_credit;
-  cnk_dsi_out_t                                    dsi;
-  cnk_sgm_out_t                                    sgm;
-  cnk_tsum_out_t                                   tsum;
-  logic         [      LANES-1:0]                  rev_credit;
-  logic         [      LANES-1:0]                  burst_valid;
-  cnk_row_t     [      LANES-1:0]                  burst_row;
-  cnk_col_t     [      LANES-1:0]                  burst_col;
-  logic         [      LANES-1:0]                  burst_take;
-  logic         [      LANES-1:0]                  beat_valid;
-  logic         [      LANES-1:0][      REC_W-1:0] beat;
-  logic         [      LANES-1:0]                  beat_pop;
-  logic                                            rec_mismatch;
-  cnk_disp_t                                       disp;
-  cnk_rwin_t    [      LANES-1:0]                  rwin;
-  logic                                            opix_valid;
-  logic                                            opix_ready;
-  cnk_opix_t                                       opix;
+  logic          [      LANES-1:0]                      feat_valid;
+  logic          [      LANES-1:0]                      feat_ready;
+  cnk_feat_t     [      LANES-1:0]                      feat;
+  cnk_wb_t       [      LANES-1:0]                      wb;
+  logic          [      LANES-1:0]                      post_credit;
+  cnk_dsi_out_t                                         dsi;
+  cnk_sgm_out_t                                         sgm;
+  cnk_tsum_out_t                                        tsum;
+  logic          [      LANES-1:0]                      rev_credit;
+  logic          [      LANES-1:0]                      burst_valid;
+  cnk_row_t      [      LANES-1:0]                      burst_row;
+  cnk_col_t      [      LANES-1:0]                      burst_col;
+  logic          [      LANES-1:0]                      burst_take;
+  logic          [      LANES-1:0]                      beat_valid;
+  logic          [      LANES-1:0][          REC_W-1:0] beat;
+  logic          [      LANES-1:0]                      beat_pop;
+  logic                                                 rec_mismatch;
+  cnk_disp_t                                            disp;
+  cnk_rwin_t     [      LANES-1:0]                      rwin;
+  logic                                                 opix_valid;
+  logic                                                 opix_ready;
+  cnk_opix_t                                            opix;
 
   // Fixed AXI attributes
   assign o_axi_arlock  = 1'b0;
@@ -484,17 +484,17 @@ module cnk_top
   );
 
   cnk_wdma u_wdma (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_desc      (core_desc),
-      .i_start     (start),
-      .i_clear     (clear),
-      .i_stop_issue(stop_issue),
-      .i_rev       (rev),
-      .i_coarse    (coarse),
-      .i_opix_valid(opix_valid),
-      .o_opix_ready(opix_ready),
-      .i_opix      (opix),
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_desc       (core_desc),
+      .i_start      (start),
+      .i_clear      (clear),
+      .i_stop_issue (stop_issue),
+      .i_rev        (rev),
+      .i_coarse     (coarse),
+      .i_opix_valid (opix_valid),
+      .o_opix_ready (opix_ready),
+      .i_opix       (opix),
       .i_burst_valid(burst_valid),
       .i_burst_row  (burst_row),
       .i_burst_col  (burst_col),
@@ -502,26 +502,34 @@ module cnk_top
       .i_beat_valid (beat_valid),
       .i_beat       (beat),
       .o_beat_pop   (beat_pop),
-      .o_awvalid   (o_axi_awvalid),
-      .i_awready   (i_axi_awready),
-      .o_awid      (o_axi_awid),
-      .o_awaddr    (o_axi_awaddr),
-      .o_awlen     (o_axi_awlen),
-      .o_awsize    (o_axi_awsize),
-      .o_awburst   (o_axi_awburst),
-      .o_wvalid    (o_axi_wvalid),
-      .i_wready    (i_axi_wready),
-      .o_wdata     (o_axi_wdata),
-      .o_wstrb     (o_axi_wstrb),
-      .o_wlast     (o_axi_wlast),
-      .i_bvalid    (i_axi_bvalid),
-      .o_bready    (o_axi_bready),
-      .i_bid       (i_axi_bid),
-      .i_bresp     (i_axi_bresp),
-      .o_idle      (wr_idle),
-      .o_done      (map_done),
-      .o_err       (wr_err),
-      .o_ecc       (ecc[ECC_HIST])
+      .o_awvalid    (o_axi_awvalid),
+      .i_awready    (i_axi_awready),
+      .o_awid       (o_axi_awid),
+      .o_awaddr     (o_axi_awaddr),
+      .o_awlen      (o_axi_awlen),
+      .o_awsize     (o_axi_awsize),
+      .o_awburst    (o_axi_awburst),
+      .o_wvalid     (o_axi_wvalid),
+      .i_wready     (i_axi_wready),
+      .o_wdata      (o_axi_wdata),
+      .o_wstrb      (o_axi_wstrb),
+      .o_wlast      (o_axi_wlast),
+      .i_bvalid     (i_axi_bvalid),
+      .o_bready     (o_axi_bready),
+      .i_bid        (i_axi_bid),
+      .i_bresp      (i_axi_bresp),
+      .o_idle       (wr_idle),
+      .o_done       (map_done),
+      .o_err        (wr_err),
+      .o_ecc        (ecc[ECC_HIST])
   );
+
+`ifndef SYNTHESIS
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_beat_mode
+    a_beat_in_mode :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     rec_beat[lane].valid |-> core_desc.eight_path || core_desc.coarse_fine);
+  end
+`endif
 
 endmodule
