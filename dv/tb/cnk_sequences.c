@@ -95,14 +95,14 @@ static const reg_info_t reg_table[] = {
 static const uint32_t unmapped[] = {0x02Cu, 0x03Cu, 0x0A4u, 0x0A8u, 0x0FCu, 0x11Cu,
                                     0x1FCu, 0x250u, 0x27Cu, 0x284u, 0xFFCu};
 
-static uint32_t reset_value(const reg_info_t *reg, uint32_t features) {
+static uint32_t reset_value(const reg_info_t *reg) {
   switch (reg->offset) {
     case CNK_REG_ID:
       return CNK_ID_VALUE;
     case CNK_REG_VERSION:
       return CNK_VERSION_VALUE;
     case CNK_REG_FEATURES:
-      return features;
+      return CNK_FEATURES_VALUE;
     case CNK_REG_STATUS:
       return CNK_STATUS_RESET_VALUE;
     default:
@@ -126,30 +126,16 @@ static int strobe_expect(uint32_t offset, const char *name, uint32_t start, uint
   return cnk_check(what, expected, cnk_hal_read32(offset));
 }
 
-/* Reset values, access types and byte strobes. The argument may give the
- * build's feature bits as "features=N"; without it only the reserved bits of
- * FEATURES are checked. */
+/* Reset values, access types and byte strobes */
 static int seq_regmap(const char *arg) {
   int errors = 0;
-  int features_known = 0;
-  uint32_t features = 0;
   size_t index;
 
-  if (arg && strncmp(arg, "features=", 9) == 0) {
-    features = (uint32_t)strtoul(arg + 9, NULL, 0);
-    features_known = 1;
-  }
-
+  (void)arg;
   printf("regmap: reset values\n");
   for (index = 0; index < REG_COUNT; index++) {
     const reg_info_t *reg = &reg_table[index];
-    if (reg->offset == CNK_REG_FEATURES && !features_known) {
-      uint32_t value = cnk_hal_read32(reg->offset);
-      printf("  note FEATURES = 0x%08x, only bits 31:7 checked\n", value);
-      errors += cnk_check("FEATURES reserved bits", 0u, value & ~CNK_FEATURES_ALL_MASK);
-      continue;
-    }
-    errors += cnk_check_read(reg->offset, reg->name, reset_value(reg, features));
+    errors += cnk_check_read(reg->offset, reg->name, reset_value(reg));
   }
   for (index = 0; index < CNK_ECC_SOURCES; index++) {
     errors += cnk_check_read(CNK_REG_ECC_CORR(index), "ECC_CORR", 0u);

@@ -61,7 +61,6 @@ module tb_csr;
   // Guide beats of the fine pass end this many cycles before the map does, so
   // that the read sums have settled, as they have in a real fine pass
   localparam int GUIDE_SETTLE = 16;
-  localparam logic [FEAT_W-1:0] BENCH_FEATURES = FEAT_W'(1) << FEAT_COARSE_FINE;
 
   import "DPI-C" context function int cnk_hal_bench_poll(
     output int code,
@@ -150,11 +149,7 @@ module tb_csr;
       .i_pslverr(pslverr)
   );
 
-  // The check also accepts 384-level descriptors, which this build does not
-  // offer yet, so that the bench reaches the rules and the pass sequence
-  cnk_csr #(
-      .EXTRA_FEATURES(BENCH_FEATURES)
-  ) u_csr (
+  cnk_csr u_csr (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_psel            (psel),
@@ -231,43 +226,6 @@ module tb_csr;
       .i_rec_mismatch    (rec_mismatch),
       .i_rec_beat        (guide_beat)
   );
-
-  // The check of the product, which must refuse every 384-level descriptor
-  // while FEATURES_BUILT lacks the mode and agree with the bench's check on
-  // every other descriptor
-  logic product_valid;
-  logic product_ok;
-  logic [1:0] product_unused_slot;
-  logic product_pending[$];
-
-  cnk_csr_desc_check u_product_check (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .i_valid(head_pop),
-      .i_slot ('0),
-      .i_desc (head_desc),
-      .o_valid(product_valid),
-      .o_slot (product_unused_slot),
-      .o_ok   (product_ok)
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      product_pending.delete();
-    end else begin
-      if (product_valid) begin
-        if (product_pending.size() == 0) begin
-          fail("product check result without a descriptor");
-        end else if (product_ok != product_pending.pop_front()) begin
-          fail($sformatf("product check gave %0b", product_ok));
-        end
-      end
-      if (head_pop) begin
-        product_pending.push_back(head_ok && !(head_desc.coarse_fine &&
-                                               !FEATURES_BUILT[FEAT_COARSE_FINE]));
-      end
-    end
-  end
 
   // Reference CRC, bit by bit
   function automatic logic [31:0] crc_byte(logic [31:0] crc, logic [7:0] data);
@@ -1039,9 +997,6 @@ module tb_csr;
       // Sequence name and argument from the test name
       sequence_name = test_name;
       sequence_arg  = "";
-      if (test_name == "regmap") begin
-        sequence_arg = $sformatf("features=%0d", FEATURES_BUILT);
-      end
       if (vectors != "") begin
         sequence_name = "run_jobs";
         sequence_arg  = {vectors, "/jobs.txt"};

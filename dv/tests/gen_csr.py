@@ -2,19 +2,16 @@
 """Job files for the csr bench: descriptor check cases and random job mixes.
 
 The verdict of every descriptor comes from the reference model's check, with
-the feature bits of the bench's check: those of this build and 384-level mode.
-The eight-path rules (scratch region) are also checked by this file's own
-code, written from the specification, and the two verdicts must agree. The
-384-level rules come from this file's own code alone while the model has no
-384-level descriptor, and from both once it has. The stand-in
-behaviour of each job sits in its P2 table, with the byte layout of
-dv/tb/cnk_csr_bench.h.
+the FEATURES value of the interface specification. The eight-path and
+384-level rules (scratch and guide region, and the size and range rules of
+384-level mode) are also checked by this file's own code, written from the
+specification, and the two verdicts must agree. The stand-in behaviour of
+each job sits in its P2 table, with the byte layout of dv/tb/cnk_csr_bench.h.
 """
 
 import argparse
 import os
 import random
-import re
 import sys
 
 REPO = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -57,9 +54,9 @@ RECORD_BYTES = 16
 SCRATCH_ALIGN = 256
 ECC_SOURCES = 10
 
-# 384-level mode: feature bit, which the csr bench's check accepts on top of
-# this build's, the damaged guide beat of the stand-in (P2 byte 7, bit 0 for a
-# damaged beat and bit 4 for lane B) and the descriptor limits
+# 384-level mode: feature bit, the damaged guide beat of the stand-in (P2
+# byte 7, bit 0 for a damaged beat and bit 4 for lane B) and the descriptor
+# limits
 FEAT_COARSE_FINE = 1 << 6
 GUIDE_DAMAGE = 0x01
 GUIDE_DAMAGE_LANE_B = 0x10
@@ -67,21 +64,8 @@ WIDE_GROUPS = 3
 WIDE_DMIN_MAX = 128
 WIDE_WIDTH_STEP = 32
 
-
-def features_built():
-    """FEATURES_BUILT of this build, read from the shared package."""
-    path = os.path.join(REPO, "rtl", "common", "cnk_pkg.sv")
-    with open(path, encoding="utf-8") as handle:
-        text = handle.read()
-    match = re.search(r"FEATURES_BUILT\s*=\s*\d+'b([01_]+)", text)
-    if not match:
-        raise SystemExit("FEATURES_BUILT not found in cnk_pkg.sv")
-    return int(match.group(1).replace("_", ""), 2)
-
-
-def bench_features():
-    """Feature bits that the csr bench's descriptor check accepts."""
-    return features_built() | FEAT_COARSE_FINE
+# FEATURES as the register map gives it: every feature bit set
+FEATURES = 0x0000007F
 
 
 def stand_in(run=20, mode=MODE_NORMAL, event=0, drain=2, addr=0, ecc=(0, 0, 0), eight=0):
@@ -169,19 +153,17 @@ def wide_errors(desc, scratch, features):
 def wide_verdict(desc, scratch, features):
     """Pass or fail of a 384-level descriptor: the model's four-path rules
     without the range rule, which 384-level mode replaces, and this file's
-    384-level rules. Once the model has 384-level descriptors its verdict must
-    agree."""
+    384-level rules. The model's verdict on the whole descriptor must agree."""
     four_path = desc.copy(eight_path=0, scratch_base=0, scratch_stride=0)
     four_path_errors = [error for error in model.descriptor_errors(four_path, features)
                         if error != "dmin"]
     passes = not four_path_errors and not wide_errors(desc, scratch, features)
-    if "coarse_fine" in model.FIELD_BITS:
-        full = desc.copy(eight_path=scratch.eight_path, scratch_base=scratch.base,
-                         scratch_stride=scratch.stride, coarse_fine=1,
-                         default_start=scratch.default_start)
-        if model.check_descriptor(full, features) != passes:
-            raise SystemExit(f"gen_csr: the model and this check disagree on tag {desc.tag}: "
-                             f"{four_path_errors + wide_errors(desc, scratch, features)}")
+    full = desc.copy(eight_path=scratch.eight_path, scratch_base=scratch.base,
+                     scratch_stride=scratch.stride, coarse_fine=1,
+                     default_start=scratch.default_start)
+    if model.check_descriptor(full, features) != passes:
+        raise SystemExit(f"gen_csr: the model and this check disagree on tag {desc.tag}: "
+                         f"{four_path_errors + wide_errors(desc, scratch, features)}")
     return passes
 
 
@@ -489,7 +471,7 @@ def wide_check_cases():
         scratch.eight_path = 1
         return scratch
     add("384-level with eight_path", with_eight)
-    for width in (32, 48, 80, 96, 1920, 1904):
+    for width in (16, 32, 48, 80, 96, 1920, 1904):
         add(f"384-level width {width}", guide_after, width=width, height=8)
     for height in (2, 1, 31, 33, 1280):
         add(f"384-level height {height}", guide_after, width=32, height=height)
@@ -506,6 +488,7 @@ def wide_check_cases():
     add("384-level width 64 stride 256", stride(192))
     add("384-level width 64 stride W", stride(0))
     add("384-level width 64 stride 16W", stride(15 * 64))
+    add("384-level width 64 stride 256+16", stride(208))
 
     def base(delta):
         def change(desc):
@@ -568,8 +551,8 @@ def wide_check_cases():
 
 
 def write_wide_check(out):
-    features = bench_features()
-    lines = [f"# 384-level descriptor check cases, check features 0x{features:02x}"]
+    features = FEATURES
+    lines = [f"# 384-level descriptor check cases, FEATURES 0x{features:02x}"]
     for tag, (label, width, height, change) in enumerate(wide_check_cases(), start=1):
         desc = wide_desc(tag, width, height)
         scratch = change(desc)
@@ -586,7 +569,7 @@ def write_wide_random(out, seed, count):
     """Four-path, eight-path and 384-level jobs with events in either pass or at
     the switch, damaged guide beats and refused descriptors."""
     rng = random.Random(seed)
-    features = bench_features()
+    features = FEATURES
     lines = [f"# random 384-level job mix, seed {seed}"]
     for index in range(count):
         tag = index + 1
@@ -674,8 +657,8 @@ def write_wide_random(out, seed, count):
 
 
 def write_check(out):
-    features = features_built()
-    lines = [f"# descriptor check cases, FEATURES_BUILT 0x{features:02x}"]
+    features = FEATURES
+    lines = [f"# descriptor check cases, FEATURES 0x{features:02x}"]
     tag = 0
     for tag, (label, changes) in enumerate(check_cases(), start=1):
         desc = apply(base_desc(tag), changes)
@@ -740,7 +723,7 @@ def write_random(out, seed, count):
 def write_eight_random(out, seed, count):
     """Four-path and eight-path jobs with events in either pass or at the switch."""
     rng = random.Random(seed)
-    features = features_built()
+    features = FEATURES
     lines = [f"# random eight-path job mix, seed {seed}"]
     for index in range(count):
         tag = index + 1

@@ -177,7 +177,7 @@ package cnk_pkg;
   localparam int unsigned FEAT_EIGHT_PATH = 5;
   localparam int unsigned FEAT_COARSE_FINE = 6;
   localparam int unsigned FEAT_W = 7;
-  localparam logic [FEAT_W-1:0] FEATURES_BUILT = 7'b0111111;
+  localparam logic [FEAT_W-1:0] FEATURES_BUILT = 7'b1111111;
 
   // ECC event sources, one counter pair each
   localparam int unsigned ECC_RECT_L = 0;

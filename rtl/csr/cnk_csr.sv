@@ -6,11 +6,7 @@
 module cnk_csr
   import cnk_pkg::*;
   import cnk_csr_pkg::*;
-#(
-    // Features the descriptor check accepts on top of FEATURES_BUILT, set only
-    // by the csr testbench. The FEATURES register does not show them.
-    parameter logic [FEAT_W-1:0] EXTRA_FEATURES = '0
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
@@ -419,8 +415,7 @@ module cnk_csr
 
   // Descriptor queue
   cnk_csr_desc_queue #(
-      .DEPTH         (DESC_QUEUE_DEPTH),
-      .EXTRA_FEATURES(EXTRA_FEATURES)
+      .DEPTH(DESC_QUEUE_DEPTH)
   ) u_desc_queue (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

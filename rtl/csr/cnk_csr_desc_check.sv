@@ -8,10 +8,7 @@
 module cnk_csr_desc_check
   import cnk_pkg::*;
 #(
-    parameter int unsigned SLOT_W = 2,
-    // Features accepted on top of FEATURES_BUILT. Only the csr testbench sets
-    // it, to reach the rules of a mode that this build does not offer yet.
-    parameter logic [FEAT_W-1:0] EXTRA_FEATURES = '0
+    parameter int unsigned SLOT_W = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -81,7 +78,6 @@ module cnk_csr_desc_check
   logic                                               scratch_ok;
   logic                                               wide_ok;
   logic      [    DISP_SUM_W-1:0]                     disp_end;
-  logic      [        FEAT_W-1:0]                     feature_requests;
   logic      [        FEAT_W-1:0]                     feature_enables;
   cnk_addr_t [              10:0]                     aligned_field;
   logic      [REGION_SCRATCH-1:0]                     stride_fits;
@@ -127,7 +123,8 @@ module cnk_csr_desc_check
       MESH_COL_W'(1);
   assign mesh_beats = (mesh_cols + MESH_COL_W'(3)) >> 2;
   assign mesh_row_bytes = ROW_BYTES_W'(mesh_beats) << 4;
-  assign mesh_rows_minus_one = FACTOR_W'(({1'b0, i_desc.height} + (ROW_W + 1)'(MESH_SPACING - 1)) >> 5);
+  assign mesh_rows_minus_one = FACTOR_W'(
+      ({1'b0, i_desc.height} + (ROW_W + 1)'(MESH_SPACING - 1)) >> 5);
   assign image_row_bytes = ROW_BYTES_W'(i_desc.width);
   assign map_row_bytes = ROW_BYTES_W'(i_desc.width) << 1;
   assign record_row_bytes = ROW_BYTES_W'(i_desc.width) << RECORD_BYTES_SHIFT;
@@ -185,14 +182,13 @@ module cnk_csr_desc_check
   assign range_ok = (i_desc.groups != '0) &&
       (i_desc.coarse_fine || (disp_end <= DISP_SUM_W'(DISP_LIMIT)));
 
-  assign feature_requests[FEAT_SUBPIX] = i_desc.subpix_en;
-  assign feature_requests[FEAT_UNIQUE] = i_desc.uniq_en;
-  assign feature_requests[FEAT_LR] = i_desc.lr_en;
-  assign feature_requests[FEAT_MEDIAN] = i_desc.median_en;
-  assign feature_requests[FEAT_CONF] = i_desc.conf_en;
-  assign feature_requests[FEAT_EIGHT_PATH] = i_desc.eight_path;
-  assign feature_requests[FEAT_COARSE_FINE] = i_desc.coarse_fine;
-  assign feature_enables = feature_requests & ~EXTRA_FEATURES;
+  assign feature_enables[FEAT_SUBPIX] = i_desc.subpix_en;
+  assign feature_enables[FEAT_UNIQUE] = i_desc.uniq_en;
+  assign feature_enables[FEAT_LR] = i_desc.lr_en;
+  assign feature_enables[FEAT_MEDIAN] = i_desc.median_en;
+  assign feature_enables[FEAT_CONF] = i_desc.conf_en;
+  assign feature_enables[FEAT_EIGHT_PATH] = i_desc.eight_path;
+  assign feature_enables[FEAT_COARSE_FINE] = i_desc.coarse_fine;
   assign feature_ok = (feature_enables & ~FEATURES_BUILT) == '0;
 
   assign watchdog_ok = i_desc.watchdog != '0;

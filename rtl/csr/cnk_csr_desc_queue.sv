@@ -5,8 +5,7 @@
 module cnk_csr_desc_queue
   import cnk_pkg::*;
 #(
-    parameter int unsigned              DEPTH          = DESC_QUEUE_DEPTH,
-    parameter logic        [FEAT_W-1:0] EXTRA_FEATURES = '0
+    parameter int unsigned DEPTH = DESC_QUEUE_DEPTH
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -104,8 +103,7 @@ module cnk_csr_desc_queue
   end
 
   cnk_csr_desc_check #(
-      .SLOT_W        (SLOT_W),
-      .EXTRA_FEATURES(EXTRA_FEATURES)
+      .SLOT_W(SLOT_W)
   ) u_check (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
