@@ -491,10 +491,9 @@ pass.
 The descriptor check of cnk_csr gets the 384-level rules in its first stage,
 and the guide region replaces the record region in the wrap and overlap
 stages, with H / 2 - 1 rows of stride and W row bytes. So the check keeps its
-three stages and its timing. A bench-only parameter, ``EXTRA_FEATURES`` of
-cnk_csr (default 0), lets the csr testbench reach the 384-level rules and
-the pass sequence before ``FEATURES_BUILT`` has the mode. The FEATURES
-register does not show it.
+three stages and its timing. ``FEATURES_BUILT`` in cnk_pkg has the mode, so
+the feature rule accepts a 384-level descriptor and ``FEATURES`` reads
+0x0000007F.
 
 Pass descriptor
 ~~~~~~~~~~~~~~~

@@ -547,9 +547,8 @@ the 24 bursts in flight, the four-cycle left-path loop, and the decimator and
 window storage) were recomputed and hold. No fault was shown in the mapping of
 groups to phases, the bank schedule, the row-above check, the post credits,
 the pass switch or the drain. Each finding below was fixed in the plan and in
-the specification. The top-level tests named here are in the test lists, but
-the build does not offer the mode yet (``FEATURES.COARSE_FINE`` is clear), so
-they are listed as known failures until it does.
+the specification. The top-level tests named here are in the test lists and
+are listed as known failures while the mode is not complete in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -568,10 +567,9 @@ they are listed as known failures until it does.
      - critical
      - One guide read sum per lane, each compared with the write sum.
      - ``csr_wide_random_1`` to ``_3`` (a damaged beat on lane A or lane B
-       against the bench's own sums, in the csr bench with the mode enabled
-       by its bench parameter), and the model self-checks; pass.
+       against the bench's own sums), and the model self-checks; pass.
        ``top384_damage_lane_b`` and the clean ``top384_`` jobs; known
-       failures until the build offers the mode
+       failures
    * - 38
      - Row r - 1 has window start 0 at column x and row r has start 1, so
        phase 0 of pixel x carries group 3 and its up path needs the cost of
@@ -584,8 +582,7 @@ they are listed as known failures until it does.
        row above and the left neighbour (``sgm_fine_steps_48x7``,
        ``sgm_fine_steps_full``, ``sgm_fine_random_64x8`` and the other
        ``sgm_fine_`` tests), bit-exact against the model; ``top384_windows``
-       and ``top384_windows_feat`` are known failures until the build offers
-       the mode
+       and ``top384_windows_feat`` are known failures
    * - 39
      - With range 192 the old rule DMIN + R <= 256 caps DMIN at 64, while the
        new section allows 128, so DMIN 66 to 128 is refused or accepted
@@ -593,9 +590,9 @@ they are listed as known failures until it does.
      - minor
      - In 384-level jobs DMIN must be even and at most 128, in place of the
        old rule.
-     - ``csr_wide_check`` (DMIN 126, 127, 128 and 130 among 76 descriptors);
+     - ``csr_wide_check`` (DMIN 126, 127, 128 and 130 among 78 descriptors);
        pass. ``err384_bad_desc`` and ``top384_dmin`` (a job at DMIN 128) are
-       known failures until the build offers the mode
+       known failures
    * - 40
      - The fine-pass tail was budgeted as a four-path tail, but its
        left-right wait reaches 384 columns, about 400 cycles more.
@@ -604,4 +601,4 @@ they are listed as known failures until it does.
        all.
      - ``make perf`` with ``top_perf_384_1920x32`` and
        ``top_perf_384_1920x64``, which print the budget lines; known
-       failures until the build offers the mode
+       failures

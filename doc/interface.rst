@@ -200,10 +200,10 @@ and that strobe asserted.
    * - 0x008
      - ``FEATURES``
      - RO
-     - build
+     - 0x0000007F
      - 0 ``SUBPIX``, 1 ``UNIQUE``, 2 ``LR``, 3 ``MEDIAN``, 4 ``CONF``, 5
-       ``EIGHT_PATH``, 6 ``COARSE_FINE``: the descriptor enables this build
-       implements
+       ``EIGHT_PATH``, 6 ``COARSE_FINE``: the descriptor enables the engine
+       implements, all seven in this release
    * - 0x00C
      - ``CTRL``
      - RW

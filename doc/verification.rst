@@ -183,25 +183,25 @@ of the CRCs (Design review).
 384-level unit tests
 --------------------
 
-The descriptor check, the pass sequence and the guide traffic of 384-level
-mode are tested in the csr and rdma benches. The build does not offer the mode
-yet, so the csr bench sets ``EXTRA_FEATURES`` of cnk_csr to accept it. A second
-copy of the check with the product's parameters runs beside it on every
-descriptor taken, and must refuse each 384-level descriptor and agree with the
-bench's check on every other one. Expected verdicts and status words come from
-``gen_csr.py``, whose 384-level rules are written from the interface
-specification. The stand-in datapath emits guide rows in the coarse pass,
-feeds every guide beat to both lanes in the fine pass, damages one beat of one
-lane on request and computes the guide signature itself.
+The descriptor check, the pass sequence and the guide traffic of 384-level mode
+are tested in the csr and rdma benches. The csr bench instantiates cnk_csr
+without parameters, as the engine does, so it checks the descriptor rules of
+the product. Expected verdicts and status words come from ``gen_csr.py``. Its
+384-level rules are written from the interface specification, and it stops when
+the reference model's check gives another verdict for any descriptor. Both take
+``FEATURES`` as the register map gives it (0x0000007F), and ``csr_regmap``
+reads that value back. The stand-in datapath emits guide rows in the coarse
+pass, feeds every guide beat to both lanes in the fine pass, damages one beat
+of one lane on request and computes the guide signature itself.
 
 ==================== ==========================================================================================
 requirement          tests
 ==================== ==========================================================================================
 descriptor rules     ``csr_wide_check``: DMIN 0 to 254 (126, 127, 128, 129 and 130 among them), GROUPS 0 to 2,
-                     ``EIGHT_PATH``, widths 32 to 1920, odd and even heights, strides W - 256, W - 16, W and
-                     above, misaligned bases, the guide region ending at the top or wrapping by 256 bytes,
-                     and each other span just before, just after and 16 bytes into the guide span
-unbuilt mode refused the product's check in every csr test
+                     ``EIGHT_PATH``, widths 16 to 1920, odd and even heights, strides W - 256, W - 16, W and
+                     above, misaligned bases and strides, the guide region ending at the top or wrapping by
+                     256 bytes, and each other span just before, just after and 16 bytes into the guide span
+FEATURES             ``csr_regmap`` (0x0000007F, unchanged by a write)
 pass sequence        ``csr_wide_random_*``: four-path, eight-path and 384-level jobs, events in the coarse
                      pass, at the switch and in the fine pass, watchdog expiry in either pass, ECC events,
                      refused descriptors, with ``o_core_desc`` checked at every start
