@@ -9,4 +9,5 @@ rtl/common/cnk_ecc_ram_2p.sv
 rtl/common/cnk_fifo.sv
 rtl/common/cnk_skid.sv
 rtl/common/cnk_crc32_step.sv
+rtl/common/cnk_beat_sig.sv
 rtl/common/cnk_held_job_check.sv

@@ -164,7 +164,7 @@ module cnk_rev
   );
 
   // Signatures of the records as written and as used
-  cnk_rev_sig u_write_sig (
+  cnk_beat_sig u_write_sig (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_restart(restart_sums),
@@ -176,7 +176,7 @@ module cnk_rev
       .o_sum    (write_sum)
   );
 
-  cnk_rev_sig u_read_sig (
+  cnk_beat_sig u_read_sig (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_restart(restart_sums),

@@ -36,11 +36,6 @@ package cnk_rev_pkg;
   // Cycles from a record RAM write until its read could have reached the head
   localparam int unsigned LAND_DELAY = 2;
 
-  // Signature arithmetic
-  localparam int unsigned CRC_W = 32;
-  localparam int unsigned CRC_BYTES = REC_W / 8 + 4;
-  localparam int unsigned COORD_BYTES_W = 16;
-
   typedef logic [SUM_W-1:0] rev_sum_t;
   typedef logic [KB_W-1:0] rev_kb_t;
   typedef logic [REC_BINS-1:0][SUM_W-1:0] rev_bins_t;

@@ -95,7 +95,7 @@ module cnk_safe_guide
   end
 
   // Write sum
-  cnk_rev_sig u_write_sig (
+  cnk_beat_sig u_write_sig (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_restart(i_restart),
@@ -109,7 +109,7 @@ module cnk_safe_guide
 
   // Read sums, the x coordinate of beat n is 8n
   for (genvar lane = 0; lane < LANES; lane++) begin : g_read
-    cnk_rev_sig u_read_sig (
+    cnk_beat_sig u_read_sig (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
         .i_restart(i_restart),

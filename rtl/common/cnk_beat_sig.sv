@@ -1,11 +1,10 @@
-// Record signature: the CRC-32 of each record with its coordinates, squared
-// and added into a 64-bit sum. The square takes two stages (three 16x16
-// products, then their shifted sum), and the running sum is split into two
-// 32-bit halves whose carry reaches the high half one cycle later, to keep a
-// 64-bit add out of one cycle.
-module cnk_rev_sig
+// Signature of coordinate-tagged beats: the CRC-32 of each beat with its x and
+// y, squared and added into a 64-bit sum. The square takes two stages (three
+// 16x16 products, then their shifted sum), and the running sum is split into
+// two 32-bit halves whose carry reaches the high half one cycle later, to keep
+// a 64-bit add out of one cycle.
+module cnk_beat_sig
   import cnk_pkg::*;
-  import cnk_rev_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -20,6 +19,9 @@ module cnk_rev_sig
     output logic [REC_SUM_W-1:0] o_sum
 );
 
+  localparam int unsigned CRC_W = 32;
+  localparam int unsigned COORD_BYTES_W = 16;
+  localparam int unsigned CRC_BYTES = (REC_W + 2 * COORD_BYTES_W) / 8;
   localparam int unsigned HALF_W = REC_SUM_W / 2;
   localparam int unsigned PART_W = CRC_W / 2;
   localparam int unsigned CROSS_SHIFT = PART_W + 1;
@@ -45,7 +47,7 @@ module cnk_rev_sig
   logic                   carry_r;
   logic [     HALF_W-1:0] high_r;
 
-  // Record bytes, then x and y as 16-bit little-endian numbers
+  // Beat bytes, then x and y as 16-bit little-endian numbers
   assign message = {COORD_BYTES_W'(i_row), COORD_BYTES_W'(i_col), i_data};
 
   cnk_crc32_step #(
