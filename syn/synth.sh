@@ -62,13 +62,8 @@ run_unit() {
   local unit=$1
   local dir=$out/$unit
   mkdir -p "$dir"
-  # cnk_safe signs the guide beats with the signature block of cnk_rev
-  local borrowed=""
-  if [ "$unit" = safe ]; then
-    borrowed="rtl/rev/cnk_rev_pkg.sv rtl/rev/cnk_rev_sig.sv"
-  fi
   SYNTH_TOP=cnk_$unit SYNTH_OUT=$dir SYNTH_BLACKBOXES="" \
-    SYNTH_SOURCES="-f rtl/common/common.f $borrowed -f rtl/$unit/$unit.f $extra" \
+    SYNTH_SOURCES="-f rtl/common/common.f -f rtl/$unit/$unit.f $extra" \
     yosys -q -l "$dir/synth.log" -c syn/synth.tcl > /dev/null 2>&1 \
     || { echo "synth: cnk_$unit failed, see $dir/synth.log" >&2; return 1; }
   SYNTH_TOP=cnk_$unit SYNTH_OUT=$dir \

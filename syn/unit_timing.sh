@@ -63,11 +63,6 @@ while read -r file; do
   sources="$sources $file"
 done < "$file_list"
 
-# cnk_safe signs the guide beats with the signature block of cnk_rev
-case $unit in
-  safe) sources="$sources rtl/rev/cnk_rev_pkg.sv rtl/rev/cnk_rev_sig.sv" ;;
-esac
-
 export UNIT_TOP=cnk_$unit
 export UNIT_OUT=$out
 export UNIT_SOURCES=$sources

@@ -57,8 +57,7 @@ csr_UTILIZATION := 55
 
 # Job sequencer, watchdog, ECC counters and signatures
 safe_TOP := cnk_safe
-# The guide signature of cnk_safe uses cnk_rev_sig
-safe_LISTS := rtl/common/common.f rtl/rev/rev.f rtl/safe/safe.f
+safe_LISTS := rtl/common/common.f rtl/safe/safe.f
 safe_UTILIZATION := 55
 
 # AXI4 read streams
@@ -178,8 +177,8 @@ rev_decode_LISTS := rtl/common/common.f rtl/rev/rev.f
 rev_decode_UTILIZATION := 55
 rev_decode_HOLD_MARGIN := 20
 
-# Record signature of cnk_rev, one of the two copies
-rev_sig_TOP := cnk_rev_sig
-rev_sig_LISTS := rtl/common/common.f rtl/rev/rev.f
-rev_sig_UTILIZATION := 55
-rev_sig_HOLD_MARGIN := 20
+# Signature of coordinate-tagged beats, one of the two record signatures of cnk_rev
+beat_sig_TOP := cnk_beat_sig
+beat_sig_LISTS := rtl/common/common.f
+beat_sig_UTILIZATION := 55
+beat_sig_HOLD_MARGIN := 20
