@@ -373,10 +373,10 @@ because it is read whole in one cycle. Four more stages mask kb - 2 to kb + 2,
 form the fine deltas and bin codes and pack the record. The encoder takes one
 pixel every three cycles with the lanes alternating. The decoder of the
 forward pass expands the lane's head record for each group, saturates at 2047
-and adds it to the sum. Two signature blocks square the CRC-32 of each record
-with its coordinates in two stages (three 16-bit products, then their shifted
-sum) and add the square into a 64-bit sum, one for the records written and one
-for the records used.
+and adds it to the sum. Two signature blocks (``cnk_beat_sig``, a shared leaf
+in rtl/common) square the CRC-32 of each record with its coordinates in two
+stages (three 16-bit products, then their shifted sum) and add the square into
+a 64-bit sum, one for the records written and one for the records used.
 
 Each lane has its own record buffer (``cnk_rev_buf``) for both passes, a
 two-port SECDED RAM of 256 records with a head queue of four in front of its
@@ -480,13 +480,13 @@ it gathers the output pixels of each guide row into 8-pixel beats, with one
 gather per row parity because cnk_post can emit two rows at once, and adds
 every beat into the write sum. In the fine pass each lane's beats from
 ``o_rec_beat`` go into that lane's read sum. The three sums use
-``cnk_rev_sig``, the record signature block of cnk_rev, with the beat index
-times 8 as the x coordinate. Taps are registered once before the CRC, and the
-mismatch flag is valid eight cycles after the last beat. That is always long
-before the status push, because every guide row is read before the last map
-row of the fine pass is written, and ``a_guide_sums_settled`` checks it. The
-rectified-image and map CRCs skip the coarse pass, as they skip the reverse
-pass.
+``cnk_beat_sig``, the same signature block as the records of cnk_rev, with the
+beat index times 8 as the x coordinate. Taps are registered once before the
+CRC, and the mismatch flag is valid eight cycles after the last beat. That is
+always long before the status push, because every guide row is read before
+the last map row of the fine pass is written, and ``a_guide_sums_settled``
+checks it. The rectified-image and map CRCs skip the coarse pass, as they
+skip the reverse pass.
 
 The descriptor check of cnk_csr gets the 384-level rules in its first stage,
 and the guide region replaces the record region in the wrap and overlap
@@ -853,7 +853,8 @@ parameters of one bank, six fakeram7_256x256 in one column pair). ``cnk_cost``
 ``cnk_post`` (122,833 cells and 8 macros) are cut at their own submodules,
 sized by ``make pnr-floorplan`` of the whole unit. cnk_rev is cut into its
 encoder (``rev_encode``), the record buffer of one lane (``rev_buf``), its
-decoder (``rev_decode``) and one of its two signature blocks (``rev_sig``).
+decoder (``rev_decode``) and one of its two signature blocks (``beat_sig``,
+the shared leaf ``cnk_beat_sig``).
 What each unit holds in its own body is in no block: the row limits,
 line-buffer phase and ECC sum of ``cnk_cost``, the group delay line, merge and
 winner taps of ``cnk_sel``, the bank trackers, lane arbiter, output skid and
@@ -955,7 +956,9 @@ Source tree
 -----------
 
 Each unit is a folder of rtl/ with its file list, rtl/common holds the shared
-leaves and rtl/cnk_top.f lists the whole design. Under dv/ are the testbench
+leaves and rtl/cnk_top.f lists the whole design. A unit's list together with
+rtl/common/common.f is enough to elaborate that unit, and the synthesis, unit
+timing and layout scripts read a unit that way. Under dv/ are the testbench
 with its unit benches, memory model, APB host and macro models (dv/tb), the
 reference model, floating-point SGM and scene generator (dv/model), the test
 lists, generators and reports with the scene parameters in dv/tests/cases

@@ -642,7 +642,10 @@ rows    seed   control,  drawn from
 ======= ====== ========= =======================================================
 
 Rows 60, 62, 63 and 67 left the table with the record slots of cnk_wdma and the
-record queues of cnk_rev, because their lines are gone. Row 47 was not drawn.
+record queues of cnk_rev, because their lines are gone. Rows 64 and 69 were
+drawn in the signature block while it was part of rtl/rev. The block has since
+moved to ``rtl/common/cnk_beat_sig.sv``, and the rows keep their unit and text
+with the new path and line numbers. Row 47 was not drawn.
 No draw reached the recurrence of cnk_sgm_path, so a ``swap_plus_minus`` on the
 subtraction of the predecessor minimum was added there, with a comment line in
 the table, and ``sgm_g3_96x9`` kills it. Each row's test is chosen after the
