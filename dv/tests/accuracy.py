@@ -257,7 +257,7 @@ def check_dump(folder):
     reference = np.load(os.path.join(folder, "truth.npz"))
     engine_map = read_dump(os.path.join(folder, "map_dump.txt"), int(reference["tag"]))
     counts = Counts.of(engine_map, reference["disparity"], reference["nonoccluded"],
-                       reference["float_disparity"])
+                       reference["float_disparity"], subpixel=int(reference["subpixel"]))
     misses = counts.misses()
     print(f"engine map: bad {100 * counts.bad_rate:.2f}% (limit {100 * BAD_PIXEL_LIMIT:.0f}%, "
           f"invalid pixels counted as bad), valid {100 * counts.valid_share:.2f}%, float "
