@@ -102,7 +102,8 @@ err.tests        error responses, watchdog, abort, drain time-out, ECC, random c
 phase.tests      events while reads and writes overlap and in the last write burst
 perf.tests       1920x32 and 1920x64 strips at 192 levels, all features at each range, an eight-path strip,
                  1920x32 and 1920x64 strips at 384 levels
-accuracy.tests   one 160x32 scene in four-path and eight-path mode (Accuracy)
+accuracy.tests   one 160x32 scene in four-path and eight-path mode, one 1024x16 scene in 384-level mode
+                 (Accuracy)
 spec.tests       register and same-cycle rules at the top
 ================ ==========================================================================================
 
@@ -261,6 +262,7 @@ descriptor checks   ``err384_bad_desc`` (DMIN 126 and 128 run, DMIN 127 and 130,
                     one overlap with each other region are refused)
 reset in each pass  ``top384_reset_coarse``, ``top384_reset_fine``
 rate                ``top_perf_384_1920x32`` (at most 4.2 cycles per pixel), ``top_perf_384_1920x64``
+accuracy            ``top_accuracy_ci_384``
 =================== ========================================================================================
 
 The damage generator asks the model whether each damage changes a guide
@@ -276,11 +278,12 @@ last guide AW, start of the fine pass, histogram AW and status push) and
 derives the 1920x1280 frame rate from the two strips, which must reach 36
 frame pairs per second.
 
-Every test of this section is listed in ``dv/tests/known_failures.txt``,
-because the mode is not yet complete in the RTL. The generators were run
-against the model of the mode while it was being written, and none of these
-tests has yet been run on the engine with the mode in place. The decimator
-row RAMs and the guide buffers are not yet in the ECC tests.
+Every test of this section except ``top_accuracy_ci_384`` is listed in
+``dv/tests/known_failures.txt``, because the mode is not yet complete in the
+RTL. The generators were run against the model of the mode while it was being
+written, and apart from ``top_accuracy_ci_384`` none of these tests has yet
+been run on the engine with the mode in place. The decimator row RAMs and the
+guide buffers are not yet in the ECC tests.
 
 Specification coverage
 ----------------------
@@ -604,6 +607,21 @@ agreement with a float SGM over all 384 levels at full resolution
 (``float_sgm.run_full_range``) is printed beside it with no limit.
 ``DEFAULT_START`` is 0 in these runs, the lowest window, because the
 specification recommends no value.
+
+Like ``top_accuracy_ci``, ``top_accuracy_ci_384`` checks both figures on the
+engine's own map, here of a 384-level job. Its scene
+(``dv/tests/cases/accuracy_ci_384.json``) is 1024x16 at DMIN 0 with noise 2
+and holds a far plane at about 35 and two full-height boxes at about 230 and
+330, so the guide gives window starts 0, 2 and 3 and most of the measured
+pixels lie above level 192. The test first checks the guide rows, map,
+histogram, CRCs and status against the model bit for bit. It then reads the
+1/8-pixel field of the map and checks both figures, with the float SGM of the
+same coarse pass and guide rule as the reference of the 99% figure. The
+generator prints how many measured pixels lie above level 192 and which window
+starts occur, and stops when no measured pixel lies above level 192. The
+meshes are identity meshes. With the warped pair of ``accuracy_ci.json`` the
+model itself misses the 4% limit on 16-row scenes of this kind by a wide
+margin, so such a scene could not pass on a correct engine.
 
 Mutants
 -------
