@@ -2,7 +2,6 @@
 """Chinook-SGM test case generator (inputs, job file, expected outputs)."""
 
 import argparse
-import re
 import sys
 from pathlib import Path
 
@@ -23,15 +22,15 @@ REGION_ALIGN = 4096
 FIRST_BASE = 0x0001_0000
 
 
+# FEATURES as the interface specification gives it for this build
+FEATURES_SPEC = 0x7F
+
+
 def build_features(text: str) -> int:
-    """FEATURES of the build: a number, or 'pkg' to read FEATURES_BUILT from cnk_pkg."""
-    if text != "pkg":
-        return int(text, 0)
-    source = (ROOT / "rtl" / "common" / "cnk_pkg.sv").read_text()
-    found = re.search(r"FEATURES_BUILT\s*=\s*(\d+)'b([01_]+)", source)
-    if not found:
-        raise SystemExit("gen_cases: FEATURES_BUILT not found in cnk_pkg.sv")
-    return int(found.group(2).replace("_", ""), 2)
+    """FEATURES of the build: a number, or 'spec' for the specified value."""
+    if text == "spec":
+        return FEATURES_SPEC
+    return int(text, 0)
 
 
 class Job:
@@ -179,8 +178,8 @@ def main():
     parser.add_argument("--height", type=int, default=16)
     parser.add_argument("--dmin", type=int, default=0)
     parser.add_argument("--groups", type=int, default=1)
-    parser.add_argument("--features", default="pkg",
-                        help="FEATURES of the build, a number or 'pkg' (default)")
+    parser.add_argument("--features", default="spec",
+                        help="FEATURES of the build, a number or 'spec' (default)")
     parser.add_argument("--truth", action="store_true", help="also write ground truth")
     args = parser.parse_args()
 
