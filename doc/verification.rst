@@ -359,8 +359,17 @@ same cycle, CTRL.STOP while a job runs    csr_stop
 ========================================= ===============================================================================
 
 ``spec_meet`` aims each access at a queue pop or status push seen on the nets
-of cnk_top, one trial per delay of 0 to 15 cycles after STOP is released, and
-each rule fails when no trial meets its event.
+of cnk_top. For a pop of an empty queue and the two log rules it makes one
+trial per delay of 0 to 15 cycles after STOP is released, and each rule fails
+when no trial meets its event. For a push into a full queue a job runs in
+front of four queued descriptors, and its write responses are held and let
+through so that the last one is taken on a chosen cycle. A first job measures
+how many cycles after that response its status is pushed and the next
+descriptor is taken. Six more jobs then each aim one write of a train of
+``D_PUSH`` writes, two cycles apart, at one of those two cycles, three jobs at
+each. Every aimed write must land on its cycle and be refused, and each write
+of the train must be refused exactly when no descriptor was taken before its
+cycle. The test therefore does not depend on the length of a job.
 
 Abort around the take
 ~~~~~~~~~~~~~~~~~~~~~

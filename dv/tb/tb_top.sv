@@ -53,6 +53,7 @@ module tb_top;
   localparam int unsigned MEET_DELAYS = 16;
   localparam int unsigned MEET_SETTLE = 64;
   localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int MEET_PUSH_LEAD = 2;
 
   // Event checks: the longest time from an event to its status, the
   // requirements' bound from an event to the start of the next queued job,
@@ -411,6 +412,12 @@ module tb_top;
   longint meet_pops[$];
   longint meet_pushes[$];
   longint last_access_cycle;
+
+  // Cycles from a job's last write response to its status push and to the
+  // take behind it, learned by the first D_PUSH trial, and the trials that
+  // aimed a write at one of them and met it
+  int meet_lags[2];
+  int meet_push_aimed;
   int meet_push_hits;
 
   // Aborts placed around the take of their job: cycles from the previous
@@ -2836,8 +2843,8 @@ module tb_top;
   //   rnz <addr> <mask>               APB read that must not be zero under mask
   //   irq <level>                     o_irq must be at this level two cycles on
   //   meet <rule> <first tag>         same-cycle sweep, see meet_sweep
-  //   meet_push_full <running tag> <first tag>   see meet_push_full
-  //   meet_push_hits                  at least one of those trials met
+  //   meet_push_full <running tag> <first tag> learn|push|take   see meet_push_full
+  //   meet_push_hits <count>          that many aimed trials, each one met
   //   abort_take <prev tag> <tag> <offset> <3 CRCs of prev> <3 CRCs of tag>
   //   abort_take_hits                 offsets -1, 0 and +1 each met once
   //   irq_watch off|0|1|fatal         o_irq held every cycle, see monitor_irq
@@ -3000,8 +3007,8 @@ module tb_top;
           if (fields == 2) meet_sweep(point, int'(data));
         end
         "meet_push_full": begin
-          fields = $fscanf(fd, "%h %h", addr, data);
-          if (fields == 2) meet_push_full(int'(addr), int'(data));
+          fields = $fscanf(fd, "%h %h %s", addr, data, point) - 1;
+          if (fields == 2) meet_push_full(int'(addr), int'(data), point);
         end
         "abort_take": begin
           fields = $fscanf(
@@ -3065,10 +3072,12 @@ module tb_top;
           if (fields == 2) abort_in_record_burst(int'(data));
         end
         "meet_push_hits": begin
-          fields = 2;
-          $display("[%0d] meet push_full: the end of the job met a write in %0d trials", cycle,
-                   meet_push_hits);
-          if (meet_push_hits == 0) fail("meet push_full: no job ended on a D_PUSH write");
+          fields = $fscanf(fd, "%d", count) + 1;
+          $display("[%0d] meet push_full: %0d of %0d aimed trials met their cycle", cycle,
+                   meet_push_hits, meet_push_aimed);
+          if (fields == 2 && (meet_push_aimed != count || meet_push_hits != count))
+            fail($sformatf("meet push_full: %0d trials aimed and %0d met, expected %0d each",
+                           meet_push_aimed, meet_push_hits, count));
         end
         default: fields = 0;
       endcase
@@ -3134,18 +3143,52 @@ module tb_top;
     meet_armed = 1'b0;
   endtask
 
-  // D_PUSH into a full queue while a descriptor is taken. A STOP release or
+  // D_PUSH into a full queue at the end of a running job. A STOP release or
   // an S_POP lets the take follow in the next cycle, which no APB access can
-  // meet, so the queue is filled behind a running job instead. D_PUSH is then
-  // written every other cycle until one is taken, and the end of the job
-  // meets one of those writes in about half of the trials.
-  task automatic meet_push_full(input int running_tag, input int first_tag);
+  // meet, so the queue is filled behind a running job instead. Its write
+  // responses are held once its last W beat is out and then let through one
+  // a cycle, the last one on a chosen cycle, so its status push and the take
+  // behind it land a fixed number of cycles later. The learning trial measures
+  // those lags. Every later trial aims one write of a train of D_PUSH writes,
+  // two cycles apart, at the status push or at the take, and fails if it
+  // misses. The train goes on until a write is taken, and a write is refused
+  // exactly when no pop came before its cycle.
+  task automatic meet_push_full(input int running_tag, input int first_tag, input string aim);
+    job_record job;
+    bit reached;
+    bit held;
+    bit aimed;
+    bit met;
+    int pending;
+    int lag;
+    int event_index;
+    longint base;
+    longint release_cycle;
+    longint train_cycle;
+    longint target;
+    longint event_cycle;
+    longint accesses[$];
     logic slverr;
-    logic [APB_DATA_W-1:0] data;
-    int prior;
-    int writes;
-    int hit;
-    hit = 0;
+
+    case (aim)
+      "learn": event_index = -1;
+      "push": event_index = 0;
+      "take": event_index = 1;
+      default: begin
+        fail($sformatf("meet push_full: unknown aim %s", aim));
+        return;
+      end
+    endcase
+    aimed = event_index >= 0;
+    if (aimed && meet_lags[event_index] < 0) begin
+      fail("meet push_full: an aimed trial before the learning trial");
+      return;
+    end
+    lag = aimed ? meet_lags[event_index] : 0;
+
+    wait_job(running_tag, "started", reached);
+    if (!reached) return;
+    job = jobs_by_tag[running_tag];
     meet_stage_clear();
     for (int index = 0; index < int'(QUEUE_DEPTH); index++) begin
       meet_push(first_tag + index, slverr);
@@ -3153,14 +3196,103 @@ module tb_top;
     end
     apb_write(REG_IRQ_STATUS, IRQ_ALL);
     apb_write(REG_D_TAG, APB_DATA_W'(first_tag + int'(QUEUE_DEPTH)));
+
+    // Every response but the last, one a cycle
+    hold_responses(job, "meet push_full", pending, held);
+    if (!held) return;
+    for (int index = 0; index < pending - 1; index++) begin
+      wait_memory_response();
+      hold_b = 1'b0;
+      @(negedge clk);
+      hold_b = 1'b1;
+    end
+    wait_memory_response();
+    if (aw_count - b_count != 1 || job.pushes != 0) begin
+      fail($sformatf("meet push_full: job %0d, %0d responses left after the release, status %0d",
+                     running_tag, aw_count - b_count, job.pushes));
+      hold_b = 1'b0;
+      return;
+    end
+
+    // Release at the negedge before edge r takes the last response at edge
+    // r, and a write started at the negedge before edge a lands at edge a + 1
+    base = cycle;
+    release_cycle = base + ((2 * MEET_PUSH_LEAD + 1 > lag) ? 2 * MEET_PUSH_LEAD + 1 - lag : 0);
+    target = release_cycle + lag;
+    train_cycle = target - 1 - 2 * MEET_PUSH_LEAD;
     meet_pops.delete();
+    meet_pushes.delete();
     meet_armed = 1'b1;
-    writes = 0;
+    fork
+      begin
+        wait_cycles(int'(release_cycle - base));
+        hold_b = 1'b0;
+      end
+      begin
+        wait_cycles(int'(train_cycle - base));
+        meet_push_train(accesses, slverr);
+      end
+    join
+    meet_armed = 1'b0;
+    if (!slverr) begin
+      job_record pushed;
+      pushed = job_for_tag(first_tag + int'(QUEUE_DEPTH));
+      pushed.expect_status = 1'b1;
+      pushed.expected_cause = int'(CAUSE_BAD_DESC);
+    end else begin
+      fail($sformatf("meet push_full: no D_PUSH taken in %0d writes", accesses.size()));
+    end
+
+    // Lags learned or met
+    if (job.last_b != release_cycle)
+      fail($sformatf("meet push_full: last response of job %0d at %0d, released for %0d",
+                     running_tag, job.last_b, release_cycle));
+    if (meet_pushes.size() == 0 || meet_pops.size() == 0 || meet_pushes[0] != job.push_cycle) begin
+      fail($sformatf("meet push_full: job %0d, %0d status pushes and %0d pops seen", running_tag,
+                     meet_pushes.size(), meet_pops.size()));
+    end else if (!aimed) begin
+      meet_lags[0] = int'(job.push_cycle - job.last_b);
+      meet_lags[1] = int'(meet_pops[0] - job.last_b);
+      $display("[%0d] meet push_full: job %0d pushed its status %0d cycles and the take followed %0d cycles after its last response",
+               cycle, running_tag, meet_lags[0], meet_lags[1]);
+    end else begin
+      event_cycle = (event_index == 0) ? job.push_cycle : meet_pops[0];
+      met = 1'b0;
+      foreach (accesses[index]) if (accesses[index] == event_cycle) met = 1'b1;
+      meet_push_aimed++;
+      if (met) begin
+        meet_push_hits++;
+        $display("[%0d] meet push_full: job %0d, D_PUSH met the %s at cycle %0d, write %0d of %0d",
+                 cycle, running_tag, aim, event_cycle, MEET_PUSH_LEAD + 1, accesses.size());
+      end else begin
+        fail($sformatf(
+             "meet push_full: job %0d, %s at cycle %0d (%0d after the last response, learned %0d), D_PUSH writes at %0d to %0d",
+             running_tag, aim, event_cycle, event_cycle - job.last_b, lag, accesses[0],
+             accesses[$]));
+      end
+    end
+
+    // Statuses of the job and of every descriptor that was queued
+    apb_expect(REG_IRQ_STATUS, IRQ_OVERFLOW, IRQ_OVERFLOW, "meet: OVERFLOW after refused pushes");
+    poll_status();
+    apb_expect(REG_S_WORD, '1, S_WORD_VALID | APB_DATA_W'(running_tag), "meet: S_WORD");
+    apb_write(REG_S_POP, 32'h1);
+    for (int index = 0; index < int'(QUEUE_DEPTH); index++) meet_pop(first_tag + index);
+    if (!slverr) meet_pop(first_tag + int'(QUEUE_DEPTH));
+    apb_expect(REG_S_WORD, '1, '0, "meet: S_WORD after the trial");
+    apb_write(REG_IRQ_STATUS, IRQ_ALL);
+    apb_write(REG_ERR_CLEAR, 32'h1);
+  endtask
+
+  // D_PUSH writes two cycles apart until one is taken, with the cycle of each
+  task automatic meet_push_train(output longint accesses[$], output logic slverr);
+    logic [APB_DATA_W-1:0] data;
+    int prior;
+    accesses.delete();
     do begin
       apb_access(1'b1, REG_D_PUSH, 32'h1, data, slverr);
-      writes++;
+      accesses.push_back(last_access_cycle);
       prior = meet_count_before(meet_pops, last_access_cycle);
-      if (meet_pops.size() > 0 && meet_pops[0] == last_access_cycle) hit = 1;
       if (slverr != (prior == 0))
         fail($sformatf(
              "meet push_full: D_PUSH at cycle %0d after %0d pops got PSLVERR %b",
@@ -3168,25 +3300,18 @@ module tb_top;
              prior,
              slverr
              ));
-    end while (slverr && writes < int'(JOB_WAIT_LIMIT / 2));
-    meet_armed = 1'b0;
-    if (!slverr) begin
-      job_record job;
-      job = job_for_tag(first_tag + int'(QUEUE_DEPTH));
-      job.expect_status = 1'b1;
-      job.expected_cause = int'(CAUSE_BAD_DESC);
+    end while (slverr && accesses.size() < int'(JOB_WAIT_LIMIT / 2));
+  endtask
+
+  // Until the memory presents a write response, while the engine sees none
+  task automatic wait_memory_response();
+    int waited;
+    waited = 0;
+    while (!mem_bvalid && waited < int'(W_BEAT_WAIT_LIMIT)) begin
+      @(negedge clk);
+      waited++;
     end
-    apb_expect(REG_IRQ_STATUS, IRQ_OVERFLOW, IRQ_OVERFLOW, "meet: OVERFLOW after refused pushes");
-    poll_status();
-    apb_expect(REG_S_WORD, '1, S_WORD_VALID | APB_DATA_W'(running_tag), "meet: S_WORD");
-    apb_write(REG_S_POP, 32'h1);
-    for (int index = 0; index < int'(QUEUE_DEPTH); index++) meet_pop(first_tag + index);
-    if (!slverr) meet_pop(first_tag + int'(QUEUE_DEPTH));
-    apb_write(REG_IRQ_STATUS, IRQ_ALL);
-    apb_write(REG_ERR_CLEAR, 32'h1);
-    meet_push_hits += hit;
-    $display("[%0d] meet push_full: %0d writes, job %0d ended %s", cycle, writes, running_tag,
-             hit ? "on one of them" : "between two of them");
+    if (!mem_bvalid) fail("no write response from the memory while responses were held");
   endtask
 
   //   pop_empty  S_POP of an empty queue while a status is pushed
@@ -3746,6 +3871,8 @@ module tb_top;
       row_end_stall = 0;
       meet_armed = 1'b0;
       last_access_cycle = -1;
+      meet_lags = '{-1, -1};
+      meet_push_aimed = 0;
       meet_push_hits = 0;
       take_lag = -1;
       take_hits = '{0, 0, 0};

@@ -1319,19 +1319,23 @@ def case_spec_regs(plan):
     script += [f"r {address:03x} ffffffff 00000000" for address in ECC_REGISTERS]
 
 
-MEET_PUSH_TRIALS = 6
+# Events of a job's end that a D_PUSH write into the full queue is aimed at:
+# the status push and the take behind it, three trials each
+MEET_PUSH_AIMS = ("take", "push") * 3
 
 
 def case_meet(plan):
     """Every same-cycle rule that meets a queue pop or a status push. The
     testbench places the accesses by sweeps, and a full queue waits behind a
-    running job."""
-    for trial in range(MEET_PUSH_TRIALS):
+    running job. A first job of that kind learns how its end follows its
+    last write response, and each later one must meet its aimed cycle."""
+    trials = ("learn",) + MEET_PUSH_AIMS
+    for trial, aim in enumerate(trials):
         running = plan.job(0xB0 + trial, 64, 4 + trial, groups=1)
         plan.push(running)
         plan.started(running, model.CAUSE_OK, "ok")
-        plan.script.append(f"meet_push_full {running.tag:02x} {5 * trial:02x}")
-    plan.script.append("meet_push_hits")
+        plan.script.append(f"meet_push_full {running.tag:02x} {5 * trial:02x} {aim}")
+    plan.script.append(f"meet_push_hits {len(MEET_PUSH_AIMS)}")
     for rule, first_tag in (("pop_empty", 0x50), ("w1c", 0x60), ("err_clear", 0x70)):
         plan.script.append(f"meet {rule} {first_tag:02x}")
 

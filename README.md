@@ -398,10 +398,6 @@ Verification (Reference model, Accuracy and 384-level unit tests):
   (`top384_`, `err384_`, `top_perf_384_1920x32` and `top_perf_384_1920x64`)
   are listed in dv/tests/known_failures.txt, and `make perf` reports the
   mode's rate and frame rate as not met until they pass.
-- `spec_meet` fails and is listed in dv/tests/known_failures.txt. None of
-  its six job ends met one of its `D_PUSH` writes after the job timing
-  changed with the 384-level units, so its sweep needs new offsets. It has
-  not been examined further.
 - The decimator row RAMs and the guide buffers are not yet in the ECC tests
   of the top level. The decimator RAM has its single and double flips in the
   rect bench only.
