@@ -125,8 +125,8 @@ Findings on the plan
      - major
      - The abort names the job's tag and the status says whether it was
        applied.
-     - ``csr_abort`` and ``err_abort_race`` (aborts at -2 to +3, +5 and +8
-       cycles from the last write response); pass
+     - ``csr_abort`` and ``err_abort_race`` (aborts at -5 to +2 and +5
+       cycles from the status push of the job's completion); pass
    * - 12
      - Six simulator builds compile the 64-wide datapath twice and a full
        frame is 7.4 million cycles.
@@ -182,8 +182,8 @@ Second review of the plan
      - minor
      - A job counts as running until its status push, and an abort written
        up to that cycle applies and wins.
-     - ``err_abort_race`` (aborts at -2 to +3, +5 and +8 cycles from the
-       last write response); passes
+     - ``err_abort_race`` (aborts at -5 to +2 and +5 cycles from the status
+       push of the job's completion); passes
 
 Findings from test runs
 -----------------------

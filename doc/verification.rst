@@ -352,7 +352,7 @@ next queued job within 4,000 cycles       every err and phase test (Restart afte
 same cycle, queue and log accesses        spec_meet (push into a full queue and a take, pop of an empty queue and a
                                           push, IRQ_STATUS or ERR_CLEAR and a new event)
 same cycle, ECC_CLEAR and a new event     safe_ecc_burst_1, safe_ecc_burst_2
-same cycle, ABORT and the completion      err_abort_race (-2 to +3, +5 and +8 cycles), csr_abort
+same cycle, ABORT and the completion      err_abort_race (-5 to +2 and +5 cycles from the push), csr_abort
 same cycle, ABORT and a take of its tag   csr_abort, spec_abort_take (Abort around the take)
 same cycle, CTRL.STOP while a job runs    csr_stop
 3.2 cycles per pixel, 1920x32, 192 levels top_perf_1920x32, top_perf_feat_1920x32
@@ -370,6 +370,12 @@ descriptor is taken. Six more jobs then each aim one write of a train of
 each. Every aimed write must land on its cycle and be refused, and each write
 of the train must be refused exactly when no descriptor was taken before its
 cycle. The test therefore does not depend on the length of a job.
+
+``err_abort_race`` places its aborts the same way. A first job completes with
+its last write response on a known cycle and gives the cycles from that
+response to its status push. Each later job is aborted at an offset from that
+push, from -5 to +2 and at +5, and the test fails unless one abort lands in
+the cycle of the status push and one in the cycle after it.
 
 Abort around the take
 ~~~~~~~~~~~~~~~~~~~~~

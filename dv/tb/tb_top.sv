@@ -420,6 +420,12 @@ module tb_top;
   int meet_push_aimed;
   int meet_push_hits;
 
+  // Aborts placed around the completion of their job: cycles from the last
+  // write response to the status push of a job that completes, and trials
+  // whose abort landed in the push cycle and in the cycle after it
+  int race_lag;
+  int race_hits[2];
+
   // Aborts placed around the take of their job: cycles from the previous
   // job's last write response to the take, and trials at offsets -1, 0, +1
   int take_lag;
@@ -2236,42 +2242,76 @@ module tb_top;
     end
   endtask
 
-  // The abort meets the job's last write response at a given offset. The
-  // responses are held once every W beat is out, then released so that the
-  // last one is taken exactly offset cycles before the abort write lands.
+  // A job completes with its write responses held and then released, and
+  // the cycles from its last response to its status push are learned for
+  // abort_race
+  task automatic race_learn(input int tag);
+    job_record job;
+    bit reached;
+    bit held;
+    int pending;
+    wait_job(tag, "started", reached);
+    if (!reached) return;
+    job = jobs_by_tag[tag];
+    hold_responses(job, "abort race", pending, held);
+    hold_b = 1'b0;
+    if (!held) return;
+    wait_push(job);
+    if (job.pushes == 0 || job.last_b < 0) begin
+      fail($sformatf("abort race: job %0d got no status", tag));
+      return;
+    end
+    race_lag = int'(job.push_cycle - job.last_b);
+    $display("[%0d] abort race: job %0d pushed its status %0d cycles after its last response", cycle,
+             tag, race_lag);
+  endtask
+
+  // The abort meets the job's completion at a given offset from the cycle of
+  // its status push, as learned by race_learn. The responses are held once
+  // every W beat is out, then released so that the last one is taken exactly
+  // that many cycles before the abort write lands.
   task automatic abort_race(input int tag, input int offset, input logic [31:0] crc_left,
                             input logic [31:0] crc_right, input logic [31:0] crc_map);
     job_record job;
     bit reached;
     bit held;
     int pending;
+    int target;
     logic [APB_DATA_W-1:0] data;
     logic [APB_DATA_W-1:0] word;
     bit aborted;
 
+    if (race_lag < 0) begin
+      fail("abort race: no completion learned before the trial");
+      return;
+    end
+    target = race_lag + offset;
     wait_job(tag, "started", reached);
     if (!reached) return;
     job = jobs_by_tag[tag];
     job.race = 1'b1;
     hold_responses(job, "abort race", pending, held);
     if (!held) return;
-    release_then_abort(pending, offset, tag);
+    release_then_abort(pending, target, tag);
 
     wait_push(job);
     if (job.pushes == 0) begin
       fail($sformatf("abort race: job %0d got no status", tag));
       return;
     end
-    if (last_abort_cycle - job.last_b != longint'(offset))
+    if (last_abort_cycle - job.last_b != longint'(target))
       fail($sformatf(
            "abort race: abort landed %0d cycles from the last response, wanted %0d",
            last_abort_cycle - job.last_b,
-           offset
+           target
            ));
     aborted = job.abort_cycle >= 0;
+    if (last_abort_cycle == job.push_cycle) race_hits[0]++;
+    if (last_abort_cycle == job.push_cycle + 1) race_hits[1]++;
     $display(
-        "abort race: offset %0d, status %0d cycles after the last response, abort %s, cause %0d",
-        offset, job.push_cycle - job.last_b, aborted ? "applied" : "ignored", job.cause);
+        "abort race: offset %0d, abort %0d cycles after the last response and %0d from the status push, abort %s, cause %0d",
+        offset, last_abort_cycle - job.last_b, last_abort_cycle - job.push_cycle,
+        aborted ? "applied" : "ignored", job.cause);
 
     // The status registers say the same
     poll_status();
@@ -2836,7 +2876,9 @@ module tb_top;
   //   wait_idle                       poll STATUS.IDLE, nothing outstanding when set
   //   hold_aw | release_aw | hold_r   hold AW, or R until the next reset
   //   wait_wbeats <count>             W beats taken while AW is held
+  //   race_learn <tag>                cycles from the last response to the push
   //   abort_race <tag> <offset> <crc_left> <crc_right> <crc_map>
+  //   abort_race_hits                 aborts in the push cycle and the next each met
   //   w_cycles <addr> <num> <den> <delta>   write S_CYCLES x num / den + delta
   //   ecc_check                       ECC counters against the flips, then clear
   //   we <addr> <data>                APB write that must get PSLVERR
@@ -2964,9 +3006,20 @@ module tb_top;
           fields = $fscanf(fd, "%d", count) + 1;
           if (fields == 2) wait_w_beats(count);
         end
+        "race_learn": begin
+          fields = $fscanf(fd, "%h", data) + 1;
+          if (fields == 2) race_learn(int'(data));
+        end
         "abort_race": begin
           fields = $fscanf(fd, "%h %d %h %h %h", data, delta, crc[0], crc[1], crc[2]) - 3;
           if (fields == 2) abort_race(int'(data), delta, crc[0], crc[1], crc[2]);
+        end
+        "abort_race_hits": begin
+          fields = 2;
+          $display("[%0d] abort race: aborts in the push cycle %0d, in the cycle after %0d", cycle,
+                   race_hits[0], race_hits[1]);
+          if (race_hits[0] == 0 || race_hits[1] == 0)
+            fail("abort race: no abort landed in the status push cycle or in the cycle after it");
         end
         "w_cycles": begin
           fields = $fscanf(fd, "%h %d %d %d", addr, numerator, denominator, delta) - 2;
@@ -3874,6 +3927,8 @@ module tb_top;
       meet_lags = '{-1, -1};
       meet_push_aimed = 0;
       meet_push_hits = 0;
+      race_lag = -1;
+      race_hits = '{0, 0};
       take_lag = -1;
       take_hits = '{0, 0, 0};
       irq_watch = -1;

@@ -457,11 +457,21 @@ def case_abort(plan):
     plan.status(draining, model.CAUSE_SLVERR, address, aborted=1)
 
 
+# Offsets of the abort from the cycle in which the raced job pushes its
+# status when it completes, learned from a first job
+RACE_OFFSETS = (-5, -4, -3, -2, -1, 0, 1, 2, 5)
+
+
 def case_abort_race(plan):
-    """An abort at offsets -2 to +3 cycles from the job's last write
-    response, with the next job queued behind it."""
-    # Offsets past +3 make sure some abort also lands after the status push
-    for index, offset in enumerate(list(range(-2, 4)) + [5, 8]):
+    """An abort from five cycles before to five cycles after the status
+    push of the job's completion, with the next job queued behind it. Up to
+    and including the push cycle the abort wins, later it is ignored."""
+    learner = plan.job(0x3E, 64, 8, groups=1)
+    plan.push(learner)
+    plan.started(learner, model.CAUSE_OK, "ok")
+    plan.script.append(f"race_learn {learner.tag:02x}")
+    plan.status(learner, model.CAUSE_OK, check_crc=True)
+    for index, offset in enumerate(RACE_OFFSETS):
         tag = 0x40 + 2 * index
         raced = plan.job(tag, 64, 8, groups=1)
         after = plan.job(tag + 1, 64, 6, groups=1, dmin=3)
@@ -474,6 +484,7 @@ def case_abort_race(plan):
         plan.script.append("w 028 00000001")
         plan.started(after, model.CAUSE_OK)
         plan.status(after, model.CAUSE_OK, check_crc=True)
+    plan.script.append("abort_race_hits")
 
 
 def case_abort_aw_hold(plan):
