@@ -1,12 +1,14 @@
 // Proof harness of the record order of eight-path jobs: the sequencer of
-// cnk_safe with both DMA units and its pass flag. The ECC counters, the
-// signatures, the row assemblers and the histogram are cut points, so their
-// outputs are free.
+// cnk_safe with both DMA units and its pass flag. With GUIDE set, 384-level
+// jobs are taken too, with the coarse flag fed back and the guide credits
+// free, and the guide reads of the fine pass are checked against the guide
+// writes of the coarse pass.
 module cnk_record_formal
   import cnk_pkg::*;
 #(
     parameter int unsigned OUTSTANDING  = 8,
-    parameter int unsigned STREAM_DEPTH = 2
+    parameter int unsigned STREAM_DEPTH = 2,
+    parameter bit          GUIDE        = 1'b0
 ) (
     input logic                                              i_clk,
     input logic                                              i_rst_n,
@@ -28,6 +30,7 @@ module cnk_record_formal
     input cnk_rowcnt_t                                       i_lmesh_rows_allowed,
     input cnk_rowcnt_t                                       i_rmesh_rows_allowed,
     input logic        [     LANES-1:0][REC_BURST_CNT_W-1:0] i_rec_allowed,
+    input logic        [     LANES-1:0][REC_BURST_CNT_W-1:0] i_guide_allowed,
     input logic                                              i_opix_valid,
     input cnk_opix_t                                         i_opix,
     input logic        [     LANES-1:0]                      i_burst_valid,
@@ -65,6 +68,7 @@ module cnk_record_formal
   logic halted;
   logic [7:0] run_tag;
   cnk_desc_t desc;
+  cnk_desc_t core_desc;
   logic start;
   logic clear;
   logic stop_issue;
@@ -101,6 +105,7 @@ module cnk_record_formal
       .o_clear           (clear),
       .o_stop_issue      (stop_issue),
       .o_rev             (rev),
+      .o_core_desc       (core_desc),
       .o_coarse          (coarse),
       .i_rd_idle         (rd_idle),
       .i_rd_err          (rd_err),
@@ -172,7 +177,7 @@ module cnk_record_formal
       .i_rmesh_rows_allowed(i_rmesh_rows_allowed),
       .o_rec_beat          (rec_beat),
       .i_rec_allowed       (i_rec_allowed),
-      .i_guide_allowed     ('0),
+      .i_guide_allowed     (GUIDE ? i_guide_allowed : '0),
       .o_idle              (rd_idle),
       .o_err               (rd_err)
   );
@@ -199,12 +204,12 @@ module cnk_record_formal
   ) u_wdma (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_desc       (desc),
+      .i_desc       (GUIDE ? core_desc : desc),
       .i_start      (start),
       .i_clear      (clear),
       .i_stop_issue (stop_issue),
       .i_rev        (rev),
-      .i_coarse     (1'b0),
+      .i_coarse     (GUIDE && coarse),
       .i_opix_valid (i_opix_valid),
       .o_opix_ready (opix_ready),
       .i_opix       (i_opix),
@@ -285,9 +290,12 @@ module cnk_record_formal
     assume (!i_rvalid || (i_rid < AXI_ID_W'(STREAMS) && reads_open_r[i_rid[2:0]] != '0));
     assume (!i_bvalid || (i_bid < AXI_ID_W'(WRITE_IDS) && address_open_r[i_bid[0]] != '0
                           && data_open_r != '0));
-    // 384-level jobs have no records, and their guide traffic is left to the
-    // rdma and csr benches
-    assume (!i_head_desc.coarse_fine);
+    // The descriptor check refuses a 384-level job with eight paths
+    if (GUIDE) begin
+      assume (!i_head_ok || !(i_head_desc.coarse_fine && i_head_desc.eight_path));
+    end else begin
+      assume (!i_head_desc.coarse_fine);
+    end
   end
 
   // Record traffic at the ports. A record write is open from its AW until
@@ -315,6 +323,52 @@ module cnk_record_formal
       a_record_read_after_writes : assert (!record_read || record_writes_open == '0);
       a_no_record_read_in_reverse : assert (!record_read || !rev);
       a_record_write_in_reverse : assert (!new_record_write || rev);
+    end
+  end
+
+  // Guide traffic of 384-level jobs. A guide write is a map write first
+  // presented in the coarse pass, open until its response. Responses of one
+  // ID come in order, so while guide writes are open the next map response
+  // is one of theirs.
+  logic guide_read;
+  logic aw_guide;
+  logic aw_guide_r;
+  logic [COUNT_W-1:0] guide_open_r;
+  logic [COUNT_W:0] guide_writes_open;
+  logic guide_done_r;
+
+  assign guide_read = record_read && desc.coarse_fine;
+  assign aw_guide = aw_stalled_r ? aw_guide_r : coarse;
+  assign guide_writes_open = (COUNT_W + 1)'(guide_open_r)
+      + (COUNT_W + 1)'(awvalid && awid == WID_MAP && aw_guide);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_guide_r   <= 1'b0;
+      guide_open_r <= '0;
+    end else begin
+      aw_guide_r   <= aw_guide;
+      guide_open_r <= guide_open_r + COUNT_W'(aw_fire && awid == WID_MAP && aw_guide)
+          - COUNT_W'(b_fire && i_bid == WID_MAP && guide_open_r != '0);
+    end
+  end
+
+  // The coarse pass of the job has seen done from cnk_wdma
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (start && coarse)) begin
+      guide_done_r <= 1'b0;
+    end else if (coarse && map_done) begin
+      guide_done_r <= 1'b1;
+    end
+  end
+
+  if (GUIDE) begin : g_guide_order
+    always_comb begin
+      if (i_rst_n && !first_cycle) begin
+        a_guide_read_after_writes : assert (!guide_read || guide_writes_open == '0);
+        a_guide_read_after_done : assert (!guide_read || guide_done_r);
+        a_no_guide_read_in_coarse : assert (!guide_read || !coarse);
+      end
     end
   end
 
@@ -433,11 +487,37 @@ module cnk_record_formal
       h_start_run : assert (!start || u_safe.state_r == ST_RUN);
       h_start_inactive : assert (!start || rec_active == '0);
       h_forward_empty : assert (rev || halted || records_empty);
-      h_passes : assert (!(u_safe.state_r == ST_SWITCH || u_safe.state_r == ST_TURN) || rev);
+      h_passes :
+      assert (!(u_safe.state_r == ST_SWITCH || u_safe.state_r == ST_TURN) || rev || (GUIDE && coarse));
       h_record_aw_reverse : assert (!(u_wdma.awvalid_r && u_wdma.aw_rec_r) || rev || halted);
-      h_no_coarse_pass : assert (!coarse && (u_safe.state_r == ST_IDLE || !desc.coarse_fine));
-      h_no_guide_walk :
-      assert (!u_rdma.g_rec[0].u_stream.guide_r && !u_rdma.g_rec[1].u_stream.guide_r);
+      if (!GUIDE) begin
+        h_no_coarse_pass : assert (!coarse && (u_safe.state_r == ST_IDLE || !desc.coarse_fine));
+        h_no_guide_walk :
+        assert (!u_rdma.g_rec[0].u_stream.guide_r && !u_rdma.g_rec[1].u_stream.guide_r);
+      end
+    end
+  end
+
+  // Guide reads queue only for an active guide walk, which starts in the fine
+  // pass once the coarse pass is done and its writes are answered
+  if (GUIDE) begin : g_guide_helpers
+    logic guide_clean;
+
+    assign guide_clean = guide_open_r == '0 && !(aw_stalled_r && aw_guide_r) && guide_done_r;
+
+    always_comb begin
+      if (i_rst_n && !first_cycle) begin
+        h_guide_ids : assert (guide_open_r <= address_open_r[0]);
+        h_guide_active : assert (rec_active == '0 || (!coarse && (!desc.coarse_fine || guide_clean)));
+        h_guide_start : assert (!(start && !coarse && desc.coarse_fine) || (guide_clean && !awvalid));
+        h_guide_switch :
+        assert (!((u_safe.state_r == ST_SWITCH || u_safe.state_r == ST_TURN) && coarse) || guide_done_r);
+        h_idle_flags :
+        assert (!(u_safe.state_r == ST_IDLE) || (!coarse && !map_done && !u_wdma.hist_phase_r));
+        h_job_kind : assert (u_safe.state_r == ST_IDLE || !(desc.coarse_fine && desc.eight_path));
+        h_coarse_job : assert (!coarse || desc.coarse_fine);
+        h_rev_job : assert (!rev || desc.eight_path);
+      end
     end
   end
 

@@ -3,13 +3,17 @@
 // below each predecessor cost it used at the pick. With MIN_PART set the path
 // is replaced by free costs and cnk_sgm_min must deliver the link, checked at
 // one predecessor position chosen freely and held. With MIN_PART clear the
-// minimum is a free input held to the link, and the bound is asserted.
+// minimum is a free input held to the link, and the bound is asserted. With
+// FREE_PRESENT set, jobs have three groups as in the fine pass, the level
+// below group 0 and the level above group 2 wrap to the other end of the
+// slot, and the loop leaves free which neighbour terms take part.
 module cnk_sgm_left_formal
   import cnk_pkg::*;
   import cnk_sgm_pkg::*;
   import cnk_sgm_formal_pkg::*;
 #(
-    parameter bit MIN_PART = 1'b0
+    parameter bit MIN_PART = 1'b0,
+    parameter bit FREE_PRESENT = 1'b0
 ) (
     input logic                        i_clk,
     input logic                        i_rst_n,
@@ -23,7 +27,10 @@ module cnk_sgm_left_formal
     input cnk_sgm_cost_t               i_cost,
     input logic          [ COST_W-1:0] i_p2,
     input cnk_sgm_vec_t                i_path_cost,
-    input logic          [ PATH_W-1:0] i_min
+    input logic          [ PATH_W-1:0] i_min,
+    input logic                        i_pred_present,
+    input logic                        i_lower_present,
+    input logic                        i_upper_present
 );
 
   localparam int unsigned MIN_STAGES = 2;
@@ -87,9 +94,19 @@ module cnk_sgm_left_formal
     end
   end
 
-  // A pixel off column 0 follows a pixel of its own lane in the same job
+  // A pixel off column 0 follows a pixel of its own lane in the same job.
+  // The fine pass always has three groups.
   always_comb begin
     assume (!issue || i_first || started_r[i_lane]);
+    if (FREE_PRESENT) begin
+      assume (!i_start || 32'(i_groups) == MAX_GROUPS);
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n && !first_cycle) begin
+      h_fine_groups : assert (!FREE_PRESENT || !u_slots.running_r || 32'(groups_r) == MAX_GROUPS);
+    end
   end
 
   // Pipeline glue of cnk_sgm
@@ -101,6 +118,7 @@ module cnk_sgm_left_formal
   logic [GROUP_W-1:0] group_next_p;
   cnk_sgm_vec_t pred;
   logic [PATH_W-1:0] next_first;
+  logic [PATH_W-1:0] wrap_last;
   logic [PATH_W-1:0] min_l;
   cnk_sgm_vec_t path_cost;
   cnk_sgm_vec_t [LANES-1:0][MAX_GROUPS-1:0] left_r;
@@ -113,6 +131,7 @@ module cnk_sgm_left_formal
   assign group_next_p = (32'(group_p) + 1 < MAX_GROUPS) ? group_p + 1'b1 : '0;
   assign pred = left_r[ctrl_p.lane][group_p];
   assign next_first = left_r[ctrl_p.lane][group_next_p][0];
+  assign wrap_last = left_r[ctrl_p.lane][MAX_GROUPS-1][GROUP_DISP-1];
 
   always_ff @(posedge i_clk) begin
     if (ctrl_s.valid) begin
@@ -120,8 +139,10 @@ module cnk_sgm_left_formal
     end
   end
 
-  // Predecessor costs of the pick
+  // Predecessor costs of the pick. Level 64G + 64 of the last group comes
+  // from the phase-0 word that group 0 of the slot read, as in cnk_sgm_path.
   logic [PATH_W-1:0] last_pred_r;
+  logic [PATH_W-1:0] first_pred_r;
   near_t near_p;
   near_t near_a_r;
   near_t near_l_r;
@@ -132,19 +153,30 @@ module cnk_sgm_left_formal
     if (ctrl_p.valid) begin
       last_pred_r <= pred[GROUP_DISP-1];
     end
+    if (ctrl_p.valid && ctrl_p.group == '0) begin
+      first_pred_r <= pred[0];
+    end
     near_a_r <= near_p;
     near_l_r <= near_a_r;
   end
 
   always_comb begin
     if (pick == '0) begin
-      near_p[0] = (ctrl_p.group != '0) ? last_pred_r : PATH_MAX;
+      if (ctrl_p.group != '0) begin
+        near_p[0] = last_pred_r;
+      end else begin
+        near_p[0] = FREE_PRESENT ? wrap_last : PATH_MAX;
+      end
     end else begin
       near_p[0] = pred[pick-1'b1];
     end
     near_p[1] = pred[pick];
     if (pick == PICK_W'(GROUP_DISP - 1)) begin
-      near_p[2] = !ctrl_p.last ? next_first : PATH_MAX;
+      if (!ctrl_p.last) begin
+        near_p[2] = next_first;
+      end else begin
+        near_p[2] = FREE_PRESENT ? first_pred_r : PATH_MAX;
+      end
     end else begin
       near_p[2] = pred[pick+1'b1];
     end
@@ -192,15 +224,21 @@ module cnk_sgm_left_formal
           if (pick != '0) begin
             return group == watch_group && pick - 1'b1 == watch_disp;
           end
-          return group != '0 && group - 1'b1 == watch_group
-              && watch_disp == PICK_W'(GROUP_DISP - 1);
+          if (group == '0) begin
+            return FREE_PRESENT && watch_group == GROUP_W'(MAX_GROUPS - 1)
+                && watch_disp == PICK_W'(GROUP_DISP - 1);
+          end
+          return group - 1'b1 == watch_group && watch_disp == PICK_W'(GROUP_DISP - 1);
         end
         1: return group == watch_group && pick == watch_disp;
         default: begin
           if (pick != PICK_W'(GROUP_DISP - 1)) begin
             return group == watch_group && pick + 1'b1 == watch_disp;
           end
-          return !entry.last && group + 1'b1 == watch_group && watch_disp == '0;
+          if (entry.last) begin
+            return FREE_PRESENT && watch_group == '0 && watch_disp == '0;
+          end
+          return group + 1'b1 == watch_group && watch_disp == '0;
         end
       endcase
     endfunction
@@ -251,10 +289,23 @@ module cnk_sgm_left_formal
       end
     end
 
-    function automatic logic marked(track_t entry);
-      return same_r[entry.lane][clamp(entry.group)] &&
-          (entry.group == '0 || same_r[entry.lane][clamp(entry.group-1'b1)]) &&
-          (entry.last || same_r[entry.lane][clamp(entry.group+1'b1)]);
+    // The phase-0 word above the last group is overwritten by group 0 of the
+    // same pixel before that group reaches the minimum stage, so it is
+    // required only up to the penalty stage.
+    function automatic logic marked(track_t entry, logic upper_wrap);
+      logic lower_word;
+      logic upper_word;
+      if (entry.group == '0) begin
+        lower_word = !FREE_PRESENT || same_r[entry.lane][MAX_GROUPS-1];
+      end else begin
+        lower_word = same_r[entry.lane][clamp(entry.group-1'b1)];
+      end
+      if (entry.last) begin
+        upper_word = !FREE_PRESENT || !upper_wrap || same_r[entry.lane][0];
+      end else begin
+        upper_word = same_r[entry.lane][clamp(entry.group+1'b1)];
+      end
+      return same_r[entry.lane][clamp(entry.group)] && lower_word && upper_word;
     endfunction
 
     logic pending_ok;
@@ -275,7 +326,7 @@ module cnk_sgm_left_formal
             earlier = 1'b1;
           end
         end
-        if (entry.valid && !entry.first && !marked(entry) && !earlier) begin
+        if (entry.valid && !entry.first && !marked(entry, stage < STAGE_L) && !earlier) begin
           pending_ok = 1'b0;
         end
       end
@@ -298,7 +349,8 @@ module cnk_sgm_left_formal
         end
         if (ctrl_l.valid && !ctrl_l.first && watched(
                 ctrl_l, side
-            ) && near_l_r[side] != watch_cost[ctrl_l.lane]) begin
+            ) && !(FREE_PRESENT && side == 2 && ctrl_l.last)
+            && near_l_r[side] != watch_cost[ctrl_l.lane]) begin
           near_ok = 1'b0;
         end
       end
@@ -352,12 +404,27 @@ module cnk_sgm_left_formal
 
     always_comb begin
       if (i_rst_n && !first_cycle) begin
-        h_ready : assert (!ctrl_l.valid || ctrl_l.first || marked(ctrl_l));
+        h_ready : assert (!ctrl_l.valid || ctrl_l.first || marked(ctrl_l, 1'b0));
         h_pending : assert (pending_ok);
         h_near : assert (near_ok);
         h_tree : assert (tree_ok);
         h_lane_min : assert (lane_min_below == '1);
         h_lane_settled : assert (lane_settled == '1);
+      end
+    end
+
+    // The wrapped word above the last group is checked against the lane
+    // minimum at the penalty stage, the last stage where it is still stored
+    if (FREE_PRESENT) begin : g_wrap
+      always_comb begin
+        if (i_rst_n && !first_cycle) begin
+          h_first_pred :
+          assert (!ctrl_p.valid || ctrl_p.group == '0
+                  || first_pred_r == left_r[ctrl_p.lane][0][0]);
+          h_wrap_link :
+          assert (!(ctrl_a.valid && !ctrl_a.first && ctrl_a.last && watched(ctrl_a, 2))
+                  || lane_min[ctrl_a.lane] <= near_a_r[2]);
+        end
       end
     end
   end else begin : g_loop
@@ -373,12 +440,12 @@ module cnk_sgm_left_formal
         .i_clear      (i_clear),
         .i_valid        (ctrl_p.valid),
         .i_phase        (group_p),
-        .i_pred_present (1'b1),
-        .i_lower_present(ctrl_p.group != '0),
-        .i_upper_present(!ctrl_p.last),
+        .i_pred_present (FREE_PRESENT ? i_pred_present : 1'b1),
+        .i_lower_present(FREE_PRESENT ? i_lower_present : (ctrl_p.group != '0)),
+        .i_upper_present(FREE_PRESENT ? i_upper_present : !ctrl_p.last),
         .i_pred         (pred),
         .i_next_first   (next_first),
-        .i_wrap_last    (PATH_MAX),
+        .i_wrap_last    (FREE_PRESENT ? wrap_last : PATH_MAX),
         .i_p1           (i_p1),
         .i_first      (ctrl_a.first),
         .i_cost       (i_cost),
@@ -408,17 +475,28 @@ module cnk_sgm_left_formal
     //
     // The best term of a group is never below the smallest predecessor cost
     // it used at the pick, and that floor travels with it to the minimum.
+    // With terms left out, a best term from a boundary level alone can pass
+    // 511, and one with no term at all is BEST_NONE, whose sums are not used.
+    localparam logic [BEST_W-1:0] BEST_NONE = '1;
+    localparam logic [AP_W-1:0] BEST_TOP = FREE_PRESENT ?
+        AP_W'(PATH_MAX) + AP_W'(COST_MAX) : AP_W'(PATH_MAX);
+
     always_comb begin
       logic [  AP_W-1:0] best;
       logic [PATH_W-1:0] floor_a;
       floor_a = min_of(min_of(near_a_r[0], near_a_r[1]), near_a_r[2]);
       best = u_path.ap_r[pick] + AP_W'(u_path.p2_r);
-      best_ok = u_path.best_r[pick] >= floor_a;
+      best_ok = u_path.best_r[pick] >= BEST_W'(floor_a);
+      if (FREE_PRESENT && u_path.best_r[pick] != BEST_NONE
+          && AP_W'(u_path.best_r[pick]) > BEST_TOP) begin
+        best_ok = 1'b0;
+      end
       apply_ok = (32'(u_path.pc_r[pick]) <= COST_MAX + 32'(u_path.p2_r))
           && (!ctrl_l.first || u_path.ap_r[pick] == AP_NEVER);
-      if (!ctrl_l.first && (best > AP_W'(PATH_MAX) || best < AP_W'(floor_l)
-                            || AP_W'(u_path.ac_r[pick]) < best
-                            || AP_W'(u_path.ac_r[pick]) > best + AP_W'(COST_MAX))) begin
+      if (!ctrl_l.first && !(FREE_PRESENT && best == AP_W'(BEST_NONE))
+          && (best > BEST_TOP || best < AP_W'(floor_l)
+              || AP_W'(u_path.ac_r[pick]) < best
+              || AP_W'(u_path.ac_r[pick]) > best + AP_W'(COST_MAX))) begin
         apply_ok = 1'b0;
       end
     end
@@ -430,6 +508,9 @@ module cnk_sgm_left_formal
                 && u_path.a_valid_r == ctrl_l.valid
                 && u_path.l_valid_r == ctrl_s.valid);
         h_prev : assert (!ctrl_p.valid || ctrl_p.group == '0 || u_path.prev_last_r == last_pred_r);
+        h_first :
+        assert (!FREE_PRESENT || !ctrl_p.valid || ctrl_p.group == '0
+                || u_path.phase0_first_r == first_pred_r);
         h_best : assert (!ctrl_a.valid || ctrl_a.first || best_ok);
         h_apply : assert (!ctrl_l.valid || apply_ok);
       end

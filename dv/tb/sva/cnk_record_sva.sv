@@ -1,5 +1,5 @@
-// Order of record writes and record reads of eight-path jobs at the AXI ports
-// of cnk_top
+// Order of record writes and record reads of eight-path jobs, and of guide
+// writes and guide reads of 384-level jobs, at the AXI ports of cnk_top
 module cnk_record_sva
   import cnk_pkg::*;
 (
@@ -13,7 +13,11 @@ module cnk_record_sva
     input logic                i_axi_bvalid,
     input logic                o_axi_bready,
     input logic [AXI_ID_W-1:0] i_axi_bid,
-    input logic                rev
+    input logic                rev,
+    input logic                coarse,
+    input logic                coarse_fine,
+    input logic                start,
+    input logic                map_done
 );
 
   // Record writes from AW handshake to response
@@ -47,6 +51,50 @@ module cnk_record_sva
   a_record_write_in_reverse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) new_record_write |-> rev);
 
+  // Guide writes are the map writes first presented in the coarse pass. The
+  // responses of one ID come in order, so while guide writes are due the
+  // next map response is one of theirs.
+  logic [31:0] guide_due_r;
+  logic aw_guide;
+  logic aw_guide_r;
+  logic guide_address;
+  logic guide_read;
+  logic guide_done_r;
+
+  assign aw_guide = aw_stalled_r ? aw_guide_r : coarse;
+  assign guide_address = o_axi_awvalid && o_axi_awid == WID_MAP && aw_guide;
+  assign guide_read = record_read && coarse_fine;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      guide_due_r <= '0;
+      aw_guide_r  <= 1'b0;
+    end else begin
+      guide_due_r <= guide_due_r + 32'(guide_address && i_axi_awready)
+          - 32'(i_axi_bvalid && o_axi_bready && i_axi_bid == WID_MAP && guide_due_r != '0);
+      aw_guide_r <= aw_guide;
+    end
+  end
+
+  // Done from cnk_wdma in the coarse pass of the job
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (start && coarse)) begin
+      guide_done_r <= 1'b0;
+    end else if (coarse && map_done) begin
+      guide_done_r <= 1'b1;
+    end
+  end
+
+  a_guide_read_after_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   guide_read |-> guide_due_r == '0 && !guide_address);
+
+  a_guide_read_after_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) guide_read |-> guide_done_r);
+
+  a_no_guide_read_in_coarse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) guide_read |-> !coarse);
+
 endmodule
 
 bind cnk_top cnk_record_sva u_record_sva (
@@ -60,5 +108,9 @@ bind cnk_top cnk_record_sva u_record_sva (
     .i_axi_bvalid (i_axi_bvalid),
     .o_axi_bready (o_axi_bready),
     .i_axi_bid    (i_axi_bid),
-    .rev          (rev)
+    .rev          (rev),
+    .coarse       (coarse),
+    .coarse_fine  (desc.coarse_fine),
+    .start        (start),
+    .map_done     (map_done)
 );
