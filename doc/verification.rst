@@ -790,40 +790,55 @@ on one proof). Mutant proofs and builds are ended the same way.
 Most harnesses use the usual argument for queues, in which one entry, picked by
 a free input and carrying a free value, must leave exactly when every entry
 ahead of it has left, with its own value. Assertions named ``h_`` are induction
-helpers, proved with the properties. Arrays that play no part are cut points
-(``cutpoint -blackbox``), which only widens the checked behaviour, and where a
-unit takes its sizes from the package, the harness bounds the descriptor.
+helpers, proved with the properties. Where a unit takes its sizes from the
+package, the harness bounds the descriptor.
 
-=================== ================================= ===== =========================================================================
-proof               harness, task                     depth property
-=================== ================================= ===== =========================================================================
-``fifo_depth4``,    ``cnk_fifo_formal``               4     cnk_fifo loses, duplicates and reorders nothing, with 4 and with 3
-``fifo_depth3``                                             entries
-``skid``            ``cnk_skid_formal``               3     the same for cnk_skid
-``status``          ``cnk_status_formal``             4     with cnk_csr and cnk_safe, every pushed job is queued, running or has
-                                                            exactly one status entry with its tag, and no entry is lost
-``rdma_drain``      ``cnk_rdma_formal``               4     cnk_rdma is idle only when every issued read ID has its last beat, with
-                                                            at most OUTSTANDING bursts open
-``wdma_drain``      ``cnk_wdma_formal``               4     cnk_wdma is idle only when every burst has its last W beat and response
-``stop_delay``      ``cnk_stop_formal``               8     with cnk_safe and both DMA units, no new AR or AW more than 3 cycles
-                                                            after an event, except the one read burst queued behind a stalled AR
-``record_order``    ``cnk_record_formal``, ``order``  8     no record read (AR ID 4 or 5) while a record write (AW ID 1) waits for
-                                                            its handshake or response or while ``o_rev`` is high, and record writes
-                                                            first presented only while ``o_rev`` is high
-``rdma_order``      ``cnk_rdma_order_formal``         4     each read stream's beats return in walk order, one per R beat of its ID
-                                                            with its data, only for granted rows
-``post_banks``      ``cnk_post_banks_formal``         3     only the row's lane writes a claimed bank, in word order, emitters read
-                                                            only words written since the claim, and a bank is released only when no
-                                                            emitter will read it again
-``post_lr_wait``    ``cnk_post_lr_formal``            4     a lane's left-right wait ends in the cycle after the head pixel's winner
-                                                            arrives, at once if no check
-``sgm_bound_upper`` ``cnk_sgm_bound_formal``,         3     a path cost never exceeds 255 + P2 on an upper path with a free buffer
-                    ``upper``
-``sgm_bound_fine``  ``cnk_sgm_bound_formal``,         3     the same with the neighbour's word and each boundary level present or
-                    ``absent``                              absent at will (window starts of 384-level mode)
-``sgm_left_min``    ``cnk_sgm_left_formal``, ``min``  2     the left-path link (Path-cost bound)
-``sgm_left_loop``   ``cnk_sgm_left_formal``, ``loop`` 3     the bound on the left path, given the link
-=================== ================================= ===== =========================================================================
+The scripts of the bank, status, stop, write DMA, record and guide proofs
+name units for ``blackbox`` and ``cutpoint -blackbox``, but ``read_slang``
+elaborates the design flat, so the names match no module (Yosys warns, for
+example ``Selection "cnk_wdma_hist" did not match any module``) and those
+units are proved whole. The proofs are therefore of the RTL as it is, with
+fewer free values than the scripts suggest.
+
+====================== ================================= ===== =========================================================================
+proof                  harness, task                     depth property
+====================== ================================= ===== =========================================================================
+``fifo_depth4``,       ``cnk_fifo_formal``               4     cnk_fifo loses, duplicates and reorders nothing, with 4 and with 3
+``fifo_depth3``                                                entries
+``skid``               ``cnk_skid_formal``               3     the same for cnk_skid
+``status``             ``cnk_status_formal``             4     with cnk_csr and cnk_safe, every pushed job is queued, running or has
+                                                               exactly one status entry with its tag, and no entry is lost
+``rdma_drain``         ``cnk_rdma_formal``               4     cnk_rdma is idle only when every issued read ID has its last beat, with
+                                                               at most OUTSTANDING bursts open
+``wdma_drain``         ``cnk_wdma_formal``               4     cnk_wdma is idle only when every burst has its last W beat and response
+``stop_delay``         ``cnk_stop_formal``               8     with cnk_safe and both DMA units, no new AR or AW more than 3 cycles
+                                                               after an event, except the one read burst queued behind a stalled AR
+``record_order``       ``cnk_record_formal``, ``order``  8     no record read (AR ID 4 or 5) while a record write (AW ID 1) waits for
+                                                               its handshake or response or while ``o_rev`` is high, and record writes
+                                                               first presented only while ``o_rev`` is high
+``guide_order``        ``cnk_record_formal``, ``guide``  8     the same with 384-level jobs, and no guide read (AR ID 4 or 5 in a
+                                                               384-level job) in the coarse pass, before cnk_wdma is done in it, or
+                                                               while a guide write waits for its handshake or response
+``rdma_order``         ``cnk_rdma_order_formal``         4     each read stream's beats return in walk order, one per R beat of its ID
+                                                               with its data, only for granted rows
+``post_banks``         ``cnk_post_banks_formal``         3     only the row's lane writes a claimed bank, in word order, emitters read
+                                                               only words written since the claim, and a bank is released only when no
+                                                               emitter will read it again
+``post_lr_wait``       ``cnk_post_lr_formal``            4     a lane's left-right wait ends in the cycle after the head pixel's winner
+                                                               arrives, at once if no check
+``sgm_banks``          ``cnk_sgm_banks_formal``          3     no group bank and no row-minimum RAM of an upper path in cnk_sgm is read
+                                                               and written in the same cycle, with any window starts (Path buffer banks)
+``sgm_bound_upper``    ``cnk_sgm_bound_formal``,         3     a path cost never exceeds 255 + P2 on an upper path with a free buffer
+                       ``upper``
+``sgm_bound_fine``     ``cnk_sgm_bound_formal``,         3     the same with the neighbour's word and each boundary level present or
+                       ``absent``                              absent at will (window starts of 384-level mode)
+``sgm_left_min``       ``cnk_sgm_left_formal``, ``min``  2     the left-path link (Path-cost bound)
+``sgm_left_loop``      ``cnk_sgm_left_formal``, ``loop`` 3     the bound on the left path, given the link
+``sgm_left_min_fine``  ``cnk_sgm_left_formal``,          2     the left-path link with three groups and the boundary levels that wrap
+                       ``min_fine``                            around the slot
+``sgm_left_loop_fine`` ``cnk_sgm_left_formal``,          3     the bound on the left path, given that link, with the terms present or
+                       ``loop_fine``                           absent at will
+====================== ================================= ===== =========================================================================
 
 Parameters and input contracts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -834,21 +849,22 @@ only after both the address and the last beat, and cnk_safe starts and clears
 the DMAs only when they are idle. The read order harness answers each ID in
 order, interleaves IDs freely, takes any size the descriptor check accepts and
 never lowers the row credits during a job. The status harness drives the APB
-port freely, cuts out the descriptor check, ECC counters and signatures, and
-leaves the sequencer's idle, done and error inputs free, so an eight-path job
-can switch passes, or end, in any cycle. It also asserts that no status is
-pushed between the passes, that the forward pass starts only after the reverse
-pass with both DMA units idle, and that ``o_rev`` moves only at a start or
-after a clear.
+port freely, names the descriptor check, ECC counters and signatures as cut
+points (not applied, as said above), and leaves the sequencer's idle, done and
+error inputs free, so an eight-path job can switch passes, or end, in any
+cycle. It also asserts that no status is pushed between the passes, that the
+forward pass starts only after the reverse pass with both DMA units idle, and
+that ``o_rev`` moves only at a start or after a clear.
 
 The stop harness counts as events the R or B handshake of an error response
 and the cycles in which the sequencer sees a watchdog expiry or a matching
-abort (the APB access phase of the write). The write DMA and stop harnesses cut
-out ``cnk_wdma_row`` and ``cnk_wdma_hist``, and the stop harness also the ECC
-counters and signatures. The bank harness takes 16 to 24 pixels and 1 to 12
-rows without the left-right check, the median and the row RAMs. The left-right
-harness takes 16 to 20 pixels and rows 0 to 7 in column order, with a checked
-pixel's match inside the row.
+abort (the APB access phase of the write). The write DMA and stop harnesses
+name ``cnk_wdma_row`` and ``cnk_wdma_hist`` as cut points, and the stop harness
+also the ECC counters and signatures, none of them applied. The bank harness
+takes 16 to 24 pixels and 1 to 12 rows, and names the left-right check, the
+median and the row RAMs as cut points, which are not applied either. The
+left-right harness takes 16 to 20 pixels and rows 0 to 7 in column order, with
+a checked pixel's match inside the row.
 
 Record order
 ~~~~~~~~~~~~
@@ -866,6 +882,52 @@ that breaks the order needs two changes (Faults planted in copies). Task
 ``reach``, a cover run outside ``make formal``, reaches the record write of a
 one-row job at step 21, and its cover of a record read after a write response
 is still undecided at step 44.
+
+Guide order
+~~~~~~~~~~~
+
+The guide of a 384-level job is written in the coarse pass and read in the
+fine pass, and the same AXI rule applies. Task ``guide`` of
+``cnk_record_formal`` (``GUIDE`` set) feeds ``o_coarse`` back to cnk_rdma and
+cnk_wdma, gives cnk_wdma ``o_core_desc`` as cnk_top does, and leaves the guide
+credits of cnk_dsi free. The descriptor is free apart from the one rule of the
+descriptor check that a 384-level job has no eight paths, so eight-path,
+four-path and 384-level jobs meet in one run, and the record properties are
+proved again on all of them.
+
+A guide write is a map write (AW ID 0) first presented while ``o_coarse`` is
+high, and it is open from that cycle until its response. Responses of one ID
+come in order, so while guide writes are open the next map response is taken
+to be theirs. A guide read is an AR of ID 4 or 5 in a 384-level job, stalled
+or not. Three properties are proved:
+
+* no guide read while a guide write is open,
+* no guide read before ``o_done`` of cnk_wdma has been seen in the coarse pass
+  of the job,
+* no guide read while ``o_coarse`` is high.
+
+As in eight-path jobs, the switch waits for both the done and the idle flag of
+cnk_wdma, so the planted fault of the order (Faults planted in copies) changes
+both.
+
+Path buffer banks
+~~~~~~~~~~~~~~~~~
+
+Each upper path of cnk_sgm reads group bank g at phase g and writes back
+seven cycles later, and the row-minimum RAM is read with group 0 and written
+13 cycles later, so no RAM is read and written in one cycle whatever the
+window starts are. ``cnk_sgm_banks_formal`` holds the whole of cnk_sgm and
+asserts this on the request signals of the nine group banks and three
+row-minimum RAMs. The slot phase is free at each job start and then counts
+0, 1, 2, and a valid group must carry the phase of its cycle. Everything else
+on ``i_dsi`` is free in every cycle, including the window start, the lane,
+the row and the column, and slots can be empty or cut short. The descriptor
+is free, because cnk_sgm takes its fields only at the start. A job starts only
+while none runs, as cnk_safe ensures.
+
+The start never selects a bank, so the proof shows that no start pattern can
+bring a read and a write together. The helpers state that every group in the
+control pipeline carries the phase it came in on.
 
 Path-cost bound
 ~~~~~~~~~~~~~~~
@@ -896,6 +958,17 @@ lane minimum, assumes the link and asserts ``a_cost_bound``. The split is
 sound, because ``min`` assumes nothing about the path output or the minimum
 and ``loop`` assumes only the link that ``min`` proves.
 
+Tasks ``min_fine`` and ``loop_fine`` (``FREE_PRESENT`` set) cover the left
+path in the fine pass. Every job has three groups. The link gains the two
+levels that wrap around the slot: level 64G - 1 of the phase-0 group, from
+the last cost of the previous pixel's phase-2 word, and level 64G + 64 of the
+phase-2 group, from the first cost of the phase-0 word that group 0 of the
+slot read. ``loop_fine`` leaves free which of the word and the two boundary
+levels take part, as ``absent`` does for an upper path. The phase-0 word above
+the last group is overwritten by group 0 of the same pixel one cycle before
+that group reaches the minimum stage, so ``min_fine`` checks it against the
+lane minimum one stage earlier (``h_wrap_link``).
+
 ============================================ ================================================
 assumption                                   reason
 ============================================ ================================================
@@ -905,7 +978,10 @@ a clear cycle, with ``GROUPS`` 1 to 3        descriptor check rejects other ``GR
 a lane never takes two slots in a row        cnk_dsi gives even slots to lane A, odd to B
 ``min``, ``loop``: a pixel off column 0      a lane works through a row in column order
 follows a pixel of its lane in the same job
+``min_fine``, ``loop_fine``: ``GROUPS`` is 3 the fine pass always has three groups
 ``loop``: the link holds on all three sides  ``min`` proves it
+``loop_fine``: the same with the wrapped     ``min_fine`` proves it
+levels
 ``upper``: until an uncorrectable read, the  the path buffer returns what this path wrote for
 row minimum with group 0 is at or below      one column of the row above, and an
 every predecessor cost and neighbour         uncorrectable read reports the job corrupt
@@ -931,7 +1007,12 @@ bind module              bound into       checks
 ``cnk_top_sva``          cnk_top          job and status counts, tags, no late AR or AW, no
                                           record read in the reverse pass
 ``cnk_record_sva``       cnk_top          ``a_record_read_after_writes``,
-                                          ``a_record_write_in_reverse``
+                                          ``a_record_write_in_reverse``,
+                                          ``a_guide_read_after_writes``,
+                                          ``a_guide_read_after_done``,
+                                          ``a_no_guide_read_in_coarse``
+none                     cnk_sgm_pbuf     ``a_bank_rule`` and ``a_min_rule`` on every path
+                                          buffer
 ``cnk_post_sva``         cnk_post         bank ownership
 ``cnk_post_lr_sva``      cnk_post_lr      the left-right wait
 none                     cnk_sgm_path     ``a_cost_bound`` on every disparity
@@ -945,8 +1026,10 @@ The forms of ``cnk_record_sva`` have run without firing in ``top8_range64``,
 ``top8_mixed_queue``, ``top8_lat850``, ``top8_lat_random``,
 ``top8_reset_reverse``, ``top8_reset_forward``, ``err8_bus``,
 ``err8_bus_lat850``, ``err8_abort``, ``err8_abort_lat850`` and
-``err8_watchdog``, and not yet with the other lists. The other forms run with
-every list of ``make test`` and do not fire.
+``err8_watchdog``, and not yet with the other lists. The three guide forms
+have run without firing in the 17 tests of top.tests and the 7 of err.tests
+whose names contain 384, and not yet with the other lists. The other forms
+run with every list of ``make test`` and do not fire.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -964,12 +1047,19 @@ What the proofs leave out
   the lane that selects the minimum, the path buffer addresses) is left to
   simulation.
 * Which neighbour terms take part in a 384-level job is decided in the glue of
-  cnk_sgm from the window starts. ``sgm_bound_fine`` leaves that choice free,
-  and the choice itself is checked only in simulation, by the fine-pass cases
-  of sgm.tests and by ``a_near_same``, ``a_near_lower``, ``a_near_upper`` and
-  ``a_near_complete`` in cnk_sgm, which compare it with ``abs_group``.
-* Of the concurrent forms, only ``a_min_link``, ``a_record_read_after_writes``
-  and ``a_p2_index_steady`` have been run against a planted fault.
+  cnk_sgm from the window starts. ``sgm_bound_fine`` and ``sgm_left_loop_fine``
+  leave that choice free, and the choice itself is checked only in
+  simulation, by the fine-pass cases of sgm.tests and by ``a_near_same``,
+  ``a_near_lower``, ``a_near_upper`` and ``a_near_complete`` in cnk_sgm,
+  which compare it with ``abs_group``.
+* The guide order proof does not show that the fine pass reads the guide
+  that its coarse pass wrote. That rests on the guide signature and the top
+  tests. The bank proof covers the phase rule at the input of cnk_sgm, not
+  that cnk_dsi keeps it, which ``a_phase_rule`` of cnk_sgm checks in
+  simulation.
+* Of the concurrent forms, only ``a_min_link``, ``a_record_read_after_writes``,
+  ``a_guide_read_after_writes`` and ``a_p2_index_steady`` have been run
+  against a planted fault.
 * The P2 index has no proof. ``a_p2_index_steady`` in cnk_sgm requires every
   group after group 0 to use the same four indices as the group before it, on
   the register that the lookup reads, so it misses a fault in the lookup
@@ -1013,11 +1103,28 @@ formal harnesses      the idle flag of cnk_rdma, the status push of cnk_safe, a 
                       fails on ``h_clear_idle``, and no run from reset was made
 ``cnk_record_formal`` cnk_rdma enables its record streams in the reverse pass. bmc without
                       helpers finds ``a_no_record_read_in_reverse`` false at step 5
+``cnk_record_sva``    cnk_safe leaves the switch with the read DMA alone idle, and cnk_wdma
+                      raises done in the coarse pass without waiting for its responses.
+                      ``top384_lat850`` stops at ``a_clear_only_when_idle``, and with a high
+                      error limit ``a_guide_read_after_writes`` fires as the fine pass reads
+                      the guide with 6 of its 8 bursts unanswered
 ``cnk_record_sva``    cnk_wdma counts a record burst as answered at launch, and cnk_safe
                       leaves the switch with the read DMA alone idle. ``top8_lat850`` stops at
                       ``a_clear_only_when_idle``, and with a high error limit
                       ``a_record_read_after_writes`` fires three cycles after the forward
                       start. ``a_record_write_in_reverse`` has not been run against a fault
+``sgm_banks``         the write-back bank taken one stage early. bmc without helpers finds
+                      ``a_bank_rule`` false at step 9. A read bank that moves to 1 when a
+                      phase-2 group has start 1 is found false at step 9 as well
+``guide_order``       cnk_rdma enables its guide streams in the coarse pass. bmc without
+                      helpers finds ``a_guide_read_after_done`` and
+                      ``a_no_guide_read_in_coarse`` false at step 5
+``guide_order``       cnk_safe leaves the switch once the read DMA alone is idle, and
+                      cnk_wdma raises done without waiting for its responses. The base case
+                      fails on ``h_clear_idle`` at step 6
+``loop_fine``         cnk_sgm_path takes level 64G - 1 of the phase-0 group from the previous
+                      group instead of ``i_wrap_last``. Induction fails on ``h_best``, and bmc
+                      finds it false at step 13. Task ``loop`` still passes
 ``a_min_link``        the lane minimum from ``group_min_r``. ``sgm_g3_96x9`` fires at row 0,
                       column 1, group 0 (255 above a cost of 94). The minimum from the other
                       lane does not fire, and the scoreboard fails

@@ -1,9 +1,9 @@
 // Proof harness of the row bank ownership in cnk_post: between the claim and
 // the release of a bank only its row's lane writes it, word by word in order,
 // the emitters read only words that row has written, and a bank is released
-// only when no emitter will read its row again. The left-right check, the
-// median network, the guide rule and the row array RAMs are cut points, so
-// verdicts, medians, guide pixels and read data are free.
+// only when no emitter will read its row again. The script names the
+// left-right check, the median network, the guide rule and the row array RAMs
+// as cut points, but read_slang elaborates flat, so they stay in the proof.
 module cnk_post_banks_formal
   import cnk_pkg::*;
   import cnk_post_pkg::*;

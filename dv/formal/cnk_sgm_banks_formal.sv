@@ -1,8 +1,7 @@
 // Proof harness of the path buffer banks of cnk_sgm: no group bank and no
 // row-minimum RAM of an upper path is read and written in the same cycle. The
 // groups come on phase G mod 3 of a free slot phase, and everything else of
-// i_dsi is free in every cycle, the window start included. The RAMs and the
-// recurrences are cut points, so their outputs are free.
+// i_dsi is free in every cycle, the window start included.
 module cnk_sgm_banks_formal
   import cnk_pkg::*;
   import cnk_sgm_pkg::*;

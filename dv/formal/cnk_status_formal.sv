@@ -1,6 +1,7 @@
 // Proof harness of the job and status accounting: cnk_csr with both queues
-// and the sequencer of cnk_safe. The descriptor check, the ECC counters and
-// the signatures are cut points, so their outputs are free.
+// and the sequencer of cnk_safe. The script names the descriptor check, the
+// ECC counters and the signatures as cut points, but read_slang elaborates
+// flat, so they stay in the proof.
 module cnk_status_formal
   import cnk_pkg::*;
   import cnk_csr_pkg::*;

@@ -1,6 +1,7 @@
 // Proof harness of the stop after an event: the sequencer of cnk_safe with
-// both DMA units. The ECC counters, the signatures, the write row assemblers
-// and the histogram are cut points, so their outputs are free.
+// both DMA units. The script names the ECC counters, the signatures, the
+// write row assemblers and the histogram as cut points, but read_slang
+// elaborates flat, so they stay in the proof.
 module cnk_stop_formal
   import cnk_pkg::*;
 #(

@@ -1,6 +1,7 @@
 // Proof harness of cnk_wdma: every launched write burst has its W beats and
-// its response before the unit reports idle. The row assemblers, the record
-// offers and the histogram are cut points, so their outputs are free.
+// its response before the unit reports idle. The script names the row
+// assemblers, the record offers and the histogram as cut points, but
+// read_slang elaborates flat, so they stay in the proof.
 module cnk_wdma_formal
   import cnk_pkg::*;
 #(

@@ -139,7 +139,7 @@ layout).
 | Icarus build of the whole netlist, the eight-path job on it, and the whole `make gls` run, on a machine shared with CI and two layouts | | 12 min 32 s and 14.8 GB, 23 min 53 s, about 64 min | `make gls` |
 | `make test` | every test passes | 49 passed at the layout width and 587 passed at 1920, 1 known failure (`top8_outstanding_850`, Known issues) | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 76 rows: 62 killed, 11 equivalent (9 by miter proof, 2 by identical netlist), 2 waived, 1 survivor (row 71, Known issues) | `make mutants` |
-| `make formal` | every proof passes | 14 full proofs pass, among them the path-cost bound of an upper path and of the left path, and the record order of eight-path jobs (no record read while a record write waits for its response) | `make formal` |
+| `make formal` | every proof passes | 19 full proofs pass, among them the path-cost bound of an upper path and of the left path (also with the neighbour terms of any window starts), the record order of eight-path jobs and the guide order of 384-level jobs (no read while a write waits for its response), and the path buffer banks of cnk_sgm with free window starts | `make formal` |
 | RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1889 of 1891), cnk_rev 240 of 240 | `make coverage` |
 | RTL branches hit, after the exclusions | at least 90% | 99.2% (2069 of 2085), cnk_rev 155 of 156 | `make coverage` |
 | test plan cover points hit | every point | 87 of 90, 3 excluded as unreachable, among them 22 of eight-path mode | `make coverage` |
@@ -439,17 +439,20 @@ Verification, detailed in the section of Verification that each item names:
   is read from the queue pop net of cnk_top, which no port shows (Abort
   around the take).
 - No harness covers a reset of one unit alone, and of the concurrent forms
-  only `a_min_link`, `a_record_read_after_writes` and `a_p2_index_steady` have
-  been run against a planted fault (What the proofs leave out).
+  only `a_min_link`, `a_record_read_after_writes`, `a_guide_read_after_writes`
+  and `a_p2_index_steady` have been run against a planted fault (What the
+  proofs leave out).
+- The scripts of six harnesses name units as cut points, but `read_slang`
+  elaborates flat and the names match no module, so those units are proved
+  whole (Formal proofs).
 - The concurrent form of the left-path link `a_min_link` (`cnk_sgm_sva`)
   checks that the minimum is not above any predecessor cost, so a minimum that
   is too low or from the wrong lane is left to the scoreboard (Concurrent
   forms).
 - The upper-path bound assumes that the path buffer returns a matching word
   and minimum, and the harnesses copy the glue of cnk_sgm (Path-cost bound).
-- Some harnesses bound the descriptor or cut parts of a unit, and neither the
-  arrival of winners at the left-right check nor the stop at the APB port is
-  proved (Formal proofs).
+- Some harnesses bound the descriptor, and neither the arrival of winners at
+  the left-right check nor the stop at the APB port is proved (Formal proofs).
 - The equivalent mutants are proved by prove.py in the way of mcy, and by
   netlist comparison, not with eqy or mcy (Equivalence proofs).
 - Mutant row 48 (the mesh node arbiter grants the walker served last) is
