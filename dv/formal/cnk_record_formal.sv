@@ -347,7 +347,7 @@ module cnk_record_formal
       aw_guide_r   <= 1'b0;
       guide_open_r <= '0;
     end else begin
-      aw_guide_r   <= aw_guide;
+      aw_guide_r <= aw_guide;
       guide_open_r <= guide_open_r + COUNT_W'(aw_fire && awid == WID_MAP && aw_guide)
           - COUNT_W'(b_fire && i_bid == WID_MAP && guide_open_r != '0);
     end
@@ -508,8 +508,10 @@ module cnk_record_formal
     always_comb begin
       if (i_rst_n && !first_cycle) begin
         h_guide_ids : assert (guide_open_r <= address_open_r[0]);
-        h_guide_active : assert (rec_active == '0 || (!coarse && (!desc.coarse_fine || guide_clean)));
-        h_guide_start : assert (!(start && !coarse && desc.coarse_fine) || (guide_clean && !awvalid));
+        h_guide_active :
+        assert (rec_active == '0 || (!coarse && (!desc.coarse_fine || guide_clean)));
+        h_guide_start :
+        assert (!(start && !coarse && desc.coarse_fine) || (guide_clean && !awvalid));
         h_guide_switch :
         assert (!((u_safe.state_r == ST_SWITCH || u_safe.state_r == ST_TURN) && coarse) || guide_done_r);
         h_idle_flags :

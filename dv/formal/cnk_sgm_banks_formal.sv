@@ -82,8 +82,8 @@ module cnk_sgm_banks_formal
       assign bank_rd[path][bank] = u_dut.g_buf[path].u_pbuf.g_bank[bank].bank_rd;
       assign bank_wr[path][bank] = u_dut.g_buf[path].u_pbuf.g_bank[bank].bank_wr;
     end
-    assign min_rd[path] = u_dut.g_buf[path].u_pbuf.i_min_rd_req;
-    assign min_wr[path] = u_dut.g_buf[path].u_pbuf.i_min_wr_req;
+    assign min_rd[path]  = u_dut.g_buf[path].u_pbuf.i_min_rd_req;
+    assign min_wr[path]  = u_dut.g_buf[path].u_pbuf.i_min_wr_req;
     assign wr_bank[path] = u_dut.g_buf[path].u_pbuf.wr_bank_r;
   end
 
@@ -104,8 +104,9 @@ module cnk_sgm_banks_formal
   always_comb begin
     stages_ok = 1'b1;
     for (int unsigned stage = 1; stage <= CTRL_STAGES; stage++) begin
-      if (u_dut.ctrl_r[stage].valid
-          && (!running_r || u_dut.ctrl_r[stage].group != phase_before(stage))) begin
+      if (u_dut.ctrl_r[stage].valid && (!running_r || u_dut.ctrl_r[stage].group != phase_before(
+              stage
+          ))) begin
         stages_ok = 1'b0;
       end
     end
