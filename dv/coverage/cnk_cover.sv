@@ -654,6 +654,312 @@ module cnk_cover_rec_room
 
 endmodule
 
+// Window start of the fine pass at cnk_sgm, one module per start
+module cnk_cover_fine_start_value
+  import cnk_pkg::*;
+#(
+    parameter int unsigned START = 0
+) (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_clear,
+    input logic       i_slot,
+    input cnk_start_t i_start
+);
+
+  c_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                  i_slot && i_start == START_W'(START));
+
+endmodule
+
+module cnk_cover_fine_start
+  import cnk_pkg::*;
+(
+    input logic         i_clk,
+    input logic         i_rst_n,
+    input logic         i_clear,
+    input logic         i_fine,
+    input cnk_dsi_out_t i_dsi
+);
+
+  for (genvar start = 0; start <= MAX_START; start++) begin : g_start
+    cnk_cover_fine_start_value #(
+        .START(start)
+    ) u_start (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(i_clear),
+        .i_slot (i_fine && i_dsi.valid && i_dsi.group == '0),
+        .i_start(i_dsi.start)
+    );
+  end
+
+endmodule
+
+// Fine-pass pixel whose neighbour on one path searched no group of its own
+// window. PATH only gives each path a point of its own.
+module cnk_cover_disjoint_path #(
+    parameter int unsigned PATH = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+    input logic i_disjoint
+);
+
+  c_no_common_group :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_disjoint);
+
+endmodule
+
+module cnk_cover_disjoint
+  import cnk_pkg::*;
+  import cnk_sgm_pkg::*;
+(
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic                        i_clear,
+    input logic                        i_fine,
+    input cnk_col_t                    i_last_col,
+    input cnk_sgm_ctrl_t               i_ctrl,
+    input cnk_sgm_rowmin_t [PATHS-1:0] i_near
+);
+
+  localparam logic [AGROUP_W-1:0] SPAN = AGROUP_W'(MAX_GROUPS);
+
+  logic [PATHS-1:0] first;
+  logic [PATHS-1:0] disjoint;
+
+  // A path that starts at the pixel has no neighbour
+  always_comb begin
+    first[PATH_LEFT] = i_ctrl.col == '0;
+    first[PATH_UP_LEFT] = (i_ctrl.row == '0) || (i_ctrl.col == '0);
+    first[PATH_UP] = i_ctrl.row == '0;
+    first[PATH_UP_RIGHT] = (i_ctrl.row == '0) || (i_ctrl.col == i_last_col);
+  end
+
+  // Windows of three groups share none when their starts are three apart
+  always_comb begin
+    for (int unsigned path = 0; path < PATHS; path++) begin
+      disjoint[path] = i_fine && i_ctrl.valid && (i_ctrl.group == '0) && !first[path]
+          && ((AGROUP_W'(i_near[path].start) + SPAN <= AGROUP_W'(i_ctrl.start))
+          || (AGROUP_W'(i_ctrl.start) + SPAN <= AGROUP_W'(i_near[path].start)));
+    end
+  end
+
+  for (genvar path = 0; path < PATHS; path++) begin : g_path
+    cnk_cover_disjoint_path #(
+        .PATH(path)
+    ) u_path (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_clear   (i_clear),
+        .i_disjoint(disjoint[path])
+    );
+  end
+
+endmodule
+
+// Guide pixel given the default start, because no tap of its window is valid
+module cnk_cover_default_start
+  import cnk_post_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+    input logic i_valid,
+    input logic i_any_valid
+);
+
+  localparam int unsigned RULE_STAGE = MEDIAN_STAGES - 1;
+
+  logic [RULE_STAGE-1:0] valid_r;
+
+  // The rule order is applied three cycles after the window comes in
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[RULE_STAGE-2:0], i_valid};
+    end
+  end
+
+  c_default_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                  valid_r[RULE_STAGE-1] && !i_any_valid);
+
+endmodule
+
+// Coarse pass with every guide burst sent and a response still owed, which
+// holds back the pass switch
+module cnk_cover_guide_drain (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+    input logic i_coarse,
+    input logic i_flushed,
+    input logic i_outstanding
+);
+
+  c_switch_waits_for_writes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                  i_coarse && i_flushed && i_outstanding);
+
+endmodule
+
+// Guide buffer of one lane holding all its beats, LANE as for the records
+module cnk_cover_guide_full_lane #(
+    parameter int unsigned LANE = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+    input logic i_full
+);
+
+  c_guide_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_full);
+
+endmodule
+
+module cnk_cover_guide_full
+  import cnk_pkg::*;
+(
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic             i_clear,
+    input logic             i_fine,
+    input logic [LANES-1:0] i_full
+);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    cnk_cover_guide_full_lane #(
+        .LANE(lane)
+    ) u_lane (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(i_clear),
+        .i_full (i_fine && i_full[lane])
+    );
+  end
+
+endmodule
+
+// Fine-pass pixel of one lane held back by its guide alone
+module cnk_cover_guide_held_lane #(
+    parameter int unsigned LANE = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+    input logic i_held
+);
+
+  c_held_for_guide :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_held);
+
+endmodule
+
+module cnk_cover_guide_held
+  import cnk_pkg::*;
+(
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic                  i_clear,
+    input logic                  i_running,
+    input logic                  i_phase_zero,
+    input logic                  i_slot_lane,
+    input logic      [LANES-1:0] i_feat_valid,
+    input cnk_feat_t [LANES-1:0] i_feat,
+    input logic      [LANES-1:0] i_priming_held,
+    input logic      [LANES-1:0] i_row_ready,
+    input logic      [LANES-1:0] i_credit_ok,
+    input logic      [LANES-1:0] i_guide_ready
+);
+
+  logic [LANES-1:0] held;
+
+  // Every other issue condition holds in the lane's own slot
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      held[lane] = i_running && i_phase_zero && (i_slot_lane == lane[0]) && i_feat_valid[lane]
+          && !i_feat[lane].priming && !i_priming_held[lane] && i_row_ready[lane]
+          && i_credit_ok[lane] && !i_guide_ready[lane];
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    cnk_cover_guide_held_lane #(
+        .LANE(lane)
+    ) u_lane (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(i_clear),
+        .i_held (held[lane])
+    );
+  end
+
+endmodule
+
+// Events of a 384-level job by pass, and its end without one. The switch is
+// the wait for both DMA units after the last guide response, and the clear
+// cycle that follows it.
+module cnk_cover_coarse_pass
+  import cnk_pkg::*;
+(
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_coarse,
+    input logic       i_switch,
+    input logic       i_fine,
+    input logic       i_first_event,
+    input cnk_cause_e i_fault_cause,
+    input logic       i_clean_end
+);
+
+  logic slverr;
+  logic decerr;
+  logic watchdog;
+  logic abort;
+
+  assign slverr = i_first_event && i_fault_cause == CAUSE_SLVERR;
+  assign decerr = i_first_event && i_fault_cause == CAUSE_DECERR;
+  assign watchdog = i_first_event && i_fault_cause == CAUSE_WATCHDOG;
+  assign abort = i_first_event && i_fault_cause == CAUSE_ABORT;
+
+  c_coarse_slverr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) slverr && i_coarse);
+  c_coarse_decerr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) decerr && i_coarse);
+  c_coarse_watchdog :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) watchdog && i_coarse);
+  c_coarse_abort :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) abort && i_coarse);
+
+  c_switch_slverr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) slverr && i_switch);
+  c_switch_decerr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) decerr && i_switch);
+  c_switch_watchdog :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) watchdog && i_switch);
+  c_switch_abort :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) abort && i_switch);
+
+  c_fine_slverr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) slverr && i_fine);
+  c_fine_decerr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) decerr && i_fine);
+  c_fine_watchdog :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) watchdog && i_fine);
+  c_fine_abort :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) abort && i_fine);
+
+  c_clean_end :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_clean_end);
+
+endmodule
+
 // Bindings
 bind cnk_top cnk_cover_top u_cover_top (
     .i_clk        (i_clk),
@@ -739,8 +1045,8 @@ bind cnk_safe cnk_cover_pass u_cover_pass (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_reverse     (state_r == ST_RUN && rev_r),
-    .i_switch      (state_r == ST_SWITCH || state_r == ST_TURN),
-    .i_switch_reads(state_r == ST_SWITCH && !i_rd_idle),
+    .i_switch      ((state_r == ST_SWITCH || state_r == ST_TURN) && desc_r.eight_path),
+    .i_switch_reads(state_r == ST_SWITCH && !i_rd_idle && desc_r.eight_path),
     .i_forward     (state_r == ST_RUN && !rev_r && desc_r.eight_path),
     .i_first_event (fault && !cause_set_r),
     .i_fault_cause (fault_cause),
@@ -785,6 +1091,76 @@ bind cnk_top cnk_cover_rec_room u_cover_rec_room (
     .i_arready    (i_axi_arready),
     .i_arid       (o_axi_arid),
     .i_rec_allowed(rec_allowed)
+);
+
+bind cnk_sgm cnk_cover_fine_start u_cover_fine_start (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clear(i_clear),
+    .i_fine (i_desc.coarse_fine),
+    .i_dsi  (i_dsi)
+);
+
+bind cnk_sgm cnk_cover_disjoint u_cover_disjoint (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_clear   (i_clear),
+    .i_fine    (i_desc.coarse_fine),
+    .i_last_col(last_col_r),
+    .i_ctrl    (ctrl_p),
+    .i_near    (near_r)
+);
+
+bind cnk_post_guide cnk_cover_default_start u_cover_default_start (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_clear    (i_clear),
+    .i_valid    (i_valid),
+    .i_any_valid(any_2r)
+);
+
+bind cnk_wdma cnk_cover_guide_drain u_cover_guide_drain (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_clear      (i_clear),
+    .i_coarse     (i_coarse && active_r),
+    .i_flushed    (hist_phase_r),
+    .i_outstanding(outstanding_r != '0)
+);
+
+bind cnk_dsi cnk_cover_guide_full u_cover_guide_full (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clear(i_clear),
+    .i_fine (fine),
+    .i_full ({g_guide[1].u_guide.full, g_guide[0].u_guide.full})
+);
+
+bind cnk_dsi_sched cnk_cover_guide_held u_cover_guide_held (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_clear       (i_clear),
+    .i_running     (running_r),
+    .i_phase_zero  (phase_r == '0),
+    .i_slot_lane   (slot_lane_r),
+    .i_feat_valid  (i_feat_valid),
+    .i_feat        (i_feat),
+    .i_priming_held(i_priming_held),
+    .i_row_ready   (row_ready),
+    .i_credit_ok   (credit_ok),
+    .i_guide_ready (i_guide_ready)
+);
+
+bind cnk_safe cnk_cover_coarse_pass u_cover_coarse_pass (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_coarse     (state_r == ST_RUN && coarse_r),
+    .i_switch     ((state_r == ST_SWITCH || state_r == ST_TURN) && desc_r.coarse_fine),
+    .i_fine       (state_r == ST_RUN && !coarse_r && desc_r.coarse_fine),
+    .i_first_event(fault && !cause_set_r),
+    .i_fault_cause(fault_cause),
+    .i_clean_end  (finish && desc_r.coarse_fine && o_stat_entry.cause == CAUSE_OK
+                   && !o_stat_entry.corrupt)
 );
 
 `endif

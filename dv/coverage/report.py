@@ -37,9 +37,12 @@ POINT_TESTS = {
 
 # Cover points counted only in the runs of one bench. The register bench
 # drives the ECC event inputs of cnk_safe directly, so only the top-level
-# bench, whose events come from flipped RAM bits, counts for them.
+# bench, whose events come from flipped RAM bits, counts for them. It also
+# runs 384-level jobs on a stand-in datapath, so the pass events of that mode
+# count only at the top as well.
 POINT_BENCHES = {
     "ecc.": "top",
+    "coarse_pass.": "top",
 }
 
 HEADER = "# SystemC::Coverage-3"
