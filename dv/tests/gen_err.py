@@ -1046,6 +1046,29 @@ def case_coarse_switch(plan):
         tag += 1
 
 
+def case_coarse_switch_read(plan):
+    """SLVERR and DECERR at the switch. Both meshes map output row y to
+    source row y / 4, so the pixels need only source rows 0 to 32. cnk_rect
+    still allows 64 rows past its window base, and the base takes its last
+    step near the end of the coarse pass, so the reads of the rows above
+    are among the last of the pass. With 850 cycles of read latency and 10
+    of write latency their data comes back after the last guide response,
+    while the sequencer waits at the switch. The failing rows, 48 in the
+    first job and 60 in the second, were picked by trying rows on the
+    engine, and the cover points of the switch show whether the event still
+    lands there."""
+    width, height = 32, 128
+    mesh = model.zoom_mesh(width, height, 0.25, centre_row=0.0)
+    for index, (resp, row) in enumerate(((RESP_SLVERR, 48), (RESP_DECERR, 60))):
+        desc = plan.job(0x58 + index, width, height, groups=3, dmin=2, coarse_fine=1)
+        plan.memory.place_mesh(desc.lmesh_base, desc.lmesh_stride, mesh)
+        plan.memory.place_mesh(desc.rmesh_base, desc.rmesh_stride, mesh)
+        address = plan.read_error(desc, "left", resp, row=row)
+        plan.push(desc)
+        plan.started(desc, CAUSE_OF_RESP[resp])
+        plan.status(desc, CAUSE_OF_RESP[resp], address)
+
+
 def break_coarse(desc, rule):
     """desc with one rule of 384-level mode set, the regions left in place."""
     if rule.startswith("dmin "):
@@ -1550,7 +1573,8 @@ def main():
          "ecc_b": lambda plan: case_eight_ecc(plan, "b")}[argument](plan)
     elif case == "coarse":
         {"bus": case_coarse_bus, "watchdog": case_coarse_watchdog, "abort": case_coarse_abort,
-         "switch": case_coarse_switch, "bad_desc": case_coarse_bad_desc}[argument](plan)
+         "switch": case_coarse_switch, "switch_read": case_coarse_switch_read,
+         "bad_desc": case_coarse_bad_desc}[argument](plan)
     elif case == "phase":
         {"bus": case_phase_bus, "bus_queued": lambda plan: case_phase_bus(plan, queued=True),
          "watchdog": case_phase_watchdog, "abort": case_phase_abort}[argument](plan)
