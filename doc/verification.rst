@@ -247,7 +247,9 @@ default start       ``top384_textureless`` (a flat quarter rejected by uniquenes
                     ``top384_mesh_outside`` (flagged coarse pixels, ``DEFAULT_START`` 1 and 3)
 mixed queue         ``top384_mixed_queue``, ``top384_lat0_backpressure`` (384-level, four-path and
                     eight-path jobs of different sizes in a drawn order)
-latency             ``top384_lat850``
+latency             ``top384_lat850``, ``top384_guide_wait`` (the jobs of ``top384_min_size`` with read
+                    latency drawn from 0 to 850 per burst, so that a lane's first pixels wait for its
+                    guide, Cover points)
 guide damage        ``top384_damage_swap_beats``, ``top384_damage_move_burst``, ``top384_damage_flip_two``
                     (made in memory at the first guide read), ``top384_damage_lane_b`` (one bit of one
                     beat as ID 5 receives it), each ending with ``CORRUPT`` and ``GUIDE_MISMATCH`` and
@@ -255,7 +257,9 @@ guide damage        ``top384_damage_swap_beats``, ``top384_damage_move_burst``, 
 events              ``err384_bus``, ``err384_abort`` and their ``_lat850`` forms, ``err384_watchdog``
                     (image, guide and map traffic in each pass, the last guide burst at the switch, and
                     an abort while the last guide responses are held), ``err384_switch`` (watchdog and
-                    abort sweeps around the start of the fine pass of a reference job)
+                    abort sweeps around the start of the fine pass of a reference job),
+                    ``err384_switch_read`` (SLVERR and DECERR on reads still out at the switch, Cover
+                    points)
 descriptor checks   ``err384_bad_desc`` (DMIN 126 and 128 run, DMIN 127 and 130, ``GROUPS`` 2,
                     ``EIGHT_PATH``, W 48, H 5, a scratch stride below W, a wrapping guide region and
                     one overlap with each other region are refused)
@@ -276,11 +280,13 @@ last guide AW, start of the fine pass, histogram AW and status push) and
 derives the 1920x1280 frame rate from the two strips, which must reach 36
 frame pairs per second.
 
-Every test of this section is listed in ``dv/tests/known_failures.txt``,
-because the mode is not yet complete in the RTL. The generators were run
-against the model of the mode while it was being written, and none of these
-tests has yet been run on the engine with the mode in place. The decimator
-row RAMs and the guide buffers are not yet in the ECC tests.
+The 26 tests that came with the mode are listed in
+``dv/tests/known_failures.txt``, which was written while the mode was not yet
+complete in the RTL. All 26, ``top384_guide_wait`` and ``err384_switch_read``
+passed on the coverage binary of this tree (``--only 384`` on top.tests,
+err.tests and perf.tests), and the runner notes each listed one as a known
+failure that passed. The decimator row RAMs and the guide buffers are not yet
+in the ECC tests.
 
 Specification coverage
 ----------------------
@@ -1137,6 +1143,17 @@ eight-path events, 12 points        four causes in the reverse pass, at the swit
 switch waits for reads              ``err8_switch_read``
 ``REC_MISMATCH`` in a status        the ``top8_damage_`` tests
 pixel held for its record, per lane lane B at the top by ``err8_watchdog_lat850`` only
+fine-pass window start, 4 points    starts 0 to 3 at the input of cnk_sgm, 1 to 3 in 9 to 11 tests,
+                                    ``top384_windows`` among them
+no common group, per path           left, up-left, up and up-right, each in 8 or 9 tests, the
+                                    ``top384_windows`` and ``top384_damage_`` tests among them
+default start                       ``top384_textureless``, ``top384_mesh_outside`` and 12 other tests
+switch waits for guide writes       every 384-level test
+guide buffer full, per lane         18 and 19 tests, ``top384_lat850`` among them
+pixel held for its guide, per lane  ``top384_guide_wait`` only
+384-level events, 12 points         four causes in the coarse pass, at the switch and in the fine pass,
+                                    at the switch by ``err384_switch`` and ``err384_switch_read``
+clean end of a 384-level job        every 384-level test
 =================================== ====================================================================
 
 The job phase of an event is taken when the sequencer sees it. A job is
@@ -1157,6 +1174,46 @@ storage that the plan named is gone. A buffer is full when the lane's record
 reads have used every burst granted by ``o_rec_allowed`` while bursts are left,
 which is normal in a wide forward pass, and a pixel is held when every issue
 condition of cnk_dsi holds but the record credit.
+
+The 384-level points count the fine pass by ``COARSE_FINE`` of the core
+descriptor, and the events by pass from the sequencer of cnk_safe, as the
+eight-path points do, with the eight-path ones now limited to eight-path
+jobs. A window start is counted once per pixel, with group 0 of its slot. Two
+neighbours share no group when their starts are three apart (0 and 3),
+compared where the recurrence of cnk_sgm takes the neighbour's start, and a
+path that starts at the pixel has no neighbour. The default start is counted
+when the rule order of ``cnk_post_guide`` finds no valid tap, a pixel is held
+for its guide when every issue condition of the scheduler but the guide holds,
+and a guide buffer is full when it holds 32 beats. A clean end is a status
+push of a 384-level job with cause ``OK`` and ``CORRUPT`` clear.
+
+The sequencer never waits at the switch for guide writes, because cnk_wdma
+reports the coarse pass done only once every guide burst has its response.
+So the point for that wait sits in cnk_wdma and counts the cycles of the
+coarse pass in which every guide burst has gone out and a response is still
+owed, which is what holds the switch back. For the same reason an error at
+the switch always comes from a read. The error response of the last guide
+burst reaches the sequencer a cycle before the done, so ``err384_bus``
+counts it in the coarse pass. The register bench runs the pass sequence of
+the mode on a stand-in datapath, so ``report.py`` counts the 384-level
+event points in the runs of ``tb_top`` only.
+
+The guide of a lane normally arrives long before its first pixel, because
+the pixel needs mesh and image reads first and a burst of the guide covers
+256 pixels of the lane. ``top384_guide_wait`` therefore runs the jobs of
+``top384_min_size`` with a read latency drawn from 0 to 850 cycles per burst,
+with memory seed 642. Of the seeds 601 to 642 tried on the engine, lane A
+waited in eight and lane B in four, and both only in 642.
+``err384_switch_read`` maps output row y to source row y / 4 in two 32x128
+jobs, with 850 cycles of read latency and 10 of write latency. cnk_rect still
+allows 64 rows past its window base, whose last step comes near the end of the
+coarse pass, so some reads of unused rows are still out after the last guide
+response. The failing rows, 48 (SLVERR) and 60 (DECERR), were picked by
+trying rows on the engine. Rows 44 to 52 of the first job and 57 to 62 of the
+second gave the event at the switch, and rows 55 and 63 already gave it in the
+fine pass. As with the
+eight-path switch tests, a change of the coarse pass timing can move these
+hits, and ``make coverage`` then fails on the point.
 
 The register bench reaches every switch event only with a stand-in datapath,
 so two tests hit the engine's switch points. ``err8_switch`` runs copies of a

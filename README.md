@@ -405,8 +405,17 @@ Verification (Reference model, Accuracy and 384-level unit tests):
 - The decimator row RAMs and the guide buffers are not yet in the ECC tests
   of the top level. The decimator RAM has its single and double flips in the
   rect bench only.
-- The 384-level RTL has no cover points and no mutant rows of its own yet,
-  and `make mutants` runs only the rows drawn before it.
+- The 384-level RTL has no mutant rows of its own yet, and `make mutants`
+  runs only the rows drawn before it.
+- The 27 cover points of 384-level mode have been run only on the 384-level
+  tests of top.tests, err.tests and perf.tests, where each was hit. The
+  coverage figures of Measured results come from a `make coverage` run before
+  they were added.
+- The switch points of 384-level mode are reached by timing, with the sweeps
+  of `err384_switch` and the failing rows of `err384_switch_read`, and a
+  pixel held for its guide only by the latency draws of the memory seed of
+  `top384_guide_wait`. A change of timing can move them, and `make coverage`
+  then fails on the point (Cover points).
 - The csr bench enables the mode through `EXTRA_FEATURES`, a parameter of
   cnk_csr that the product leaves at 0.
 - The tiling bench still tests the row-minimum RAM at 1920 x 14, while the
