@@ -1145,15 +1145,15 @@ switch waits for reads              ``err8_switch_read``
 pixel held for its record, per lane lane B at the top by ``err8_watchdog_lat850`` only
 fine-pass window start, 4 points    starts 0 to 3 at the input of cnk_sgm, 1 to 3 in 9 to 11 tests,
                                     ``top384_windows`` among them
-no common group, per path           left, up-left, up and up-right, each in 8 or 9 tests, the
-                                    ``top384_windows`` and ``top384_damage_`` tests among them
-default start                       ``top384_textureless``, ``top384_mesh_outside`` and 12 other tests
+no common group, per path           left, up-left, up and up-right, each in 8 or 9 tests,
+                                    ``top384_windows`` and three ``top384_damage_`` tests among them
+default start                       ``top384_textureless``, ``top384_mesh_outside`` and 13 other tests
 switch waits for guide writes       every 384-level test
-guide buffer full, per lane         18 and 19 tests, ``top384_lat850`` among them
+guide buffer full, per lane         18 and 19 tests, ``top384_windows`` among them
 pixel held for its guide, per lane  ``top384_guide_wait`` only
 384-level events, 12 points         four causes in the coarse pass, at the switch and in the fine pass,
                                     at the switch by ``err384_switch`` and ``err384_switch_read``
-clean end of a 384-level job        every 384-level test
+clean end of a 384-level job        every 384-level test but ``err384_switch_read``
 =================================== ====================================================================
 
 The job phase of an event is taken when the sequencer sees it. A job is
