@@ -292,6 +292,26 @@ module tb_dsi;
     end
   end
 
+  // Guide grants between jobs. A clear or a reset leaves the unit idle, with
+  // no pass and so no guide grant, until the next start.
+  bit between_jobs;
+
+  always @(posedge clk) begin
+    if (start) begin
+      between_jobs <= 1'b0;
+    end else if (!rst_n || clear) begin
+      between_jobs <= 1'b1;
+    end
+    if (selected && rst_n && between_jobs) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (guide_allowed[lane] != '0) begin
+          fail($sformatf("o_guide_allowed of lane %0d between a clear and the next start", lane),
+               0, guide_allowed[lane]);
+        end
+      end
+    end
+  end
+
   // Issue monitor: order, slot rule, row-above rule and credits. A credit
   // pulse counts for issues from the cycle after the pulse on. Post credits
   // count in four-path jobs and in the forward pass of an eight-path job.
