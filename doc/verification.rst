@@ -83,7 +83,8 @@ wdma.tests       drain, histogram ECC, reset, reverse row order, record streams 
 rect.tests       meshes (identity, shifted, rotated, zooming, barrel, outside), rate, ECC, clears and reset
                  in mid-job, 64 clears that meet node pairs in flight, every case in the reverse pass
 dsi.tests        cost volume, invalid mask, priming, schedule, credits, reverse pass at DMIN 0 to 3,
-                 fine pass with guide beats early, late and random, window starts 0 to 3
+                 fine pass with guide beats early, late and random, window starts 0 to 3, no guide
+                 grant from a clear or reset until the next start
 sgm.tests        path sums with random empty and full slots, all ranges, widths 16 to 1920, ECC, and
                  fine-pass window starts that step by 0 to 3 against every neighbour, with path costs
 sel.tests        winners, codes, features and right-view winners from crafted sums, 12-bit sums above
@@ -609,7 +610,7 @@ Mutants
 -------
 
 ``make mutants`` checks that the tests can see a fault. ``dv/mutants/mutants.tsv``
-holds 76 one-line faults, each with the test that must fail when it is present.
+holds 96 one-line faults, each with the test that must fail when it is present.
 These are deliberate test bugs, only ever applied to a copy of the tree under
 the build folder.
 
@@ -639,6 +640,9 @@ rows    seed   control,  drawn from
                          moved into the record RAMs
 79-80   79     2, 0      lines of ``rtl/rev`` changed when the decoder's pop
                          moved into a flop
+81-100  3841   10, 10    lines of the 384-level mode in the units and
+                         ``rtl/common``, without ``cnk_post.sv``,
+                         ``cnk_rev_sig.sv``, ``rtl/csr`` and ``rtl/top``
 ======= ====== ========= =======================================================
 
 Rows 60, 62, 63 and 67 left the table with the record slots of cnk_wdma and the
@@ -647,7 +651,8 @@ No draw reached the recurrence of cnk_sgm_path, so a ``swap_plus_minus`` on the
 subtraction of the predecessor minimum was added there, with a comment line in
 the table, and ``sgm_g3_96x9`` kills it. Each row's test is chosen after the
 draw, for the fourth draw the fastest test of the unit's bench that reaches the
-line.
+line, and for rows 81 to 100 a short fine-pass or coarse-pass test of the
+unit's bench (``csr_wide_random_1`` for cnk_safe).
 
 ``dv/mutants/run.py`` finds each row's line by its old text within 60 lines of
 the recorded number (rows 13, 21 and 30 had their numbers updated). It first
@@ -696,6 +701,13 @@ row     miter top                 why no output changes
 49      ``cnk_wdma_rows_gate``    see below
 54      cnk_wdma_hist             the decode stage holds no pixel at reset
 66      cnk_rdma                  the start that activates a stream loads its placement
+82, 92  cnk_dsi_guide             the burst count and last-burst length are read only through a
+                                  grant, and the start that activates the buffer loads both
+96      cnk_dsi_guide_issue_gate  the scheduler reads ``o_ready`` only while it runs, and the
+                                  start that ends the stuck state empties the queue
+99      cnk_rdma                  a scratch stream's walk flag is read only on a grant
+86, 100 cnk_rect_decim_pairs_gate ``pending_valid_r`` feeds only an assertion, and the blend stage
+                                  never sends a lone sample
 34, 42  cnk_top, synthesis view   synthesis-only tiling code
 ======= ========================= ================================================================
 
@@ -713,6 +725,20 @@ a multiple of 4 it gives a counterexample (Faults planted in copies), but that
 has not been checked again since the record path and the pointer invariants
 were added. The miter of row 66 has not been run with a visible fault, and no
 such run of row 43 is recorded.
+
+Row 96 sets the guide buffer's ``active_r`` at reset, so a miter of the buffer
+alone fails at once on ``o_ready``. ``cnk_dsi_guide_issue_gate.sv`` issues as
+cnk_dsi_sched does, only while it runs and only with ``o_ready``, shows
+``o_start`` only on an issue, and masks guide beats until the first start after
+reset, because cnk_rdma is reset with cnk_dsi. ``cnk_rect_decim_pairs_gate.sv``
+ties the pair flag of every sample high, as the blend stage sends it, and holds
+the width within ``MIN_WIDTH`` to ``MAX_WIDTH``. Without that bound, and the
+invariants of rows 86 and 100 that keep the row RAM address below its depth,
+both miters end as UNKNOWN on the RAM's read data, because the two copies read
+different undefined words past the end. Row 100 also shows that the
+lone-sample branch of cnk_rect_decim cannot be reached in the engine. The gate
+of row 96 was run with the fault of row 81 and gives a counterexample at step
+1. The other new miters have not been run with a visible fault.
 
 Survivors
 ~~~~~~~~~
@@ -743,6 +769,13 @@ row   unit           fault and outcome
                      the cycle watchdog of ``rect_clear_inflight`` (64 clears of a
                      1920 x 16 job, each walker meeting pairs in flight at four or more)
 71    cnk_dsi        each lane's priming flag set at reset. Survivor, a known issue
+91    cnk_dsi_guide  a clear leaves the guide buffer active, so it keeps granting
+                     bursts until the next start. Killed by ``dsi_fine_clear_early``,
+                     written for it, through the bench's check that no guide grant
+                     comes between a clear and the next start
+94    cnk_sgm        the left path's neighbour minimum stuck at 1s, a field nothing
+                     reads. Survivor, a known issue
+97    cnk_sgm        reset value of ``near_r``. Survivor, a known issue
 ===== ============== ==================================================================
 
 Row 31 writes one stale word after a clear, which no port shows, because the
@@ -765,6 +798,19 @@ claim about the first grant after them. It fails in ``rect_random`` with the
 row applied, so the kill rests on the assertion and not on the map, and the
 product passes it in rect.tests, ``make test-layout`` and the eight-path mesh
 tests.
+
+Row 91 passed ``dsi_fine_clear_mid_frame`` even with the new check, because
+that clear comes after every guide burst of the 160 x 8 job has been granted.
+``dsi_fine_clear_early`` clears a 256 x 16 job at cycle 400, while six of its
+eight guide rows are still to be granted.
+
+Rows 94 and 97 lie in cnk_sgm. Row 94 writes 1s into ``near_r[PATH_LEFT].min``,
+which nothing reads, because the left path takes its minimum from its own loop.
+Row 97 sets ``near_r`` at reset, which the first valid group 0 overwrites before
+any read under the cnk_dsi to cnk_sgm contract. A reset miter of cnk_sgm for
+row 94 ended with SIGKILL after 13 minutes while Yosys built its model, with
+the path buffer RAMs in both copies, so neither row is proved and no miter of
+row 97 was tried.
 
 Row 71 shifts each lane's priming entry into its right window during reset and
 the cycle after. Both hold unreset data, so the window is one the product could
