@@ -1,5 +1,5 @@
 #!/bin/bash
-# Gate-level simulation of the netlists of make synth: reset from X and one job
+# Gate-level simulation of the netlists of make synth: reset from X and three jobs
 # usage: dv/gls/run.sh <synth folder> <output folder>
 # GLS_MEM_KB caps the virtual memory of each whole-netlist step and
 # GLS_SMALL_MEM_KB that of the RTL and single-unit steps.
@@ -113,9 +113,10 @@ fits() {
 
 status=0
 
-# Test vectors of the two jobs from the reference model: the smallest
-# four-path job and the smallest eight-path one
-jobs_list="vectors:gls:16x1_at_64_levels vectors_eight:gls_eight:16x2_at_64_levels,_eight-path"
+# Test vectors of the three jobs from the reference model: the smallest
+# four-path, eight-path and 384-level jobs
+jobs_list="vectors:gls:16x1_at_64_levels vectors_eight:gls_eight:16x2_at_64_levels,_eight-path
+  vectors_coarse:gls_coarse:32x2_at_384_levels"
 for entry in $jobs_list; do
   IFS=: read -r folder case name <<< "$entry"
   "$python" "$root/dv/tests/gen_top.py" --case "$case" --seed 1 --out "$out/$folder" > "$out/$folder.log" \
@@ -223,7 +224,7 @@ for entry in $unit_controls; do
 done
 set +f
 
-# One job on the whole netlist, in Icarus. Verilator is not used on the
+# Each job on the whole netlist, in Icarus. Verilator is not used on the
 # netlists, because it simulates the flop model of the cells with a race.
 for entry in $jobs_list; do
   IFS=: read -r folder case name <<< "$entry"

@@ -497,7 +497,7 @@ module tb_gls;
     end
   end
 
-  // Map and histogram regions of checks.txt against expect.hex
+  // Map, guide and histogram regions of checks.txt against expect.hex
   task automatic compare_results(input string path);
     int file;
     int fields;
@@ -523,7 +523,7 @@ module tb_gls;
       text = "";
       if ($fgets(text, file) == 0) break;
       if ($sscanf(text, "%s", kind) != 1) continue;
-      if (kind == "map") begin
+      if (kind == "map" || kind == "guide") begin
         fields = $sscanf(text, "%s %d %d %d %d %d %d", kind, tag, base, stride, width, height, offset);
         if (fields != 7) fail($sformatf("%0s: cannot read line '%0s'", path, text));
         row_bytes = 2 * width;

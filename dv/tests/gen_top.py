@@ -1518,16 +1518,23 @@ def main():
         write_bad_vectors(args.out, descs, regions, memory)
         return
 
-    if args.case in ("gls", "gls_eight"):
+    if args.case in ("gls", "gls_eight", "gls_coarse"):
         # The smallest job the specification allows for the gate-level bench,
-        # and the smallest eight-path job, whose two passes cross a row pair
+        # the smallest eight-path job, whose two passes cross a row pair, and
+        # the smallest 384-level job, whose coarse pass makes one guide row
+        features = model.FEATURES_ALL
         if args.case == "gls":
             job = Job(90, 16, 1, groups=1)
-        else:
+            mode = "four-path"
+        elif args.case == "gls_eight":
             job = eight(91, 16, 2, groups=1)
-        write_vectors(args.out, [job], args.seed, model.FEATURES_ALL, apb_script=True)
-        print(f"job {job.tag}: {job.width}x{job.height}, dmin {job.dmin}, {job.groups} groups, "
-              f"{'eight' if job.fields.get('eight_path') else 'four'}-path")
+            mode = "eight-path"
+        else:
+            job = coarse(92, 32, 2)
+            mode = "384-level"
+            features = coarse_features()
+        write_vectors(args.out, [job], args.seed, features, apb_script=True)
+        print(f"job {job.tag}: {job.width}x{job.height}, dmin {job.dmin}, {job.groups} groups, {mode}")
         return
 
     eight_case = eight_case_jobs(args.case, args.seed, args.height)
