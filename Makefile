@@ -44,7 +44,7 @@ help:
 	@echo "make timing ASAP7 slow-corner timing of each unit alone (make timing-<unit> for one)"
 	@echo "make synth  whole-engine synthesis with the RAMs on macros, and its timing (not in CI)"
 	@echo "make pnr BLOCK=rect  place and route of one block of syn/pnr/blocks.mk at the layout width (not in CI)"
-	@echo "make gls   the make synth netlist from X in Icarus and one job on it (not in CI, SYNTH_DIR=<synth folder>)"
+	@echo "make gls   the make synth netlist from X in Icarus and three jobs on it (not in CI, SYNTH_DIR=<synth folder>)"
 
 # Lint and the elaboration check run at the full width and again at the
 # layout width. Keep LAYOUT_MAX_WIDTH equal to PNR_MAX_WIDTH in syn/pnr/config.mk.

@@ -1043,7 +1043,10 @@ formal harnesses      the idle flag of cnk_rdma, the status push of cnk_safe, a 
 ``a_p2_index_steady`` a later group takes its index a cycle late. ``sgm_g3_full`` fires, and
                       without the assertion the copy fails later on ``o_sgm.sum``
 GLS benches           a wrong expected map byte or CRC fails ``tb_gls``, undriven top outputs are
-                      reported as Z, and with reset never asserted ``o_irq`` of cnk_csr is unknown
+                      reported as Z, and with reset never asserted ``o_irq`` of cnk_csr is unknown.
+                      In the 32x2 384-level job on the RTL, one guide word, map word,
+                      histogram bin or status word changed in a copy of the expected values
+                      fails ``tb_gls`` on that word
 ===================== ============================================================================
 
 Coverage
@@ -1218,13 +1221,34 @@ bench or the generator. It checks two things:
   ``o_apb_pslverr``, ``o_irq``, the AXI valids and readies) must be 0 or 1, and
   at the end of reset ``o_apb_pready``, every AXI valid and ready and ``o_irq``
   must be low. An X or Z port is reported with its first cycle and duration.
-* Two jobs. ``dv/tests/gen_top.py --case gls`` makes the smallest job the
-  specification allows (16x1 pixels, 64 levels from 0) and ``--case
-  gls_eight`` the smallest eight-path job that spans a row pair (16x2, 64
-  levels, both passes through its scratch region). The bench compares the
-  status word with its record mismatch bit, the error address, the CRCs and
-  every map and histogram word with the model's. Expected map rows lie in the
-  expected image at the map stride.
+* Three jobs. ``dv/tests/gen_top.py --case gls`` makes the smallest job the
+  specification allows (16x1 pixels, 64 levels from 0), ``--case gls_eight``
+  the smallest eight-path job that spans a row pair (16x2, 64 levels, both
+  passes through its scratch region) and ``--case gls_coarse`` the smallest
+  384-level job (32x2, DMIN 0). Its coarse pass writes one guide row of 16
+  guide pixels to the scratch region and its fine pass reads it back. The
+  bench compares the status word with its mismatch bits, the error address,
+  the CRCs and every map, guide and histogram word with the model's. Expected
+  rows lie in the expected image at the stride of their region. The records
+  of the eight-path job are not compared word for word, only through the
+  record mismatch bit of the status word.
+
+The RTL step of ``make gls`` gave these cycle counts on the RTL of this tree.
+They run from the start of the simulation, so they include the reset cycle and
+the 64 cycles of the X check. The 384-level job has not yet run on a netlist.
+
+============================ ================== ==================================
+job                          cycles on the RTL  cycles on the release 1.1 netlist
+============================ ================== ==================================
+16x1, 64 levels              500                500
+16x2, 64 levels, eight-path  966                948
+32x2, 384 levels             992                not run
+============================ ================== ==================================
+
+Every pixel of a 32-wide job gets window start 0, because a coarse row of 16
+pixels has no valid level above 30. The netlist run of the 384-level job
+therefore takes the guide through both passes but never moves a window, which
+only the RTL tests do.
 
 ``make gls`` also resets every unit netlist from X alone, with a bench that
 ``dv/gls/unit_bench.py`` writes from its ports. Every other input is X during
@@ -1235,7 +1259,7 @@ such as the unreset descriptor at the head of the cnk_csr queue. This check
 assumes that the other units' outputs are known after reset, which only the
 whole-netlist run shows, and it does not reach control that depends on RAM
 data. The README (Measured results) gives the results of the ``make gls`` run
-on the netlists of this tree.
+on the netlists of the release 1.1 RTL.
 
 Icarus is used because Verilator 5.052 simulates the flop model with a race.
 Three ``DFFHQx4`` in a chain, instantiated last to first, all take the new input

@@ -79,7 +79,7 @@ make perf                     # strip performance and the derived frame rate
 make accuracy                 # bad pixels and float SGM agreement of the model on the scene set
 make timing                   # every unit alone on ASAP7, slow corner, RAMs as black boxes
 make synth                    # the whole engine on ASAP7 with the RAMs on macros (not in CI)
-make gls                      # the make synth netlist from X in Icarus and one top-level job (not in CI)
+make gls                      # the make synth netlist from X in Icarus and three top-level jobs (not in CI)
 make test-layout              # the rect and mesh bench at the layout width (also run by make test)
 make pnr BLOCK=rect           # place and route of one block at the layout width (not in CI)
 ```
@@ -332,7 +332,8 @@ Verification (Eight-path tests):
   derived from the 1920x32 strip rate alone, and no full frame has run.
 - At gate level the eight-path logic runs one job of 16x2 at 64 levels
   (`make gls`), so only one record burst per lane and the shortest priming
-  are simulated on the netlist.
+  are simulated on the netlist. Its records are checked there only through
+  the record signature, not word for word.
 - The check that an eight-path descriptor needs `FEATURES.EIGHT_PATH` cannot
   be reached, because this build implements every feature.
 - The record signature adds the squares of the record CRCs. A damaged record
@@ -394,6 +395,9 @@ Verification (Reference model, Accuracy and 384-level unit tests):
 - cnk_safe uses `cnk_rev_sig` of cnk_rev for the guide signature, so the
   unit timing, synthesis and layout of `safe` read that file and its package
   from rtl/rev.
+- At gate level the mode is checked by one job of 32x2 (`make gls`), which
+  has run only in the RTL step so far. At that width every pixel has window
+  start 0, so no window move is simulated on a netlist.
 - The mode is not yet complete in the RTL. Its 26 top-level tests
   (`top384_`, `err384_`, `top_perf_384_1920x32` and `top_perf_384_1920x64`)
   are listed in dv/tests/known_failures.txt, and `make perf` reports the
