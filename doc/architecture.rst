@@ -77,7 +77,9 @@ cnk_sgm       four aggregation paths, path buffer, row minimum, path sums       
 cnk_rev       record encoder of the reverse pass, record buffers, decoder and 12-bit sum of the forward    two two-port record RAMs of 256 x 128 bits,
               pass, record signatures                                                                      SECDED, a four-record head queue per lane
 cnk_sel       argmin, then sub-pixel, uniqueness and right-view winners                                    cost vectors, winner windows
-cnk_post      per-lane buffers and credits, left-right check, median, codes, packing                       4 disparity rows, SECDED
+cnk_post      per-lane buffers and credits, left-right check, median, codes, packing                       4 disparity rows, SECDED, and per lane an
+                                                                                                           input queue, a pending queue and a winner
+                                                                                                           ring on two-port SECDED RAMs
 cnk_wdma      map bursts per row, record bursts per lane, histogram counted by read-modify-write, 24       burst buffers, histogram RAM, SECDED
               bursts outstanding
 ============= ============================================================================================ ==========================================
@@ -176,14 +178,14 @@ arriving back to back.
 Memories
 --------
 
-Every RAM except the histogram and the record buffers is single-port, sits
-behind ``cnk_ram_1p`` and is wrapped in SECDED by ``cnk_ecc_ram`` (two-cycle
-read). The histogram and the record buffers need a read and a write in every
-cycle and sit behind ``cnk_ram_2p`` and ``cnk_ecc_ram_2p`` with the same
-latency. A word is cut into the granules that the interface specification
-lists (Register map), sized so that a code word fills a macro column. A path
-buffer bank word of 576 bits, for example, is 18 (39,32) granules on 18
-fakeram7_2048x39 side by side.
+Every RAM except the histogram, the record buffers and the lane queues and
+winner rings of cnk_post is single-port, sits behind ``cnk_ram_1p`` and is
+wrapped in SECDED by ``cnk_ecc_ram`` (two-cycle read). The others need a read
+and a write in every cycle and sit behind ``cnk_ram_2p`` and
+``cnk_ecc_ram_2p`` with the same latency. A word is cut into the granules
+that the interface specification lists (Register map), sized so that a code
+word fills a macro column. A path buffer bank word of 576 bits, for example,
+is 18 (39,32) granules on 18 fakeram7_2048x39 side by side.
 
 Arrays above 4,096 bits are placed on ASAP7 fakeram macros (fakeregfile for
 two ports), and smaller ones are flops. With ``CNK_RAM_MACROS`` defined, as in
@@ -208,6 +210,9 @@ post disparity rows, 4 pixels a word       1920 x 78    two (39,32)      fakeram
 mesh node rows, 4 nodes a word             64 x 156     four (39,32)     fakeram7_64x28      6 per camera, 12 93%
 rev record RAM, two ports, one per lane    256 x 156    four (39,32)     fakeregfile_128x64  6 per lane, 12   81%
 wdma histogram, 4 bins a word, two ports   64 x 156     four (39,32)     fakeregfile_64x64   3                81%
+post input queue, two ports, one per lane  512 x 22     one (22,16)      fakeregfile_128x64  4 per lane, 8    34%
+post pending queue, two ports, per lane    512 x 15     one (15,10)      fakeregfile_128x64  4 per lane, 8    23%
+post winner ring, two ports, one per lane  512 x 14     one (14,9)       fakeregfile_128x64  4 per lane, 8    22%
 ========================================== ============ ================ =================== ================ ====
 
 The fakeregfile liberty files give no polarity and the platform's Verilog
@@ -221,6 +226,39 @@ and the write always use different banks. The row minimum is the one poor fit.
 The up-right path reads it at column x + 1 and the other two at column x, so
 the paths cannot share a word, and no narrower macro is 1920 deep. Tiling it
 from 30 macros of 64 words would gain less than their halos cost.
+
+Each lane of cnk_post keeps three arrays of 512 words on two-port RAMs: the
+input queue of its pixels, the pending queue of the left-right check (check
+bit and 9-bit dint) and the ring of right-view winners. Each is written at
+most once and read at most once per cycle. They fill a quarter to a third of
+their macros, because no two-port macro is narrower than 46 bits. Even so the
+24 fakeregfile_128x64 (6,605 um2) and the 3,746 um2 of cells left in
+cnk_post replace 26,876 um2 of cells with the 35,840 bits in flops (``make
+timing-post``). Two queue entries to a word would halve the queues' macros, at
+the cost of a write register that gathers the pair and a head that holds a
+half-read word.
+
+The two queues (``cnk_post_queue``) hide the read latency with a head queue
+of four flops. A push goes into the head queue directly while the RAM holds
+nothing and no read is in flight, so a short queue shows its head in the
+cycle after the push, as a queue of flops does. Otherwise the push goes into
+the RAM, and a read is issued whenever the RAM holds an entry and the head
+queue has room for it and the reads in flight, so a queue popped in every
+cycle keeps an entry at its head. An entry that becomes the head while still
+in the RAM shows at most three cycles later (the ``post_lr_wait`` proof). The
+ring is read in the cycle of a decision, at the winner's column, and the
+verdict follows two cycles later instead of one. The slot read is never the
+one written in the same cycle, because the newest winner is at most 383
+columns past the one read (Guide pixels and the left-right wait), plus the few
+that arrive while a head comes out of the RAM. Reads in
+flight at a clear are dropped with their ECC flags. The events of the six
+arrays go to ``ECC_POST`` with those of the row array, one per read, as
+``ECC_EVT_W`` allows eight in a cycle. An uncorrectable pending entry has a
+made-up check bit and disparity, which could hold its pixel for a winner that
+comes only with pixels past the lane's credits, so the lane then passes its
+pixels unchecked until the next job, whose map the error has already marked
+corrupt. The left-right rate is unchanged: ``top_perf_feat_1920x32`` takes
+191,880 cycles against 191,881 with the arrays in flops.
 
 The disparity row array of cnk_post is single-port and writes win over the
 emitters' reads. Two emitters at full rate together with both lanes' row-end
@@ -255,7 +293,9 @@ width of 1920, elaborated by Yosys with ``read_slang --ignore-assertions
 --keep-hierarchy``, ``hierarchy``, ``proc``, ``opt_clean`` and
 ``memory_collect``. The RTL of each candidate was read to tell arrays from
 pipeline registers, which are left out, and the RAMs behind the SECDED
-wrappers are in Memories.
+wrappers are in Memories. The three arrays of each cnk_post lane have since
+grown to 512 places for 384-level jobs and moved onto the two-port RAM
+wrapper, and the table gives them with their placement of this tree.
 
 ============ ============================================================= ============= ======
 unit, copies array                                                         depth x width bits
@@ -265,17 +305,22 @@ cnk_dsi, 2   right SAD column window, one per lane                         196 x
 cnk_sel, 1   group delay line (sums, invalid bits, control)                6 x 859       5,154
 cnk_rev, 1   raw-sum store of the encoder (2 lanes x 3 groups)             6 x 704       4,224
 cnk_wdma, 2  burst buffer, two halves of 16 beats                          32 x 128      4,096
-cnk_post, 2  input queue, one per lane                                     256 x 16      4,096
 cnk_sel, 2   right-view winner window (found bit, 12-bit sum, 8-bit level) 192 x 21      4,032
 cnk_sgm, 1   left-path predecessors (2 lanes x 3 groups)                   6 x 576       3,456
 cnk_sgm, 1   up-left column store (2 lanes x 3 groups)                     6 x 576       3,456
 cnk_rect, 2  line cache fill queue                                         24 x 142      3,408
 cnk_csr, 1   descriptor queue                                              4 x 652       2,608
 cnk_cost, 2  feature queue, one per lane                                   4 x 591       2,364
-cnk_post, 2  left-right pending queue                                      256 x 9       2,304
-cnk_post, 2  left-right ring                                               256 x 8       2,048
 cnk_sel, 2   winner drain window (found bit, level)                        192 x 9       1,728
 ============ ============================================================= ============= ======
+
+============ ============================================================= ============= ====== ====================
+unit, copies array on the two-port RAM wrapper (``cnk_ecc_ram_2p``)        depth x width bits   macros
+============ ============================================================= ============= ====== ====================
+cnk_post, 2  input queue, one per lane                                     512 x 16      8,192  4 fakeregfile_128x64
+cnk_post, 2  left-right pending queue (check bit, dint), one per lane      512 x 10      5,120  4 fakeregfile_128x64
+cnk_post, 2  left-right winner ring (dint), one per lane                   512 x 9       4,608  4 fakeregfile_128x64
+============ ============================================================= ============= ====== ====================
 
 Four arrays above the 4,096-bit limit stay in flops. The two DSI windows
 shift by one column per pixel and are read at 64 places in every cycle, which
@@ -288,10 +333,13 @@ winner, and these bins can lie in two different groups. The burst buffers of
 cnk_wdma, exactly at the limit, could not go on a macro anyway, because a
 pixel writes 16 bits of a beat and the macros have no write mask. The
 right-view winner windows of cnk_sel need flops too, because every group
-updates 64 entries along the diagonal in one cycle. The per-lane queues of
-cnk_post (input queue, left-right pending queue and ring) together hold about
-17 kbit of flops. The pending queue is 256 deep, of which about 200 places are
-used at 192 levels.
+updates 64 entries along the diagonal in one cycle. The per-lane arrays of
+cnk_post do not: the input queue and the left-right pending queue take one
+push and one pop in a cycle, at their two ends, and the winner ring one write
+at the column of the arriving winner and one read at the column that the head
+pixel needs, so each is one write and one read per cycle on a two-port RAM
+(Memories). The verdict queue beside them, 512 x 1 bits a lane, stays in
+flops.
 
 Eight-path mode
 ---------------
@@ -658,9 +706,11 @@ therefore hold its credit for 383 later columns of its lane, plus the pipeline
 from the issue to cnk_post and the word packing. ``POST_CREDITS`` is 512, and
 the input queue, the pending queue and the verdict queue of each lane are 512
 deep. The winner ring has 512 entries of 9 bits, because the newest winner is
-at most 383 columns ahead of the one that the head pixel reads. Four-path and
-eight-path jobs use the same structures with the same results, and only see
-more credits.
+at most 383 columns ahead of the one that the head pixel reads. The input
+queue, the pending queue and the ring sit on two-port SECDED RAMs (Memories),
+and the verdict queue of 512 bits stays in flops. Four-path and eight-path
+jobs use the same structures with the same results, and only see more
+credits.
 
 For example, at DMIN 0 pixel 500 with dint 3 needs winner 497, which is final
 after left column 880. Lane A then holds the credits of pixels 500 to 880 and
@@ -693,7 +743,8 @@ decimator row, per camera                   W / 2 pair sums with flag           
 guide buffer, per lane in cnk_dsi           32 beats of 8 window starts         flops, 512 bits
 cnk_dsi right windows, per lane             388 columns                         flops, read at 64 places
 cnk_sel right-view winner windows, per lane 384 x 22 bits, drain 384 x 10       flops, updated along the diagonal
-cnk_post left-right wait, per lane          three 512-place queues, 512 winners flops, about 37 kbit for both lanes
+cnk_post left-right wait, per lane          three 512-place queues, 512 winners two-port SECDED RAMs, but the
+                                                                                verdict queue (512 bits) in flops
 row minimum, per upper path                 minimum and window start            (16,11) SECDED words
 =========================================== =================================== ===================================
 
@@ -839,8 +890,7 @@ Blocks
 Units above about 60,000 cells, the size of one layout run, are laid out in
 parts cut at a submodule boundary. The requirements name 40,000 cells as the
 size past which a block is laid out at reduced size or unit by unit, so
-``csr``, ``post_fill``, ``wdma`` and ``dsi_window`` are above the requirements'
-figure.
+``csr``, ``wdma`` and ``dsi_window`` are above the requirements' figure.
 A block with two copies is laid out once, with the parameters of lane A or of
 the left image.
 
@@ -851,7 +901,10 @@ out one group bank at a time (block ``sgm_bank``, ``cnk_ecc_ram`` with the
 parameters of one bank, six fakeram7_256x256 in one column pair). ``cnk_cost``
 (89,574 cells and 60 macros at 512), ``cnk_sel`` (87,084 cells) and
 ``cnk_post`` (122,833 cells and 8 macros) are cut at their own submodules,
-sized by ``make pnr-floorplan`` of the whole unit. cnk_rev is cut into its
+sized by ``make pnr-floorplan`` of the whole unit. Since its queues and rings
+moved onto two-port RAMs, ``cnk_post`` comes to 36,792 cells and 32 macros
+(8 fakeram7_128x64, 24 fakeregfile_128x64) and would fit one run, but the
+blocks are kept. cnk_rev is cut into its
 encoder (``rev_encode``), the record buffer of one lane (``rev_buf``), its
 decoder (``rev_decode``) and one of its two signature blocks (``rev_sig``).
 What each unit holds in its own body is in no block: the row limits,
@@ -911,7 +964,7 @@ sel_argmin   cnk_sel_argmin              1      5,680   none                    
 sel_second   cnk_sel_second              1      9,147   none                                   1,878 at 55%   floorplan
 sel_refine   cnk_sel_refine              1      2,824   none                                   738 at 55%     floorplan
 sel_rwin     cnk_sel_rwin                2      37,017  none                                   9,007 at 55%   floorplan
-post_fill    cnk_post_fill               2      51,076  none                                   12,513 at 55%  floorplan
+post_fill    cnk_post_fill               2      6,972   12 fakeregfile_128x64                  10,722 at 40%  floorplan
 post_emit    cnk_post_emit               2      8,925   none                                   2,137 at 55%   floorplan
 post_rows    cnk_post_rows               1      1,975   8 fakeram7_128x64                      7,819 at 40%   floorplan
 dsi_pe       cnk_cost_pe                 64     4,643   none                                   1,053 at 55%   floorplan
@@ -935,7 +988,7 @@ safe         -406.1    ``i_abort_tag`` to ``o_stat_entry``
 cost_linebuf -367.5    ``i_row_limit`` to ``o_pix_ready``
 csr          -245.9    ``i_rst_n`` to ``o_ecc_clear``
 wdma         -244.4    ``i_clear`` to ``o_burst_take``
-post_fill    -169.0    ``i_write_grant`` to ``o_credit``
+post_fill    -199.2    ``i_write_grant`` to ``o_credit``
 post_emit    +192.7    flop to ``o_read``
 rdma         +211.9    ``i_rst_n`` to ``o_arvalid``
 sel_refine   +261.1    input to a flop

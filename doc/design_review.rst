@@ -72,7 +72,8 @@ Findings on the plan
        row banks are address ranges of one single-port array of two (39,32)
        granules on two macros, with writes ahead of the emitters' reads.
        Four-pixel words leave about one access in four cycles per row
-       stream, so one port suffices.
+       stream, so one port suffices. The left-right wait has since moved
+       onto two-port RAMs, one for each queue and ring of a lane.
      - ``top_perf_feat_1920x32`` (all features, median on, 3.123 cycles per
        pixel) and the other performance runs above
    * - 6

@@ -386,7 +386,12 @@ The ECC sources are 0 left line cache, 1 right line cache, 2 cost line
 buffers, 3 path buffer and row minimum, 4 selection, 5 disparity rows, 6 left
 mesh node rows, 7 right mesh node rows, 8 histogram bins and 9 the record
 buffers of both lanes (eight-path mode). Sources 0 and 1 also count the
-decimator row RAM of their camera (384-level mode). Source 9 counts the record reads of
+decimator row RAM of their camera (384-level mode). Source 5 also counts the
+input queue, the left-right pending queue and the right-view winner ring of
+both lanes of the post-processing. A queue word is read once, and a winner is
+read once for each left pixel checked against it. After an uncorrectable
+pending-queue word a lane passes the rest of its job's pixels without the
+left-right check. Source 9 counts the record reads of
 both passes, those that feed the decoder in the forward pass and those that
 send a record burst to the scratch region in the reverse pass. A record read
 with an uncorrectable error goes on with its data bits as read, and the job
@@ -429,6 +434,15 @@ data in the low 32 bits and the check bits above them.
    * - 5
      - disparity row array (four banks)
      - two (39,32)
+   * - 5
+     - input queue word, one output pixel (code and disparity), per lane
+     - one (22,16)
+   * - 5
+     - pending queue word, the dint (9 bits) and the check flag in bit 9, per lane
+     - one (15,10)
+   * - 5
+     - winner ring word, the right-view winner's dint (9 bits), per lane
+     - one (14,9)
    * - 6, 7
      - mesh node rows, four nodes per word
      - four (39,32)

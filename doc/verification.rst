@@ -89,8 +89,8 @@ sgm.tests        path sums with random empty and full slots, all ranges, widths 
 sel.tests        winners, codes, features and right-view winners from crafted sums, 12-bit sums above
                  2047, the margin of 4095, fine passes of 384-level jobs with random window starts
 post.tests       cnk_sel with cnk_post, feature combinations, ``LR_THRESH`` 0 to 3, median at heights 1
-                 and 2, row order, credits, long stalls, ECC, guide pixels of the coarse pass, the
-                 left-right wait of the 384-level fine pass
+                 and 2, row order, credits, long stalls, ECC of the row array and of the lane RAMs,
+                 guide pixels of the coarse pass, the left-right wait of the 384-level fine pass
 rev.tests        records and signatures against the model, record RAM flips, and a model of cnk_wdma's
                  side of the burst interface with random takes and pops
 safe.tests       ECC counters of every source, 63 events of one source in a cycle, saturation, clears
@@ -110,7 +110,15 @@ spec.tests       register and same-cycle rules at the top
 bench draws its stimulus from its own xorshift generator, so that a RAM added
 to any bench cannot shift it. With the median on, the post benches accept one
 to three ECC events per injected error, because the number of reads of a row
-word depends on where the row meets the others. ``make test`` first runs
+word depends on where the row meets the others. The ``post_lane_ecc_`` cases
+and ``post_coarse_lane_ecc`` and ``post_fine384_lane_ecc`` flip one bit, or
+two bits of one code word, in the input queue, pending queue and winner ring
+of either lane in turn (``+lane_flips``, ``+lane_double_flips``): a queue word
+that the RAM still holds, or the ring slot that the head pixel reads at the
+next edge. The bench watches the read port of each of these RAMs and expects
+one event for each read of a flipped word until a write replaces it, so a
+single flip is corrected in a bit-exact map and a double flip is reported,
+with the next job bit-exact. ``make test`` first runs
 ``make test-layout``, the 49 cases of rect.tests at most 512 wide
 (``dv/tests/layout.list``) on ``tb_rect`` built alone at the layout width of
 512, because the line cache address depends on the bank depth.
@@ -476,6 +484,9 @@ the same at 512 (``sgm_bank``)    512 x 702   fakeram7_256x256    2 x 3
 cnk_rect line cache bank          1920 x 156  fakeram7_2048x39    1 x 4
 cnk_post rows, cnk_sgm row min    1920 x 39,  fakeram7_2048x39    1 x 1
                                   1920 x 14
+cnk_post input queue, pending     512 x 22,   fakeregfile_128x64  4 x 1
+queue and winner ring, per lane   512 x 15,
+                                  512 x 14
 cnk_cost line buffer slot         240 x 80    fakeram7_256x32     1 x 3
 cnk_mesh node rows                64 x 156    fakeram7_64x28      1 x 6
 cnk_wdma histogram bins           64 x 156    fakeregfile_64x64   1 x 3
@@ -816,7 +827,8 @@ proof               harness, task                     depth property
                                                             only words written since the claim, and a bank is released only when no
                                                             emitter will read it again
 ``post_lr_wait``    ``cnk_post_lr_formal``            4     a lane's left-right wait ends in the cycle after the head pixel's winner
-                                                            arrives, at once if no check
+                                                            arrives, at once if no check, or once the head shows, which a head
+                                                            still in the pending queue's RAM does within three cycles
 ``sgm_bound_upper`` ``cnk_sgm_bound_formal``,         3     a path cost never exceeds 255 + P2 on an upper path with a free buffer
                     ``upper``
 ``sgm_bound_fine``  ``cnk_sgm_bound_formal``,         3     the same with the neighbour's word and each boundary level present or
@@ -1127,7 +1139,8 @@ uniqueness reject and pass          the pass with a second cost
 left-right failure per threshold    ``LR_THRESH`` 0 to 3
 events by job phase, 12 points      four causes in each phase, read and write by ``err_phase_``
 ECC flips by source                 single and double for every source but 4 at the top, source 1 by
-                                    ``err_ecc_rect_r``
+                                    ``err_ecc_rect_r``, and the lane RAMs of source 5 in the post bench
+                                    (``post_lane_ecc_double_bits``)
 reset in traffic, then access       ``top_reset_mid``
 both lanes wait at a row end        ``c_lr_wait_row_end_both_lanes``, 24 times by
                                     ``top_feat_lr_stall_row_end``, which must hit it

@@ -16,7 +16,7 @@ lr_wait: read_slang -D SYNTHESIS -f rtl/cnk_top.f --top cnk_post_lr_formal cnk_p
 lr_wait: prep -top cnk_post_lr_formal
 banks: read_slang -D SYNTHESIS -f rtl/cnk_top.f --top cnk_post_banks_formal cnk_post_banks_formal.sv
 banks: hierarchy -top cnk_post_banks_formal
-banks: blackbox cnk_post_lr cnk_post_median cnk_post_guide cnk_ecc_ram
+banks: blackbox cnk_post_lr cnk_post_median cnk_post_guide cnk_ecc_ram cnk_ecc_ram_2p
 banks: cutpoint -blackbox
 banks: prep -top cnk_post_banks_formal
 

@@ -2,8 +2,9 @@
 // the release of a bank only its row's lane writes it, word by word in order,
 // the emitters read only words that row has written, and a bank is released
 // only when no emitter will read its row again. The left-right check, the
-// median network, the guide rule and the row array RAMs are cut points, so
-// verdicts, medians, guide pixels and read data are free.
+// median network, the guide rule, the row array RAMs and the RAMs of the input
+// queues are cut points, so verdicts, medians, guide pixels and read data are
+// free.
 module cnk_post_banks_formal
   import cnk_pkg::*;
   import cnk_post_pkg::*;

@@ -1,6 +1,9 @@
 // Proof harness of the left-right wait of one lane (cnk_post_lr): a pixel at
 // the head of the pending queue is decided in the cycle after its right-view
-// winner has arrived, or at once when it needs no check
+// winner has arrived, or at once when it needs no check. The pending queue sits
+// on a RAM and shows a head that comes from the RAM up to three cycles after
+// the pixel before it was decided, so the wait counts from the later of the
+// two.
 module cnk_post_lr_formal
   import cnk_pkg::*;
   import cnk_post_pkg::*;
@@ -20,6 +23,10 @@ module cnk_post_lr_formal
   localparam logic LANE = 1'b0;
   localparam int unsigned CREDIT_W = $clog2(INBUF_DEPTH + 1);
   localparam int unsigned PTR_W = $clog2(INBUF_DEPTH);
+  localparam int unsigned PEND_W = 1 + WIDE_DINT_W;
+  localparam int unsigned HEAD_DEPTH = 4;
+  localparam int unsigned HEAD_PTR_W = $clog2(HEAD_DEPTH);
+  localparam int unsigned SHOW_LIMIT = 3;
 
   // Job settings that hold for the whole run
   cnk_col_t width;
@@ -38,6 +45,11 @@ module cnk_post_lr_formal
   cnk_col_t win_col_r;
   logic verdict_valid;
   logic fail;
+  // ECC events need no proof here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] corr;
+  logic [1:0] uncorr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   cnk_post_lr #(
       .LANE(LANE)
@@ -57,7 +69,9 @@ module cnk_post_lr_formal
       .i_rwin         (i_rwin),
       .o_verdict_valid(verdict_valid),
       .o_fail         (fail),
-      .i_verdict_pop  (i_verdict_pop)
+      .i_verdict_pop  (i_verdict_pop),
+      .o_corr         (corr),
+      .o_uncorr       (uncorr)
   );
 
   // Reset in the first cycle, free afterwards
@@ -123,6 +137,7 @@ module cnk_post_lr_formal
   logic pick;
   cnk_col_t need_col;
   logic winner_in;
+  logic [2:0] hidden_r;
 
   assign decide = u_dut.decide;
   assign pick = i_push && i_pick && !tracked_r && !restart;
@@ -149,10 +164,21 @@ module cnk_post_lr_formal
     end
   end
 
+  // Cycles that the tracked pixel has been first in the queue without showing
+  always_ff @(posedge i_clk) begin
+    if (restart || !tracked_r || ahead_r != '0 || !u_dut.pend_empty) begin
+      hidden_r <= '0;
+    end else begin
+      hidden_r <= hidden_r + 3'd1;
+    end
+  end
+
   always_comb begin
     if (i_rst_n && !first_cycle && tracked_r && ahead_r == '0) begin
       a_head_position : assert (u_dut.dec_row_r == row_r && u_dut.dec_col_r == col_r);
-      a_wait_only_for_winner : assert (decide || (check_r && !winner_in));
+      a_head_shows : assert (!u_dut.pend_empty || hidden_r < 3'(SHOW_LIMIT));
+      a_wait_only_for_winner :
+      assert (decide || u_dut.pend_empty || (check_r && !winner_in));
     end
   end
 
@@ -161,17 +187,48 @@ module cnk_post_lr_formal
     return 32'(row[3:1]) * 32'(width[4:0]) + 32'(col);
   endfunction
 
+  // Where the tracked entry is in the pending queue: in the head queue, in one
+  // of the two read stages (the older at the wrapper's decoded register, the
+  // newer at the RAM's read register) or in the RAM
+  logic [PEND_W-1:0] tracked_entry;
+  logic [PEND_W + cnk_secded_pkg::secded_check_width(PEND_W)-1:0] tracked_code;
+  logic [CREDIT_W-1:0] head_count;
+  logic [CREDIT_W-1:0] in_flight;
+  logic [CREDIT_W-1:0] in_ram;
+
+  assign tracked_entry = {check_r, dint_r};
+  assign head_count = CREDIT_W'(u_dut.u_pending.u_head.count_r);
+  assign in_flight = CREDIT_W'(u_dut.u_pending.reading_r[0]) + CREDIT_W'(u_dut.u_pending.reading_r[1]);
+  assign in_ram = ahead_r - head_count - in_flight;
+
+  cnk_secded_enc #(
+      .DATA_W(PEND_W)
+  ) u_tracked_code (
+      .i_data(tracked_entry),
+      .o_code(tracked_code)
+  );
+
   always_comb begin
     if (i_rst_n && !first_cycle) begin
       h_winners : assert (u_dut.win_row_r == win_row_r && u_dut.win_col_r == win_col_r);
       h_held :
       assert (32'(held_r) == 32'(u_dut.pend_count) + 32'(u_dut.verdict_count)
-                       + 32'(u_dut.decided_r) && 32'(held_r) <= INBUF_DEPTH);
+                       + 32'(u_dut.deciding_r) + 32'(u_dut.decided_r) && 32'(held_r) <= INBUF_DEPTH);
       h_tracked : assert (!tracked_r || ahead_r < u_dut.pend_count);
       h_pending :
       assert (32'(u_dut.u_pending.count_r) <= INBUF_DEPTH
-                          && PTR_W'(u_dut.u_pending.rd_ptr_r + u_dut.u_pending.count_r[PTR_W-1:0])
-                          == u_dut.u_pending.wr_ptr_r);
+              && 32'(u_dut.u_pending.count_r) == 32'(u_dut.u_pending.stored_r) + 32'(head_count)
+                 + 32'(in_flight)
+              && PTR_W'(u_dut.u_pending.read_addr_r + u_dut.u_pending.stored_r[PTR_W-1:0])
+                 == u_dut.u_pending.write_addr_r);
+      h_head :
+      assert (32'(head_count) + 32'(in_flight) <= HEAD_DEPTH
+              && HEAD_PTR_W'(u_dut.u_pending.u_head.rd_ptr_r
+                             + u_dut.u_pending.u_head.count_r[HEAD_PTR_W-1:0])
+                 == u_dut.u_pending.u_head.wr_ptr_r);
+      h_reads :
+      assert ((!u_dut.u_pending.reading_r[0] || u_dut.u_pending.u_ram.read_r)
+              && (!u_dut.u_pending.reading_r[1] || u_dut.u_pending.u_ram.rvalid_r));
       h_decision_rows :
       assert (u_dut.dec_row_r[0] == LANE && u_dut.dec_col_r < width
                                 && u_dut.dec_row_r <= cnk_row_t'(8));
@@ -186,12 +243,34 @@ module cnk_post_lr_formal
       ) + 32'(u_dut.pend_count));
       h_tracked_position :
       assert (!tracked_r || (row_r[0] == LANE && col_r < width && row_r < cnk_row_t'(8)));
+      // The tracked pixel first in the queue and not showing is in a read
+      // stage, or in the RAM with no read ahead of it
+      h_hidden :
+      assert (!tracked_r || ahead_r != '0 || !u_dut.u_pending.o_empty
+              || (u_dut.u_pending.reading_r[1] && hidden_r <= 3'(SHOW_LIMIT - 1))
+              || (u_dut.u_pending.reading_r[0] && hidden_r <= 3'(SHOW_LIMIT - 2))
+              || hidden_r <= 3'(SHOW_LIMIT - 3));
       if (tracked_r) begin
         h_order :
         assert (raster(u_dut.dec_row_r, u_dut.dec_col_r) + 32'(ahead_r) == raster(row_r, col_r));
-        for (int unsigned slot = 0; slot < INBUF_DEPTH; slot++) begin
-          if (PTR_W'(u_dut.u_pending.rd_ptr_r + ahead_r[PTR_W-1:0]) == PTR_W'(slot)) begin
-            assert (u_dut.u_pending.entry_r[slot] == {check_r, dint_r});
+        if (ahead_r < head_count) begin
+          for (int unsigned slot = 0; slot < HEAD_DEPTH; slot++) begin
+            if (HEAD_PTR_W'(u_dut.u_pending.u_head.rd_ptr_r + ahead_r[HEAD_PTR_W-1:0])
+                == HEAD_PTR_W'(slot)) begin
+              assert (u_dut.u_pending.u_head.entry_r[slot] == tracked_entry);
+            end
+          end
+        end else if (ahead_r == head_count && u_dut.u_pending.reading_r[1]) begin
+          h_decoded_entry :
+          assert (u_dut.u_pending.u_ram.rdata_r == tracked_entry
+                  && !u_dut.u_pending.u_ram.uncorr_r);
+        end else if (ahead_r < head_count + in_flight) begin
+          h_read_entry : assert (u_dut.u_pending.u_ram.u_ram.rdata_r == tracked_code);
+        end else begin
+          for (int unsigned slot = 0; slot < INBUF_DEPTH; slot++) begin
+            if (PTR_W'(u_dut.u_pending.read_addr_r + in_ram[PTR_W-1:0]) == PTR_W'(slot)) begin
+              assert (u_dut.u_pending.u_ram.u_ram.mem_r[slot] == tracked_code);
+            end
           end
         end
       end

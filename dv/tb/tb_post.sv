@@ -1,6 +1,8 @@
 // Unit bench for cnk_sel with cnk_post, selected with +bench=post. Vectors of a
 // 384-level fine pass drive cnk_post alone, with cnk_sel's timing of the left
-// and right winners modelled here.
+// and right winners modelled here. Bit errors go into the row array (+flips,
+// +double_flips) and into the two-port RAMs of the lanes (+lane_flips,
+// +lane_double_flips): input queue, left-right pending queue and winner ring.
 module tb_post;
   import cnk_pkg::*;
   import cnk_tb_pkg::*;
@@ -24,6 +26,16 @@ module tb_post;
   localparam int unsigned BANK_CODE_W = GRANULES * GRANULE_CODE_W;
   localparam int unsigned FLIP_PERIOD = 10;
   localparam int unsigned SECDED_WORD_W = GRANULE_CODE_W;
+  // Code words of the lane RAMs, one granule each, in the order of
+  // cnk_post_pkg's LANE_RAM_INPUT, LANE_RAM_PENDING and LANE_RAM_RING
+  localparam int unsigned LANE_RAMS = cnk_post_pkg::LANE_RAMS;
+  localparam int unsigned LANE_RAM_INPUT = cnk_post_pkg::LANE_RAM_INPUT;
+  localparam int unsigned LANE_RAM_PENDING = cnk_post_pkg::LANE_RAM_PENDING;
+  localparam int unsigned LANE_RAM_RING = cnk_post_pkg::LANE_RAM_RING;
+  localparam int unsigned LANE_RAM_WORDS = 512;
+  localparam int unsigned INPUT_DATA_W = 16;
+  localparam int unsigned PENDING_DATA_W = 1 + WIDE_DINT_W;
+  localparam int unsigned RING_DATA_W = WIDE_DINT_W;
 
   logic clk;
   logic rst_n;
@@ -43,6 +55,8 @@ module tb_post;
   int unsigned min_credit_waits;
   int unsigned flips;
   int unsigned double_flips;
+  int unsigned lane_flips;
+  int unsigned lane_double_flips;
   int unsigned min_burst;
   int max_credit_waits;
   int unsigned direct_latency;
@@ -141,6 +155,23 @@ module tb_post;
   int unsigned second_bit;
   event flip_now;
 
+  // Injected bit errors in the lane RAMs. Every read of a flipped word, seen at
+  // the RAM's read port, is due one ECC event, until a write replaces the word.
+  // The RAMs take turns, so that each of them gets errors.
+  int unsigned lane_flips_done;
+  int unsigned lane_doubles_done;
+  int unsigned lane_flips_of[LANE_RAMS];
+  int unsigned lane_doubles_of[LANE_RAMS];
+  int unsigned lane_turn;
+  byte unsigned lane_flipped[LANES][LANE_RAMS][LANE_RAM_WORDS];
+  int unsigned lane_corr_due;
+  int unsigned lane_uncorr_due;
+  int unsigned lane_target;
+  int unsigned lane_target_ram;
+  int unsigned lane_target_addr;
+  int unsigned lane_target_bit;
+  event lane_flip_now;
+
   // 11-bit sums widened for the 12-bit input
   cnk_tsum_out_t sgm_sum;
 
@@ -196,6 +227,58 @@ module tb_post;
       end
     end
   end
+
+  // The lane RAMs, flipped from inject_lane() and watched at every clock edge
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_flip_lane
+    always @(lane_flip_now) begin
+      if (lane_target == lane) begin
+        case (lane_target_ram)
+          LANE_RAM_INPUT:
+          u_post.g_fill[lane].u_fill.u_buffer.u_ram.u_ram.flip_bit(lane_target_addr,
+                                                                    lane_target_bit);
+          LANE_RAM_PENDING:
+          u_post.g_fill[lane].u_fill.u_lr.u_pending.u_ram.u_ram.flip_bit(lane_target_addr,
+                                                                          lane_target_bit);
+          default:
+          u_post.g_fill[lane].u_fill.u_lr.u_ring.u_ram.flip_bit(lane_target_addr,
+                                                                 lane_target_bit);
+        endcase
+      end
+    end
+
+    always @(posedge clk) begin
+      if (selected && rst_n) begin
+        watch_lane_ram(lane, LANE_RAM_INPUT, u_post.g_fill[lane].u_fill.u_buffer.u_ram.i_re,
+                       32'(u_post.g_fill[lane].u_fill.u_buffer.u_ram.i_raddr),
+                       u_post.g_fill[lane].u_fill.u_buffer.u_ram.i_we,
+                       32'(u_post.g_fill[lane].u_fill.u_buffer.u_ram.i_waddr));
+        watch_lane_ram(lane, LANE_RAM_PENDING,
+                       u_post.g_fill[lane].u_fill.u_lr.u_pending.u_ram.i_re,
+                       32'(u_post.g_fill[lane].u_fill.u_lr.u_pending.u_ram.i_raddr),
+                       u_post.g_fill[lane].u_fill.u_lr.u_pending.u_ram.i_we,
+                       32'(u_post.g_fill[lane].u_fill.u_lr.u_pending.u_ram.i_waddr));
+        watch_lane_ram(lane, LANE_RAM_RING, u_post.g_fill[lane].u_fill.u_lr.u_ring.i_re,
+                       32'(u_post.g_fill[lane].u_fill.u_lr.u_ring.i_raddr),
+                       u_post.g_fill[lane].u_fill.u_lr.u_ring.i_we,
+                       32'(u_post.g_fill[lane].u_fill.u_lr.u_ring.i_waddr));
+      end
+    end
+  end
+
+  // One edge of one lane RAM: a read of a flipped word is due an event, and a
+  // write replaces the word
+  function automatic void watch_lane_ram(input int unsigned lane, input int unsigned ram,
+                                         input bit re, input int unsigned raddr, input bit we,
+                                         input int unsigned waddr);
+    if (re && lane_flipped[lane][ram][raddr] == 1) begin
+      lane_corr_due++;
+    end else if (re && lane_flipped[lane][ram][raddr] == 2) begin
+      lane_uncorr_due++;
+    end
+    if (we) begin
+      lane_flipped[lane][ram][waddr] = 0;
+    end
+  endfunction
 
   // Stimulus draws on a xorshift of its own and not on $urandom, because the
   // power-up fill of every RAM model in the binary takes from that stream.
@@ -608,6 +691,115 @@ module tb_post;
     end
   endtask
 
+  // Code word width of a lane RAM
+  function automatic int unsigned lane_code_w(input int unsigned ram);
+    int unsigned data_w;
+    case (ram)
+      LANE_RAM_INPUT: data_w = INPUT_DATA_W;
+      LANE_RAM_PENDING: data_w = PENDING_DATA_W;
+      default: data_w = RING_DATA_W;
+    endcase
+    return data_w + cnk_secded_pkg::secded_check_width(data_w);
+  endfunction
+
+  // Stored state of one lane's queue: RAM read address and words in the RAM
+  task automatic queue_state(input int unsigned lane, input int unsigned ram,
+                             output int unsigned read_addr, output int unsigned stored);
+    if (lane == LANE_A && ram == LANE_RAM_INPUT) begin
+      read_addr = 32'(u_post.g_fill[LANE_A].u_fill.u_buffer.read_addr_r);
+      stored = 32'(u_post.g_fill[LANE_A].u_fill.u_buffer.stored_r);
+    end else if (lane == LANE_A) begin
+      read_addr = 32'(u_post.g_fill[LANE_A].u_fill.u_lr.u_pending.read_addr_r);
+      stored = 32'(u_post.g_fill[LANE_A].u_fill.u_lr.u_pending.stored_r);
+    end else if (ram == LANE_RAM_INPUT) begin
+      read_addr = 32'(u_post.g_fill[LANE_B].u_fill.u_buffer.read_addr_r);
+      stored = 32'(u_post.g_fill[LANE_B].u_fill.u_buffer.stored_r);
+    end else begin
+      read_addr = 32'(u_post.g_fill[LANE_B].u_fill.u_lr.u_pending.read_addr_r);
+      stored = 32'(u_post.g_fill[LANE_B].u_fill.u_lr.u_pending.stored_r);
+    end
+  endtask
+
+  // Ring slot that a lane reads at the next edge, if it reads one: the head
+  // pixel is decided with a check
+  task automatic ring_read_due(input int unsigned lane, output bit due,
+                               output int unsigned slot);
+    if (lane == LANE_A) begin
+      due  = u_post.g_fill[LANE_A].u_fill.u_lr.decide && u_post.g_fill[LANE_A].u_fill.u_lr.pend_check;
+      slot = 32'(u_post.g_fill[LANE_A].u_fill.u_lr.need_col) % LANE_RAM_WORDS;
+    end else begin
+      due  = u_post.g_fill[LANE_B].u_fill.u_lr.decide && u_post.g_fill[LANE_B].u_fill.u_lr.pend_check;
+      slot = 32'(u_post.g_fill[LANE_B].u_fill.u_lr.need_col) % LANE_RAM_WORDS;
+    end
+  endtask
+
+  // Flip one bit, or two bits of one code word, of a lane RAM word that will
+  // still be read: a queue word between the RAM's read address and the last
+  // write, or the ring slot of the winner read at the next edge. Singles go
+  // into every job, doubles into the first one only. A word holds at most one
+  // flip at a time.
+  task automatic inject_lane();
+    int unsigned lane;
+    int unsigned ram;
+    int unsigned addr;
+    int unsigned read_addr;
+    int unsigned stored;
+    int unsigned code_w;
+    int unsigned second;
+    bit due;
+    bit double_bit;
+    if (lane_flips_done >= lane_flips
+        && (job_index > 0 || lane_doubles_done >= lane_double_flips)) begin
+      return;
+    end
+    if (random_range(1, FLIP_PERIOD) != 1) begin
+      return;
+    end
+    double_bit = lane_flips_done >= lane_flips;
+    ram = lane_turn % LANE_RAMS;
+    lane = random_range(0, LANES - 1);
+    if (ram == LANE_RAM_RING) begin
+      ring_read_due(lane, due, addr);
+      if (!due) begin
+        return;
+      end
+    end else begin
+      queue_state(lane, ram, read_addr, stored);
+      if (stored == 0) begin
+        return;
+      end
+      addr = (read_addr + random_range(0, stored - 1)) % LANE_RAM_WORDS;
+    end
+    if (lane_flipped[lane][ram][addr] != 0) begin
+      return;
+    end
+    code_w = lane_code_w(ram);
+    lane_target = lane;
+    lane_target_ram = ram;
+    lane_target_addr = addr;
+    lane_target_bit = random_range(0, code_w - 1);
+    ->lane_flip_now;
+    #0;
+    if (double_bit) begin
+      second = random_range(0, code_w - 2);
+      if (second >= lane_target_bit) begin
+        second++;
+      end
+      lane_target_bit = second;
+      ->lane_flip_now;
+      #0;
+      lane_flipped[lane][ram][addr] = 2;
+      lane_doubles_done++;
+      lane_doubles_of[ram]++;
+      map_trusted = 1'b0;
+    end else begin
+      lane_flipped[lane][ram][addr] = 1;
+      lane_flips_done++;
+      lane_flips_of[ram]++;
+    end
+    lane_turn++;
+  endtask
+
   task automatic read_config();
     int file;
     string name;
@@ -679,6 +871,20 @@ module tb_post;
     flips_done = 0;
     doubles_done = 0;
     flipped_words.delete();
+    lane_flips_done = 0;
+    lane_doubles_done = 0;
+    lane_corr_due = 0;
+    lane_uncorr_due = 0;
+    lane_turn = 0;
+    for (int unsigned ram = 0; ram < LANE_RAMS; ram++) begin
+      lane_flips_of[ram] = 0;
+      lane_doubles_of[ram] = 0;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        for (int unsigned word = 0; word < LANE_RAM_WORDS; word++) begin
+          lane_flipped[lane][ram][word] = 0;
+        end
+      end
+    end
     map_trusted = 1'b1;
     right_done = 0;
     // A build without the left-right check need not give right winners, but
@@ -719,6 +925,7 @@ module tb_post;
       end
       if (rst_n && !failed && feeding) begin
         inject();
+        inject_lane();
         schedule();
         if (direct) begin
           drive_direct();
@@ -766,6 +973,8 @@ module tb_post;
       if (!$value$plusargs("min_credit_waits=%d", min_credit_waits)) min_credit_waits = 0;
       if (!$value$plusargs("flips=%d", flips)) flips = 0;
       if (!$value$plusargs("double_flips=%d", double_flips)) double_flips = 0;
+      if (!$value$plusargs("lane_flips=%d", lane_flips)) lane_flips = 0;
+      if (!$value$plusargs("lane_double_flips=%d", lane_double_flips)) lane_double_flips = 0;
       if (!$value$plusargs("min_burst=%d", min_burst)) min_burst = 0;
       if (!$value$plusargs("max_credit_waits=%d", max_credit_waits)) max_credit_waits = -1;
       if (!$value$plusargs("direct_latency=%d", direct_latency)) direct_latency = 30;
@@ -795,8 +1004,9 @@ module tb_post;
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
     checked_jobs = 0;
-    if (double_flips > 0 && jobs < 2) begin
-      fail("jobs with +double_flips, one to corrupt and one to check", 2, jobs);
+    if ((double_flips > 0 || lane_double_flips > 0) && jobs < 2) begin
+      fail("jobs with +double_flips or +lane_double_flips, one to corrupt and one to check", 2,
+           jobs);
     end
     for (job_index = 0; job_index < jobs && !failed; job_index++) begin
       cut = (job_index == 0) && (clear_after > 0) && (jobs > 1);
@@ -855,11 +1065,26 @@ module tb_post;
         if (!failed && job_index == 0 && doubles_done != double_flips) begin
           fail("double-bit flips placed", double_flips, doubles_done);
         end
-        if (!failed && (uncorr_seen < doubles_done || uncorr_seen > reads * doubles_done)) begin
-          fail("cnk_post o_ecc uncorrectable events", doubles_done, uncorr_seen);
+        if (!failed && lane_flips_done != lane_flips) begin
+          fail("single-bit flips placed in the lane RAMs", lane_flips, lane_flips_done);
         end
-        if (!failed && (corr_seen < flips_done || corr_seen > reads * flips_done)) begin
-          fail("cnk_post o_ecc corrected events", flips_done, corr_seen);
+        if (!failed && job_index == 0 && lane_doubles_done != lane_double_flips) begin
+          fail("double-bit flips placed in the lane RAMs", lane_double_flips, lane_doubles_done);
+        end
+        // Every flipped lane RAM word is read at least once
+        if (!failed && lane_corr_due < lane_flips_done) begin
+          fail("reads of lane RAM words with a single flip", lane_flips_done, lane_corr_due);
+        end
+        if (!failed && lane_uncorr_due < lane_doubles_done) begin
+          fail("reads of lane RAM words with a double flip", lane_doubles_done, lane_uncorr_due);
+        end
+        if (!failed && (uncorr_seen < doubles_done + lane_uncorr_due
+            || uncorr_seen > reads * doubles_done + lane_uncorr_due)) begin
+          fail("cnk_post o_ecc uncorrectable events", doubles_done + lane_uncorr_due, uncorr_seen);
+        end
+        if (!failed && (corr_seen < flips_done + lane_corr_due
+            || corr_seen > reads * flips_done + lane_corr_due)) begin
+          fail("cnk_post o_ecc corrected events", flips_done + lane_corr_due, corr_seen);
         end
         if (!failed) begin
           checked_jobs++;
@@ -875,6 +1100,16 @@ module tb_post;
                    flips_done, corr_seen);
           $display("tb_post job %0d: %0d double-bit errors placed, %0d detected", job_index,
                    doubles_done, uncorr_seen);
+          if (lane_flips + lane_double_flips > 0) begin
+            $display("tb_post job %0d: lane RAMs, %0d single-bit errors (input %0d, pending %0d, ring %0d) read %0d times",
+                     job_index, lane_flips_done,
+                     lane_flips_of[LANE_RAM_INPUT], lane_flips_of[LANE_RAM_PENDING],
+                     lane_flips_of[LANE_RAM_RING], lane_corr_due);
+            $display("tb_post job %0d: lane RAMs, %0d double-bit errors (input %0d, pending %0d, ring %0d) read %0d times",
+                     job_index, lane_doubles_done,
+                     lane_doubles_of[LANE_RAM_INPUT], lane_doubles_of[LANE_RAM_PENDING],
+                     lane_doubles_of[LANE_RAM_RING], lane_uncorr_due);
+          end
           $display("tb_post job %0d: %0d pixels at most on consecutive cycles", job_index,
                    longest_burst);
         end

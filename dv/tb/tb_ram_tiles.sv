@@ -13,7 +13,7 @@ module tb_ram_tiles;
   // one whose tiling has the smallest footprint, worked out apart from the RTL
   // from the same footprint figures.
   localparam int unsigned ONE_PORT_RAMS = 15;
-  localparam int unsigned TWO_PORT_RAMS = 3;
+  localparam int unsigned TWO_PORT_RAMS = 4;
 
   typedef int unsigned one_port_table_t[ONE_PORT_RAMS];
   typedef int unsigned two_port_table_t[TWO_PORT_RAMS];
@@ -88,12 +88,13 @@ module tb_ram_tiles;
       28
   };
 
-  // Two-port tilings of the cnk_wdma histogram bins, fakeregfile_128x64 (2 x 2)
-  // and fakeregfile_32x46 (1 x 4)
-  localparam two_port_table_t TWO_PORT_DEPTH = '{64, 160, 24};
-  localparam two_port_table_t TWO_PORT_WIDTH = '{156, 65, 171};
-  localparam two_port_table_t TWO_PORT_MACRO_DEPTH = '{64, 128, 32};
-  localparam two_port_table_t TWO_PORT_MACRO_WIDTH = '{64, 64, 46};
+  // Two-port tilings of the cnk_wdma histogram bins, fakeregfile_128x64 (2 x 2),
+  // fakeregfile_32x46 (1 x 4) and the input queue of a cnk_post lane, four
+  // fakeregfile_128x64 in a column (4 x 1)
+  localparam two_port_table_t TWO_PORT_DEPTH = '{64, 160, 24, 512};
+  localparam two_port_table_t TWO_PORT_WIDTH = '{156, 65, 171, 22};
+  localparam two_port_table_t TWO_PORT_MACRO_DEPTH = '{64, 128, 32, 128};
+  localparam two_port_table_t TWO_PORT_MACRO_WIDTH = '{64, 64, 46, 64};
 
   // fakeram7_64x256 costs more than a tiling of fakeram7_64x28 at every size,
   // so the rule never picks it and its model is run on its own

@@ -5,7 +5,9 @@
 // emitter per lane reads its rows back in order with their neighbour rows for
 // the 3x3 median, or for the guide rule in the coarse pass of a 384-level job,
 // so at most two rows are being emitted at once, and a round-robin picks
-// between the two lanes.
+// between the two lanes. The input buffers and the left-right queues and rings
+// of both lanes sit on two-port SECDED RAMs, and their ECC events count with
+// those of the row array.
 module cnk_post
   import cnk_pkg::*;
   import cnk_post_pkg::*;
@@ -43,6 +45,8 @@ module cnk_post
   logic           [       LANES-1:0][  BANK_SEL_W-1:0] fill_write_bank;
   cnk_post_addr_t [       LANES-1:0]                   fill_write_addr;
   cnk_post_word_t [       LANES-1:0]                   fill_write_data;
+  logic           [       LANES-1:0][   LANE_RAMS-1:0] fill_corr;
+  logic           [       LANES-1:0][   LANE_RAMS-1:0] fill_uncorr;
 
   // Banks
   logic                                                window_en;
@@ -110,7 +114,9 @@ module cnk_post
         .i_write_grant(fill_grant[lane]),
         .o_write_bank (fill_write_bank[lane]),
         .o_write_addr (fill_write_addr[lane]),
-        .o_write_data (fill_write_data[lane])
+        .o_write_data (fill_write_data[lane]),
+        .o_corr       (fill_corr[lane]),
+        .o_uncorr     (fill_uncorr[lane])
     );
   end
 
@@ -244,13 +250,22 @@ module cnk_post
       .o_data (o_opix)
   );
 
-  // ECC events
+  // ECC events of the row array and of the six lane RAMs, one count per read
+  function automatic logic [ECC_EVT_W-1:0] events(input logic [ECC_EVT_W-1:0] rows,
+                                                  input logic [LANES*LANE_RAMS-1:0] lane_rams);
+    logic [ECC_EVT_W-1:0] total = rows;
+    for (int unsigned ram = 0; ram < LANES * LANE_RAMS; ram++) begin
+      total = total + ECC_EVT_W'(lane_rams[ram]);
+    end
+    return total;
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ecc_r <= '0;
     end else begin
-      ecc_r.corr   <= rows_corr;
-      ecc_r.uncorr <= rows_uncorr;
+      ecc_r.corr   <= events(rows_corr, fill_corr);
+      ecc_r.uncorr <= events(rows_uncorr, fill_uncorr);
     end
   end
 

@@ -1,8 +1,8 @@
 // Input side of one lane. Pixels from cnk_sel wait in a buffer with one place
-// per credit until the left-right check has decided them, and leave it in column
-// order once their row owns its bank. Four pixels make a word, which waits in a
-// register for the shared row array. The credit of a pixel goes back to cnk_dsi
-// as the pixel leaves the buffer.
+// per credit, a queue on the two-port SECDED RAM, until the left-right check
+// has decided them, and leave it in column order once their row owns its bank.
+// Four pixels make a word, which waits in a register for the shared row array.
+// The credit of a pixel goes back to cnk_dsi as the pixel leaves the buffer.
 module cnk_post_fill
   import cnk_pkg::*;
   import cnk_post_pkg::*;
@@ -37,7 +37,11 @@ module cnk_post_fill
     input  logic                            i_write_grant,
     output logic           [BANK_SEL_W-1:0] o_write_bank,
     output cnk_post_addr_t                  o_write_addr,
-    output cnk_post_word_t                  o_write_data
+    output cnk_post_word_t                  o_write_data,
+
+    // ECC events of the lane's RAMs (LANE_RAM_INPUT, LANE_RAM_PENDING, LANE_RAM_RING)
+    output logic           [ LANE_RAMS-1:0] o_corr,
+    output logic           [ LANE_RAMS-1:0] o_uncorr
 );
 
   cnk_post_pix_t                                  head;
@@ -63,20 +67,22 @@ module cnk_post_fill
   cnk_post_word_t                                 write_data_r;
 
   // Input buffer
-  cnk_fifo #(
+  cnk_post_queue #(
       .WIDTH(OPIX_W),
       .DEPTH(INBUF_DEPTH)
   ) u_buffer (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(i_clear || i_start),
-      .i_push (i_push),
-      .i_wdata(i_pix),
-      .o_full (full),
-      .i_pop  (pop),
-      .o_rdata(head),
-      .o_empty(empty),
-      .o_count(count)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (i_clear || i_start),
+      .i_push  (i_push),
+      .i_wdata (i_pix),
+      .o_full  (full),
+      .i_pop   (pop),
+      .o_rdata (head),
+      .o_empty (empty),
+      .o_count (count),
+      .o_corr  (o_corr[LANE_RAM_INPUT]),
+      .o_uncorr(o_uncorr[LANE_RAM_INPUT])
   );
 
   // Left-right check
@@ -98,7 +104,9 @@ module cnk_post_fill
       .i_rwin         (i_rwin),
       .o_verdict_valid(verdict_valid),
       .o_fail         (fail),
-      .i_verdict_pop  (pop)
+      .i_verdict_pop  (pop),
+      .o_corr         (o_corr[LANE_RAM_RING:LANE_RAM_PENDING]),
+      .o_uncorr       (o_uncorr[LANE_RAM_RING:LANE_RAM_PENDING])
   );
 
   assign checked = fail ? {CODE_LR, DISP16_W'(0)} : head;

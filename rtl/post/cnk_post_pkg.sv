@@ -29,6 +29,14 @@ package cnk_post_pkg;
   localparam int unsigned RING = 512;
   localparam int unsigned RING_W = $clog2(RING);
 
+  // Two-port SECDED RAMs of each lane, in the order of their ECC event bits:
+  // input queue (512 x 16), left-right pending queue (512 x 10) and winner
+  // ring (512 x 9), each a single granule
+  localparam int unsigned LANE_RAM_INPUT = 0;
+  localparam int unsigned LANE_RAM_PENDING = 1;
+  localparam int unsigned LANE_RAM_RING = 2;
+  localparam int unsigned LANE_RAMS = 3;
+
   // Words read ahead per row of the median window, and the read latency
   localparam int unsigned EMIT_DEPTH = 4;
   localparam int unsigned EMIT_COUNT_W = $clog2(EMIT_DEPTH + 1);

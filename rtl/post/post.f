@@ -1,4 +1,5 @@
 rtl/post/cnk_post_pkg.sv
+rtl/post/cnk_post_queue.sv
 rtl/post/cnk_post_lr.sv
 rtl/post/cnk_post_fill.sv
 rtl/post/cnk_post_bank.sv

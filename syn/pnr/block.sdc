@@ -95,10 +95,11 @@ dict set local_names cnk_cost_linebuf {i_phase o_corr o_uncorr}
 
 # The four row-bank trackers, the output skid and the ECC register stay in
 # the body of cnk_post. A lane's claim and row go to the bank registers, and
-# its claim check is the busy flag of one bank picked by that row. The emitter
+# its claim check is the busy flag of one bank picked by that row. The lane's
+# RAM events go into the ECC register behind an eight-input add. The emitter
 # handshake also reaches the other emitter through the lane arbiter, so it
 # keeps the even split.
-dict set local_names cnk_post_fill {o_claim o_row i_claim_ok}
+dict set local_names cnk_post_fill {o_claim o_row i_claim_ok o_corr o_uncorr}
 dict set local_names cnk_post_emit {i_bank_busy i_bank_row i_bank_written o_fetch_row o_opix}
 dict set local_names cnk_post_rows {o_corr o_uncorr}
 

@@ -112,10 +112,14 @@ sel_refine_TOP := cnk_sel_refine
 sel_refine_LISTS := rtl/common/common.f rtl/sel/sel.f
 sel_refine_UTILIZATION := 55
 
-# Input buffer, left-right check and word assembly of one cnk_post lane
+# Input buffer, left-right check and word assembly of one cnk_post lane, with
+# its input queue, pending queue and winner ring on fakeregfile macros (four
+# each, 512 words deep), whose data pins take inputs as in rev_buf
 post_fill_TOP := cnk_post_fill
 post_fill_LISTS := rtl/common/common.f rtl/post/post.f
-post_fill_UTILIZATION := 55
+post_fill_MACROS := fakeregfile_128x64
+post_fill_UTILIZATION := 40
+post_fill_HOLD_MARGIN := 20
 
 # Row emitter and median of one cnk_post lane
 post_emit_TOP := cnk_post_emit
@@ -146,7 +150,7 @@ sel_UTILIZATION := 55
 
 post_TOP := cnk_post
 post_LISTS := rtl/common/common.f rtl/post/post.f
-post_MACROS := fakeram7_128x64
+post_MACROS := fakeram7_128x64 fakeregfile_128x64
 post_UTILIZATION := 55
 
 cost_TOP := cnk_cost
