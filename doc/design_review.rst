@@ -548,8 +548,8 @@ the 24 bursts in flight, the four-cycle left-path loop, and the decimator and
 window storage) were recomputed and hold. No fault was shown in the mapping of
 groups to phases, the bank schedule, the row-above check, the post credits,
 the pass switch or the drain. Each finding below was fixed in the plan and in
-the specification. The top-level tests named here are in the test lists and
-are listed as known failures while the mode is not complete in the RTL.
+the specification. The top-level tests named here run on the engine as built
+and pass bit-exact against the model.
 
 .. list-table::
    :header-rows: 1
@@ -569,8 +569,8 @@ are listed as known failures while the mode is not complete in the RTL.
      - One guide read sum per lane, each compared with the write sum.
      - ``csr_wide_random_1`` to ``_3`` (a damaged beat on lane A or lane B
        against the bench's own sums), and the model self-checks; pass.
-       ``top384_damage_lane_b`` and the clean ``top384_`` jobs; known
-       failures
+       ``top384_damage_lane_b`` (``CORRUPT`` with ``GUIDE_MISMATCH``) and
+       the clean ``top384_`` jobs (``OK``); pass
    * - 38
      - Row r - 1 has window start 0 at column x and row r has start 1, so
        phase 0 of pixel x carries group 3 and its up path needs the cost of
@@ -583,7 +583,7 @@ are listed as known failures while the mode is not complete in the RTL.
        row above and the left neighbour (``sgm_fine_steps_48x7``,
        ``sgm_fine_steps_full``, ``sgm_fine_random_64x8`` and the other
        ``sgm_fine_`` tests), bit-exact against the model; ``top384_windows``
-       and ``top384_windows_feat`` are known failures
+       and ``top384_windows_feat``; pass
    * - 39
      - With range 192 the old rule DMIN + R <= 256 caps DMIN at 64, while the
        new section allows 128, so DMIN 66 to 128 is refused or accepted
@@ -592,8 +592,8 @@ are listed as known failures while the mode is not complete in the RTL.
      - In 384-level jobs DMIN must be even and at most 128, in place of the
        old rule.
      - ``csr_wide_check`` (DMIN 126, 127, 128 and 130 among 78 descriptors);
-       pass. ``err384_bad_desc`` and ``top384_dmin`` (a job at DMIN 128) are
-       known failures
+       pass. ``err384_bad_desc`` and ``top384_dmin`` (a job at DMIN 128);
+       pass
    * - 40
      - The fine-pass tail was budgeted as a four-path tail, but its
        left-right wait reaches 384 columns, about 400 cycles more.
@@ -601,5 +601,17 @@ are listed as known failures while the mode is not complete in the RTL.
      - A fine-pass budget of 190,000 cycles and 4.02 cycles per pixel in
        all.
      - ``make perf`` with ``top_perf_384_1920x32`` and
-       ``top_perf_384_1920x64``, which print the budget lines; known
-       failures
+       ``top_perf_384_1920x64``, which print the budget lines: 4.051
+       cycles per pixel on 1920x32 against 4.2, fine-pass tail 286 cycles,
+       46.0 frame pairs per second derived; pass
+   * - 41
+     - Found at bring-up, not in the review: the watchdog of a 384-level job
+       expires in the cycle in which the fine pass starts. The specification
+       gave no order between the two, and the testbench took the start as
+       coming after the event.
+     - minor
+     - Same-cycle rules of the interface specification: the order is free,
+       the pass may start, and the event ends the job with its drain and one
+       status. The same holds for the forward pass of eight-path jobs.
+     - ``err384_switch`` (watchdog and abort sweeps across the switch, one
+       expiry in the start cycle) and ``err8_switch``; pass

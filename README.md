@@ -32,16 +32,17 @@ holds the test plan with its results, and Design review keeps the review of
 the plan with the test that covers each finding. All four are in doc/.
 
 This tree is release 1.1, which adds eight-path mode to release 1.0, with the
-384-level coarse-to-fine mode under construction, and its `VERSION` register
-reads 1.1 (0x00010001). Every unit has its part of the 384-level mode and
-passes its own bench with it, but no 384-level job has yet run through the
-whole engine, so the build does not offer the mode: `FEATURES.COARSE_FINE` is
-clear and a 384-level descriptor ends with `BAD_DESC`. Four-path and
+384-level coarse-to-fine mode added on top, and its `VERSION` register still
+reads 1.1 (0x00010001). The build offers the mode (`FEATURES` reads 0x7F). A
+384-level job runs its coarse and fine passes through every unit, bit-exact
+with the reference model in every 384-level test of `make test`, at 4.051
+cycles per output pixel on the 1920x32 strip. Release 1.2 will be stated once
+the mode's closure is done, which still lacks the layout of the changed blocks
+and a gate-level run of a 384-level job (Known issues). Four-path and
 eight-path jobs stay bit-exact with the reference model and within their rate
 limits. Measured results are of this tree unless a row says otherwise, and
 Known issues lists every miss, waiver and weakness still open. The rows of
-`make synth`, `make gls` and the layouts are of the release 1.1 RTL, before
-the units took up the 384-level mode, and have not been run again (Layout).
+`make gls` and the layouts are of the release 1.1 RTL (Layout).
 
 ## Features
 
@@ -58,10 +59,10 @@ the units took up the 384-level mode, and have not been run again (Layout).
 | watchdog, error responses and software abort ending a job through one drain | built |
 | uniqueness test, parabolic sub-pixel fit through a pipelined divider, confidence codes | built |
 | right-view winners along the diagonal, left-right check, 3x3 median | built |
-| RAM arrays above 4,096 bits on ASAP7 fakeram or fakeregfile macros, whole-engine synthesis and timing | built (`make synth`), with four arrays above that size kept in flops (Known issues) |
+| RAM arrays above 4,096 bits on ASAP7 fakeram or fakeregfile macros, whole-engine synthesis and timing | built (`make synth`), with five arrays above that size kept in flops (Known issues) |
 | eight-path mode: reverse pass through every unit, records in a scratch region, 12-bit sums, squared record signature, `REC_MISMATCH` | built, 6.257 cycles per pixel on 1920x32 at 192 levels (`make perf`), about 28 frame pairs per second at 1920x1280, below the 30 of four-path mode |
 | 24 read and 24 write bursts outstanding, record streams on read IDs 4 and 5 and write ID 1 | built |
-| 384-level mode: coarse pass over images averaged over 2x2 blocks, guide map in the scratch region, fine pass over three of six 64-level groups per pixel, 1/8-pixel field, guide signature with one read sum per lane, `GUIDE_MISMATCH` | in every unit and tested in the unit benches, not offered by `FEATURES` yet; its top-level tests are known failures (Known issues) |
+| 384-level mode: coarse pass over images averaged over 2x2 blocks, guide map in the scratch region, fine pass over three of six 64-level groups per pixel, 1/8-pixel field, guide signature with one read sum per lane, `GUIDE_MISMATCH` | built, 4.051 cycles per pixel on 1920x32 (`make perf`), about 46 frame pairs per second at 1920x1280; not yet laid out or run at gate level (Known issues) |
 | place and route of single blocks at a reduced width | built (`make pnr`). `rect`, `mesh`, one group bank of the path buffer (`sgm_bank`) and the four parts of cnk_rev are routed with this tree (see Layout). |
 
 ## Running
@@ -223,7 +224,8 @@ pixel from the truth. Only non-occluded pixels count, and an invalid one
 counts as bad. The model of 384-level mode runs on 17 scenes of 1600x48
 pixels of its own, against a floating-point SGM with the same coarse pass and
 guide rule, and the agreement with a floating-point SGM over all 384 levels
-is reported without a target. No RTL of 384-level mode has run these scenes.
+is reported without a target. The engine's own map is checked on one
+384-level scene of its own by `top_accuracy_ci_384`.
 Verification (Accuracy) describes the scenes, the metric and the
 floating-point SGM.
 
@@ -235,7 +237,7 @@ floating-point SGM.
 | valid share of non-occluded pixels | | 96.97% to 99.99%, 99.34% overall | `make accuracy` |
 | valid pixels within one disparity of the float SGM | at least 99% | 99.97% to 100.00% per scene | `make accuracy` |
 | bad share among valid non-occluded pixels | | 0.00% to 1.59% per scene of the target set, 0.33% over the set | `make accuracy` |
-| wall time, two processes, 37 scenes in both modes and 17 scenes in 384-level mode, on a machine shared with seven other builds (load about 25 on 8 cores) | | 2,337 s | `make accuracy` |
+| wall time, two processes, 37 scenes in both modes and 17 scenes in 384-level mode, on a machine shared with seven other builds | | 1,105 s | `make accuracy` |
 | both figures on the engine's own map, 160x32 at 64 levels | at most 4%, at least 99% | 2.49%, 100.00% | `make test` (`top_accuracy_ci`) |
 | eight-path mode: bad pixels per scene, invalid counted as bad | at most 4% | at most 2.70% (`planes_n8_warp_192`), every scene of the target set passes | `make accuracy` |
 | eight-path mode: bad pixels over the target set | | 0.56% | `make accuracy` |
@@ -248,6 +250,7 @@ floating-point SGM.
 | 384-level mode, model: valid share of non-occluded pixels | | 94.53% to 99.98% per scene, 97.99% overall | `make accuracy` |
 | 384-level mode, model: valid pixels within one disparity of the float SGM with the same coarse pass and guide rule | at least 99% | 99.50% to 100.00% per scene, 99.85% over the set | `make accuracy` |
 | 384-level mode, model: valid pixels within one disparity of the float SGM over all 384 levels | | 98.37% to 100.00% per scene, 99.48% over the set | `make accuracy` |
+| 384-level mode: both figures on the engine's own map, 1024x16 at 384 levels with boxes near levels 230 and 330 | at most 4%, at least 99% | 0.56%, 99.95% | `make test` (`top_accuracy_ci_384`) |
 
 The record layout (6-bit fine deltas, 3-bit bin codes, nearest rounding) was
 chosen by `make accuracy` from two splits and two roundings. The comparison
@@ -258,10 +261,11 @@ is in the interface specification (Recommended settings).
 Layout and sign-off, detailed in Chinook-SGM architecture (Synthesis and
 layout):
 
-- No block has been laid out, and `make synth` and `make gls` have not run,
-  since the units took up the 384-level mode. cnk_dsi has grown to 606,089
-  cells and cnk_post to 212,651 in `make timing`, and the decimator RAMs are
-  not in the macro count.
+- No block has been laid out and `make gls` has not run on a netlist since
+  the units took up the 384-level mode. A layout of `rect` with its decimator
+  was started once and ended by the kernel's out-of-memory killer in detailed
+  route at 20.7 GB, while other builds shared the machine. cnk_dsi has grown to
+  606,089 cells in `make timing`.
 - The whole path buffer of one upper path (`sgm_pbuf`) is not routed,
   because its detailed router needs more than the 24 GB of the build machine.
   It is laid out as three copies of one group bank (`sgm_bank`), and its
@@ -312,11 +316,11 @@ Design, detailed in Chinook-SGM architecture:
   in one cycle (Storage arrays), and the right-view winner windows of cnk_sel
   (384 x 22 bits per lane for the 384-level search), where every group updates
   64 entries along the diagonal in one cycle (384-level mode).
-- cnk_post keeps about 37 kbit of queues and winner rings in flops, each
-  queue of a lane 512 places deep for the left-right wait of 384-level jobs.
-  The input queue (8,192 bits a lane), the pending queue (5,120) and the ring
-  (4,608) are each above 4,096 bits and are not yet on macros (Chinook-SGM
-  architecture, 384-level mode).
+- After an uncorrectable error in a pending-queue entry of cnk_post, that
+  lane skips the left-right check for the rest of the job, which is already
+  marked `CORRUPT`, because the damaged disparity could make the pixel wait
+  for a winner that never comes in time (Memories). The new RAMs of cnk_post
+  have their flips in the post bench only, not at the top level.
 - The single-port row array of cnk_post can briefly be asked for more than
   its port gives. The measured rate shows no loss (Memories).
 - cnk_sel relies on the slot schedule to drain a row's winners in time, which
@@ -373,51 +377,43 @@ Verification (Reference model, Accuracy and 384-level unit tests):
 - The model misses the 4% bad-pixel limit on five of its 17 scenes, all with
   warped meshes: `steps_n8_warp_384` (6.64%), `near_far_n8_warp_384`
   (6.21%), `near_far_n2_warp_384` (4.47%), `steps_n2_warp_384` (4.32%) and
-  `slanted_wide_n8_warp_384` (4.26%), in `make accuracy`. Most of their bad
-  pixels are rejected by uniqueness or the left-right check, and 1.0% to 2.4%
-  of the non-occluded pixels of the three scenes examined have their true
-  level outside the window the guide gave them. The float SGM over all 384
-  levels at full resolution misses the limit on those three scenes as well
-  (5.88%, 4.54% and 4.49% on `near_far_n8_warp_384`, `near_far_n2_warp_384`
-  and `steps_n2_warp_384`, in a run of `float_sgm.run_full_range` outside
-  `make accuracy`), so the misses do not come from the coarse pass or the
-  fixed-point arithmetic alone. No other setting has been tried on them.
-- No RTL of 384-level mode has been compared with the model. The model is
-  checked against its own scalar implementation and the float SGM only.
-- `FEATURES_BUILT` does not have the mode yet, so the product refuses every
-  384-level descriptor. The 384-level rules of the descriptor check and the
-  pass sequence of cnk_safe are tested in the csr bench, which sets the
-  bench-only parameter `EXTRA_FEATURES` of cnk_csr, with a stand-in datapath.
+  `slanted_wide_n8_warp_384` (4.26%), in `make accuracy`. On these scenes
+  1.0% to 2.4% of the non-occluded pixels have their true level outside the
+  window the guide gave them, and 2.8% to 5.4% are matching failures, mostly
+  pixels rejected by uniqueness or the left-right check. A plain 192-level
+  search at full resolution misses on the same scenes, and even a perfect
+  coarse pass leaves two of them above 4% (4.59% and 6.09%). Guide margins of
+  24 and 32, a different choice where the neighbourhood disagrees, a default
+  start of 1 and a 5x5 fallback were tried in the model, and the best of them
+  brings only `slanted_wide_n8_warp_384` under the limit (3.48%), so the
+  specification's guide rule is unchanged. The top-level test
+  `top_accuracy_ci_384` uses identity meshes, because warped pairs of 16 rows
+  miss the limit in the model itself.
 - The guide sums take eight cycles to settle after the last guide beat. The
   fine pass reads every guide row long before it writes its last map row, so
   they have settled at the status push of a real job, but only an assertion
   checks it (`a_guide_sums_settled`).
-- cnk_safe uses `cnk_rev_sig` of cnk_rev for the guide signature, so the
-  unit timing, synthesis and layout of `safe` read that file and its package
-  from rtl/rev.
 - At gate level the mode is checked by one job of 32x2 (`make gls`), which
   has run only in the RTL step so far. At that width every pixel has window
   start 0, so no window move is simulated on a netlist.
-- The mode is not yet complete in the RTL. Its 26 top-level tests
-  (`top384_`, `err384_`, `top_perf_384_1920x32` and `top_perf_384_1920x64`)
-  are listed in dv/tests/known_failures.txt, and `make perf` reports the
-  mode's rate and frame rate as not met until they pass.
 - The decimator row RAMs and the guide buffers are not yet in the ECC tests
   of the top level. The decimator RAM has its single and double flips in the
   rect bench only.
-- The 384-level RTL has no mutant rows of its own yet, and `make mutants`
-  runs only the rows drawn before it.
-- The 27 cover points of 384-level mode have been run only on the 384-level
-  tests of top.tests, err.tests and perf.tests, where each was hit. The
-  coverage figures of Measured results come from a `make coverage` run before
-  they were added.
+- Mutant rows 94 and 97 survive. Row 94 changes the left-path minimum of the
+  row-above register of cnk_sgm, which nothing reads, and row 97 the reset
+  value of that register, which is always written before it is read. A
+  miter of row 94 ran out of memory before its solver started, and none was
+  tried for row 97 (Survivors).
+- The lone-sample branch of the decimator cannot be reached in the engine,
+  because the sampler always sends pixel pairs. Its mutant row 100 is proved
+  equivalent through an input gate.
 - The switch points of 384-level mode are reached by timing, with the sweeps
   of `err384_switch` and the failing rows of `err384_switch_read`, and a
   pixel held for its guide only by the latency draws of the memory seed of
   `top384_guide_wait`. A change of timing can move them, and `make coverage`
-  then fails on the point (Cover points).
-- The csr bench enables the mode through `EXTRA_FEATURES`, a parameter of
-  cnk_csr that the product leaves at 0.
+  then fails on the point (Cover points). The sequencer never sees guide
+  writes outstanding at the switch, because cnk_wdma reports the coarse pass
+  done only after every guide response, so that point is taken in cnk_wdma.
 - The tiling bench still tests the row-minimum RAM at 1920 x 14, while the
   row minimum is now 1920 x 16 with the window start.
 
