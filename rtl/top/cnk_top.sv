@@ -393,13 +393,19 @@ module cnk_top
 
   // Read IDs 4 and 5 carry records in eight-path jobs and guide beats in
   // 384-level jobs, so each consumer sees the beats of its own mode only.
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      record_beat[lane] = rec_beat[lane];
-      record_beat[lane].valid = rec_beat[lane].valid & core_desc.eight_path;
-      guide_beat[lane] = rec_beat[lane];
-      guide_beat[lane].valid = rec_beat[lane].valid & core_desc.coarse_fine;
-    end
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_beat_split
+    assign record_beat[lane] = '{
+            valid: rec_beat[lane].valid & core_desc.eight_path,
+            row: rec_beat[lane].row,
+            word: rec_beat[lane].word,
+            data: rec_beat[lane].data
+        };
+    assign guide_beat[lane] = '{
+            valid: rec_beat[lane].valid & core_desc.coarse_fine,
+            row: rec_beat[lane].row,
+            word: rec_beat[lane].word,
+            data: rec_beat[lane].data
+        };
   end
 
   cnk_dsi u_dsi (
