@@ -601,8 +601,8 @@ and pass bit-exact against the model.
      - A fine-pass budget of 190,000 cycles and 4.02 cycles per pixel in
        all.
      - ``make perf`` with ``top_perf_384_1920x32`` and
-       ``top_perf_384_1920x64``, which print the budget lines: 4.051
-       cycles per pixel on 1920x32 against 4.2, fine-pass tail 286 cycles,
+       ``top_perf_384_1920x64``, which print the budget lines: 4.052
+       cycles per pixel on 1920x32 against 4.2, fine-pass tail 284 cycles,
        46.0 frame pairs per second derived; pass
    * - 41
      - Found at bring-up, not in the review: the watchdog of a 384-level job

@@ -35,7 +35,7 @@ This tree is release 1.1, which adds eight-path mode to release 1.0, with the
 384-level coarse-to-fine mode added on top, and its `VERSION` register still
 reads 1.1 (0x00010001). The build offers the mode (`FEATURES` reads 0x7F). A
 384-level job runs its coarse and fine passes through every unit, bit-exact
-with the reference model in every 384-level test of `make test`, at 4.051
+with the reference model in every 384-level test of `make test`, at 4.052
 cycles per output pixel on the 1920x32 strip. Release 1.2 will be stated once
 the mode's closure is done, which still lacks the layout of the changed blocks
 and a gate-level run of a 384-level job (Known issues). Four-path and
@@ -62,7 +62,7 @@ Known issues lists every miss, waiver and weakness still open. The rows of
 | RAM arrays above 4,096 bits on ASAP7 fakeram or fakeregfile macros, whole-engine synthesis and timing | built (`make synth`), with five arrays above that size kept in flops (Known issues) |
 | eight-path mode: reverse pass through every unit, records in a scratch region, 12-bit sums, squared record signature, `REC_MISMATCH` | built, 6.257 cycles per pixel on 1920x32 at 192 levels (`make perf`), about 28 frame pairs per second at 1920x1280, below the 30 of four-path mode |
 | 24 read and 24 write bursts outstanding, record streams on read IDs 4 and 5 and write ID 1 | built |
-| 384-level mode: coarse pass over images averaged over 2x2 blocks, guide map in the scratch region, fine pass over three of six 64-level groups per pixel, 1/8-pixel field, guide signature with one read sum per lane, `GUIDE_MISMATCH` | built, 4.051 cycles per pixel on 1920x32 (`make perf`), about 46 frame pairs per second at 1920x1280; not yet laid out or run at gate level (Known issues) |
+| 384-level mode: coarse pass over images averaged over 2x2 blocks, guide map in the scratch region, fine pass over three of six 64-level groups per pixel, 1/8-pixel field, guide signature with one read sum per lane, `GUIDE_MISMATCH` | built, 4.052 cycles per pixel on 1920x32 (`make perf`), about 46 frame pairs per second at 1920x1280; not yet laid out or run at gate level (Known issues) |
 | place and route of single blocks at a reduced width | built (`make pnr`). `rect`, `mesh`, one group bank of the path buffer (`sgm_bank`) and the four parts of cnk_rev are routed with this tree (see Layout). |
 
 ## Running
@@ -89,7 +89,7 @@ make pnr BLOCK=rect           # place and route of one block at the layout width
 one Verilator binary that holds every bench, with fixed seeds and random
 initial state. A test that fails
 for a reason under Known issues is named in dv/tests/known_failures.txt and
-does not fail the run. `make mutants` applies the 76 deliberate one-line
+does not fail the run. `make mutants` applies the 96 deliberate one-line
 faults of dv/mutants/mutants.tsv, each to a copy of the tree. The pass rules
 of every check are in Verification.
 
@@ -98,8 +98,8 @@ of every check are in Verification.
 Performance figures come from jobs with 200 cycles of memory latency and 75%
 random ready on every channel, counted from the first descriptor write to the
 status push. The figures of `make perf`, `make accuracy`, `make test`,
-and `make timing` come from runs of the RTL as it stands, and those of
-`make synth` and `make gls` from the release 1.1 RTL. The timing method is in Chinook-SGM architecture (Synthesis and
+`make timing` and `make synth` come from runs of the RTL as it stands, and
+those of `make gls` from the release 1.1 RTL. The timing method is in Chinook-SGM architecture (Synthesis and
 layout).
 
 | figure | target | measured | make target |
@@ -109,43 +109,47 @@ layout).
 | the same at 128 and 64 levels | | 3.123, 3.122 | `make perf` |
 | cycles per output pixel, 1920x64, 192 levels, integer | | 3.053 | `make perf` |
 | frame pairs per second at 1920x1280, derived from the two strips | 30 with margin | 57.6 | `make perf` |
-| cycles per output pixel, eight-path, 1920x32, 192 levels, integer | at most 6.4 | 6.257 | `make perf` (also `top_perf_8path_1920x32` in `make test`) |
-| eight-path frame pairs per second at 1920x1280 and 1920x1080, from the strip rate alone | below 30 at 1920x1280 by decision | 27.6 and 32.8 | `make perf` |
+| cycles per output pixel, eight-path, 1920x32, 192 levels, integer | at most 6.4 | 6.258 | `make perf` (also `top_perf_8path_1920x32` in `make test`) |
+| eight-path frame pairs per second at 1920x1280 and 1920x1080, from the strip rate alone | below 30 at 1920x1280 by decision | 27.6 and 32.7 | `make perf` |
 | cycles per output pixel, eight-path, 1920x32, 192 levels, at the specification's 850 cycles of latency, and the read bursts outstanding at the peak | | 6.459, 24 read bursts (the engine's limit) | `make perf` (`top_perf_8path_1920x32_lat850`) |
+| cycles per output pixel, 384 levels, 1920x32, integer, coarse and fine pass | at most 4.2 | 4.052 | `make perf` (also `top_perf_384_1920x32` in `make test`) |
+| the same on 1920x64 | | 3.902 | `make perf` |
+| 384-level budget of the 1920x32 strip: coarse start-up to the first guide AW, coarse rows, coarse tail and clear, fine pass to the histogram AW, fine-pass tail | | 12,548, 45,304, 217, 190,515 and 284 cycles | `make perf` |
+| 384-level frame pairs per second at 1920x1280, derived from the two strips | at least 36 | 46.0 | `make perf` |
 | rectifier samples per cycle, near-identity mesh, 1920 wide | | 1.94 and 1.90 (two cameras), 1.96 and 1.89 in the reverse pass, 1.94 and 1.90 in the coarse pass of a 384-level job | `make test` (`rect_rate_1920`, `rect_rate_1920_rev`, `rect_coarse_rate_1920`) |
 | read rate per image stream at 850 cycles of latency | | 2.20 B per cycle | `make test` (`rdma_bandwidth_s1`) |
-| cycles from an error, watchdog expiry, refused descriptor or abort to the start of the next queued job | at most 4,000 | at most 1,114 seen (141 events in 37 `err_` and `err8_` tests), 875 in four-path jobs | `make test` (`err_` and `err8_` tests) |
-| cycles from an error, watchdog expiry or abort to its status | | at most 1,111 seen | `make test` (`err_` and `err8_` tests) |
+| cycles from an error, watchdog expiry, refused descriptor or abort to the start of the next queued job | at most 4,000 | at most 1,114 seen (138 events in 39 `err_`, `err8_` and `err384_` tests), 872 after 384-level jobs | `make test` (`err_`, `err8_` and `err384_` tests) |
+| cycles from an error, watchdog expiry or abort to its status | | at most 1,111 seen, 869 in 384-level jobs | `make test` (`err_`, `err8_` and `err384_` tests) |
 | cycles from an error, watchdog expiry or abort to the last new AR or AW | at most 3 | at most 3, checked at every event | `make test` (`err_` and `err8_` tests) |
 | worst setup slack, cnk_sgm | 0 or more | +529.3 ps | `make timing-sgm` |
 | worst setup slack, cnk_dsi | 0 or more | +398.8 ps | `make timing-dsi` |
 | standard cells and flops of cnk_dsi, with the 384-column windows | | 606,089 cells and 108,409 flops | `make timing-dsi` |
 | worst setup slack, cnk_cost | 0 or more | +374 ps | `make timing-cost` |
-| worst setup slack, cnk_rev | 0 or more | +718.3 ps | `make timing-rev` |
-| standard cells and flops of cnk_rev | | 78,512 cells and 13,642 flops (123,390 and 22,516 with the record queues in flops) | `make timing-rev` |
-| worst setup slack, cnk_sel, cnk_post | 0 or more | +340 ps, +333.5 ps | `make timing-sel`, `make timing-post` |
-| standard cells and flops of cnk_post | | 212,651 cells and 40,693 flops, 2 RAM black boxes | `make timing-post` |
+| worst setup slack, cnk_rev | 0 or more | +655.6 ps | `make timing-rev` |
+| standard cells and flops of cnk_rev | | 78,560 cells and 13,648 flops (123,390 and 22,516 with the record queues in flops) | `make timing-rev` |
+| worst setup slack, cnk_sel, cnk_post | 0 or more | +340 ps, +483.2 ps | `make timing-sel`, `make timing-post` |
+| standard cells and flops of cnk_post | | 30,816 cells and 5,171 flops, 8 RAM black boxes (212,651 and 40,693 with the queues and rings in flops) | `make timing-post` |
 | worst setup slack, cnk_rect, cnk_mesh | 0 or more | +751 ps, +857 ps | `make timing-rect`, `make timing-mesh` |
 | worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +884.4 ps, +635.1 ps | `make timing-rdma`, `make timing-wdma` |
 | standard cells and flops of cnk_wdma | | 63,004 cells and 11,075 flops (109,930 and 20,097 with the record slots) | `make timing-wdma` |
 | worst setup slack, cnk_csr, cnk_safe | 0 or more | +435.3 ps, +668.0 ps | `make timing-csr`, `make timing-safe` |
-| worst setup slack of the whole engine, RAMs on macros | 0 or more | +194.7 ps (APB address to read data, port to port), +204.3 ps inside the units, release 1.1 RTL | `make synth` |
-| standard cells and area of the whole engine | | 1,211,835 cells, 849,571 um2, of which cnk_rev 79,304 cells and cnk_wdma 63,111, release 1.1 RTL | `make synth` |
-| macros | | 286 (199 fakeram7_2048x39, 60 fakeram7_256x32, 12 fakeram7_64x28, 12 fakeregfile_128x64, 3 fakeregfile_64x64), 692,640 um2, release 1.1 RTL | `make synth` |
-| wall time and peak memory of `make synth` (3 units at once, on a machine shared with a layout) | | 7 min 24 s, 3.7 GB | `make synth` |
+| worst setup slack of the whole engine, RAMs on macros | 0 or more | +181.3 ps inside cnk_sgm (into a path-buffer macro), +281.4 ps port to port | `make synth` |
+| standard cells and area of the whole engine | | 1,457,125 cells, 888,659 um2, of which cnk_dsi 602,675 cells and cnk_post 31,877 | `make synth` |
+| macros | | 340 (199 fakeram7_2048x39, 60 fakeram7_256x32, 30 fakeram7_64x21, 12 fakeram7_64x28, 36 fakeregfile_128x64, 3 fakeregfile_64x64), 700,933 um2 | `make synth` |
+| wall time and peak memory of `make synth` (2 units at once, on a machine shared with CI) | | 14 min 18 s, 4.4 GB | `make synth` |
 | whole synthesized netlist (1,211,835 cells, 286 macros) reset from X in Icarus | every control output known after reset | every control port known from the end of reset, release 1.1 RTL | `make gls` |
 | the same netlist running the smallest four-path job (16x1) | the job passes | bit-exact in 500 cycles, as on the RTL, release 1.1 RTL | `make gls` |
 | the same netlist running the smallest eight-path job (16x2, both passes) | the job passes | bit-exact in 948 cycles, as on the RTL, release 1.1 RTL | `make gls` |
 | every unit netlist reset from X on its own | every control output known after reset | known in all twelve units, release 1.1 RTL | `make gls` |
 | Icarus build of the whole netlist, the eight-path job on it, and the whole `make gls` run, on a machine shared with CI and two layouts | | 12 min 32 s and 14.8 GB, 23 min 53 s, about 64 min | `make gls` |
-| `make test` | every test passes | 49 passed at the layout width and 587 passed at 1920, 1 known failure (`top8_outstanding_850`, Known issues) | `make test` |
-| `make mutants` | every row killed, proved equivalent or waived (at most two) | 76 rows: 62 killed, 11 equivalent (9 by miter proof, 2 by identical netlist), 2 waived, 1 survivor (row 71, Known issues) | `make mutants` |
+| `make test` | every test passes | 57 passed at the layout width and 715 passed at 1920 (the model self-checks among them), 1 known failure (`top8_outstanding_850`, Known issues) | `make test` |
+| `make mutants` | every row killed, proved equivalent or waived (at most two) | 96 rows: 74 killed, 17 equivalent, 2 waived, 3 survivors (rows 71, 94 and 97, Known issues) | `make mutants` |
 | `make formal` | every proof passes | 19 full proofs pass, among them the path-cost bound of an upper path and of the left path (also with the neighbour terms of any window starts), the record order of eight-path jobs and the guide order of 384-level jobs (no read while a write waits for its response), and the path buffer banks of cnk_sgm with free window starts | `make formal` |
-| RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.9% (1889 of 1891), cnk_rev 240 of 240 | `make coverage` |
-| RTL branches hit, after the exclusions | at least 90% | 99.2% (2069 of 2085), cnk_rev 155 of 156 | `make coverage` |
-| test plan cover points hit | every point | 87 of 90, 3 excluded as unreachable, among them 22 of eight-path mode | `make coverage` |
-| wall time of the CI command in a clean clone with an empty HOME, pinned to 2 cores | within CI's 120 minutes | 2669 s (44.5 min; mutants 980 s, formal 60 s), with two layouts, `make gls` and other builds on the other cores | `.ci/run` (`make lint test elab mutants coverage formal`) |
-| the same on all 8 cores, with nothing else running | about 30 minutes, within CI's 120 | 1060 s (17.7 min; mutants 370 s, formal 56 s) | `.ci/run` (`make lint test elab mutants coverage formal`) |
+| RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.3% (2097 of 2111) | `make coverage` |
+| RTL branches hit, after the exclusions | at least 90% | 99.1% (2329 of 2349) | `make coverage` |
+| test plan cover points hit | every point | 114 of 117, 3 excluded as unreachable, among them 22 of eight-path mode and 27 of 384-level mode | `make coverage` |
+| wall time of the CI command in a clean clone with an empty HOME, pinned to 2 cores | within CI's 120 minutes | 2669 s (44.5 min) on the release 1.1 tree, with two layouts, `make gls` and other builds on the other cores; not run again on this tree (Known issues) | `.ci/run` (`make lint test elab mutants coverage formal`) |
+| the same on all 8 cores, with one `make formal` beside it for 3 minutes | about 30 minutes, within CI's 120 | 1579 s (26.3 min; mutants 475 s, formal 132 s) | `.ci/run` (`make lint test elab mutants coverage formal`) |
 
 Neither the requirements nor the specification give a figure for the
 rectifier rate or the read rate of one stream. The two tests fail below 1.8
@@ -167,7 +171,7 @@ slack row is of:
 | cnk_rev_buf, two lanes (RAM wrapper, head queue, burst ring) | | 14,548 |
 | cnk_rev_encode | 37,085 | 37,174 |
 | cnk_rev_decode | 12,993 | 12,973 |
-| cnk_rev_sig, two | 17,954 | 17,780 |
+| cnk_beat_sig, two (now in rtl/common) | 17,954 | 17,780 |
 | cnk_rev in all, hierarchical pass (flat) | 124,399 (123,390) | 82,725 (78,512) |
 
 ### Layout
@@ -188,7 +192,7 @@ Chinook-SGM architecture (Synthesis and layout).
 | `rev_encode` (the record encoder of cnk_rev) | 39,354 | none | 10,383 | 57.4% | +485.7 ps | +31.4 ps | +792.4 ps | +18.0 ps | 0, no unrouted net | 54 min on 4 cores | 12.2 GB | `make pnr BLOCK=rev_encode` |
 | `rev_buf` (the record buffer of one cnk_rev lane) | 9,490 | 6 fakeregfile_128x64 | 7,015 | 42.1% | +207.8 ps | +63.8 ps | +525.6 ps | +15.5 ps | 0, no unrouted net | 14 min on 4 cores | 6.3 GB | `make pnr BLOCK=rev_buf` |
 | `rev_decode` (the record decoder of cnk_rev) | 17,747 | none | 4,674 | 61.4% | +310.6 ps | +22.5 ps | +765.5 ps | +15.7 ps | 0, no unrouted net | 22 min on 4 cores | 6.2 GB | `make pnr BLOCK=rev_decode` |
-| `rev_sig` (one of the two record signature blocks of cnk_rev) | 6,615 | none | 1,567 | 56.9% | +587.7 ps | +67.0 ps | +888.6 ps | +23.2 ps | 0, no unrouted net | 6 min on 4 cores | 3.0 GB | `make pnr BLOCK=rev_sig` |
+| `beat_sig`, then named `rev_sig` (one of the two record signature blocks of cnk_rev) | 6,615 | none | 1,567 | 56.9% | +587.7 ps | +67.0 ps | +888.6 ps | +23.2 ps | 0, no unrouted net | 6 min on 4 cores | 3.0 GB | `make pnr BLOCK=rev_sig` (now `beat_sig`) |
 
 The figures are read from the final reports by syn/pnr/check.py, and the
 targets are those of the requirements at 2353 ps. Every row is of the release
@@ -500,8 +504,10 @@ Verification, detailed in the section of Verification that each item names:
   RTL now avoids the construct (Survivors).
 - `.ci/run` expects Verilator, slang, Yosys, sby and bitwuzla in the machine
   image and fails when one is missing, but does not install them (CI run).
-- The 2-core CI figure was taken with a layout and other builds on the other
-  six cores (CI run).
+- The CI command has not been timed on two cores since the 384-level tests,
+  cover points and mutant rows joined it. Its 2-core figure is of the release
+  1.1 tree, taken with a layout and other builds on the other six cores, and
+  this tree adds about 130 tests and 20 mutant rows (CI run).
 - `planes_n8_warp_192` misses the 4% limit with 4.57%, mostly near depth
   edges, and no cost blend or P2 table that was tried reaches it (Accuracy).
 - The reference model gives 7.6% on a slanted plane with a textureless
