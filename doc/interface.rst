@@ -195,7 +195,7 @@ and that strobe asserted.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010001
+     - 0x00010002
      - major 31:16, minor 15:0
    * - 0x008
      - ``FEATURES``

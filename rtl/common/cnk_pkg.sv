@@ -148,7 +148,7 @@ package cnk_pkg;
 
   // Identification
   localparam logic [31:0] CNK_ID = 32'h434E_4B53;
-  localparam logic [31:0] CNK_VERSION = 32'h0001_0001;
+  localparam logic [31:0] CNK_VERSION = 32'h0001_0002;
 
   // Output codes
   localparam logic [CODE_W-1:0] CODE_NO_MATCH = 4'd8;
