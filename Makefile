@@ -50,6 +50,8 @@ help:
 # layout width. Keep LAYOUT_MAX_WIDTH equal to PNR_MAX_WIDTH in syn/pnr/config.mk.
 LAYOUT_MAX_WIDTH := 512
 LAYOUT_DEFINE := CNK_LAYOUT_MAX_WIDTH=$(LAYOUT_MAX_WIDTH)
+# Reduced lane window of the dsi_window layout block, also set in syn/pnr/blocks.mk
+WINDOW_DEFINE := CNK_LAYOUT_WINDOW_LEVELS=64
 
 # Lint
 lint: lint-verilator lint-slang
@@ -62,7 +64,9 @@ lint-verilator:
 lint-slang:
 	$(SLANG) --top cnk_top -Wextra -Werror -f $(RTL_F)
 	$(SLANG) --top cnk_top -Wextra -Werror -D $(LAYOUT_DEFINE) -f $(RTL_F)
-	@echo "lint-slang: clean at the full width and at $(LAYOUT_MAX_WIDTH)"
+	$(SLANG) --top cnk_dsi_window -Wextra -Werror -D $(LAYOUT_DEFINE) -D $(WINDOW_DEFINE) \
+	  -f rtl/common/common.f -f rtl/dsi/dsi.f
+	@echo "lint-slang: clean at the full width and at $(LAYOUT_MAX_WIDTH), and the reduced dsi window"
 
 # Elaboration check
 elab:

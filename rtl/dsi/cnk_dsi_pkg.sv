@@ -10,8 +10,15 @@ package cnk_dsi_pkg;
   // Windows
   localparam int unsigned LEFT_COLS = SAD_SIZE;
   localparam int unsigned PRIME_COLS = SAD_SIZE - 1;
-  localparam int unsigned RIGHT_CENTRE_COLS = WIDE_LEVELS;
-  localparam int unsigned RIGHT_SAD_COLS = WIDE_LEVELS + SAD_SIZE - 1;
+  // Layout builds can define CNK_LAYOUT_WINDOW_LEVELS to lay out one lane
+  // window at a reduced size. The engine itself always has all 384 levels.
+`ifdef CNK_LAYOUT_WINDOW_LEVELS
+  localparam int unsigned WINDOW_LEVELS = `CNK_LAYOUT_WINDOW_LEVELS;
+`else
+  localparam int unsigned WINDOW_LEVELS = WIDE_LEVELS;
+`endif
+  localparam int unsigned RIGHT_CENTRE_COLS = WINDOW_LEVELS;
+  localparam int unsigned RIGHT_SAD_COLS = WINDOW_LEVELS + SAD_SIZE - 1;
   localparam int unsigned GROUP_SAD_COLS = GROUP_DISP + SAD_SIZE - 1;
 
   // Issue to group 0 in the mux registers, then the cost leaf

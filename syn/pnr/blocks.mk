@@ -131,9 +131,13 @@ post_rows_LISTS := rtl/common/common.f rtl/post/post.f
 post_rows_MACROS := fakeram7_128x64
 post_rows_UTILIZATION := 40
 
-# Windows of one cnk_dsi lane, above one layout run as a single module
+# Windows of one cnk_dsi lane at a reduced size of 64 levels (one group). At
+# all 384 levels the windows are several times the size of one layout run, and
+# every column has the same logic, so the reduced window keeps the paths of the
+# full one but for a shorter edge shift.
 dsi_window_TOP := cnk_dsi_window
 dsi_window_LISTS := rtl/common/common.f rtl/dsi/dsi.f
+dsi_window_DEFINES := -D CNK_LAYOUT_WINDOW_LEVELS=64
 dsi_window_UTILIZATION := 55
 
 # One of the 64 cost leaves of cnk_dsi

@@ -18,7 +18,7 @@ export DESIGN_NICKNAME = $(PNR_BLOCK)
 export VERILOG_FILES = \
   $(foreach list,$($(PNR_BLOCK)_LISTS),$(addprefix $(PNR_ROOT)/,$(shell cat $(PNR_ROOT)/$(list)))) \
   $(addprefix $(PNR_ROOT)/,rtl/common/cnk_ram_tiles.sv rtl/common/cnk_ram_2p_tiles.sv syn/fakeram7_bb.sv)
-export VERILOG_DEFINES = -D CNK_RAM_MACROS -D CNK_LAYOUT_MAX_WIDTH=$(PNR_MAX_WIDTH)
+export VERILOG_DEFINES = -D CNK_RAM_MACROS -D CNK_LAYOUT_MAX_WIDTH=$(PNR_MAX_WIDTH) $($(PNR_BLOCK)_DEFINES)
 export VERILOG_TOP_PARAMS = $($(PNR_BLOCK)_PARAMS)
 export SDC_FILE = $(PNR_ROOT)/syn/pnr/block.sdc
 
