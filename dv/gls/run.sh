@@ -79,6 +79,16 @@ total_cells=$(awk '$1 !~ /^fake/ {sum += $2} END {print sum}' "$out/instances.tx
 total_macros=$(awk '$1 ~ /^fake/ {sum += $2} END {print sum + 0}' "$out/instances.txt")
 echo "gls: linked design of $total_cells standard cells and $total_macros macros"
 
+# Wide internal wires split bit by bit, because Icarus links them in a time
+# that grows with the square of their width
+mkdir -p "$out/netlists"
+split_netlists=$synth/top/cnk_top.v
+for unit in $units; do
+  "$python" "$root/dv/gls/split_wires.py" "$synth/$unit/cnk_${unit}_repaired.v" \
+    "$out/netlists/cnk_$unit.v" | sed "s|$synth/||; s|^|gls: |" || fail "no split netlist of cnk_$unit"
+  split_netlists="$split_netlists $out/netlists/cnk_$unit.v"
+done
+
 report_time() {
   local name=$1 file=$2
   local wall peak
@@ -160,7 +170,7 @@ if ! fits "the Icarus build of the whole netlist" "$mem_kb"; then
 elif ! (
   ulimit -v "$mem_kb"
   /usr/bin/time -v -o "$out/icarus_build.time" \
-    iverilog -g2012 -s tb_gls -o "$out/tb_gls.vvp" "$root/dv/gls/tb_gls.sv" $netlists \
+    iverilog -g2012 -s tb_gls -o "$out/tb_gls.vvp" "$root/dv/gls/tb_gls.sv" $split_netlists \
     $macro_models $cell_models "$cells/empty.v"
 ) > "$out/icarus_build.log" 2>&1; then
   status=1
@@ -207,7 +217,7 @@ for entry in $unit_controls; do
     ulimit -v "$cap"
     /usr/bin/time -v -o "$out/${unit}_build.time" \
       iverilog -g2012 -s tb_gls_unit -o "$out/$unit.vvp" "$out/tb_$unit.sv" \
-      "$synth/$unit/cnk_${unit}_repaired.v" $macro_models $cell_models "$cells/empty.v"
+      "$out/netlists/cnk_$unit.v" $macro_models $cell_models "$cells/empty.v"
   ) > "$out/${unit}_build.log" 2>&1; then
     echo "gls: Icarus build of cnk_$unit FAILED, see $out/${unit}_build.log"
     status=1
