@@ -70,7 +70,10 @@ set soc_names {
 # is driven by a register of the unit, at most a small mux or compare after
 # it, and an output is captured by a register of the unit. The unit's side
 # gets 400 ps, which covers the clock-to-output, those few gates and a wire
-# across the unit.
+# across the unit. The same holds where that register sits in a neighbouring
+# block or unit, directly or behind a few gates. The neighbour's own layout
+# keeps the even split on its end of such a port, so its 400 ps is not
+# checked there.
 set local_share 400.0
 set local_names [dict create \
   cnk_sgm_pbuf {
@@ -90,16 +93,27 @@ dict set local_names cnk_sel_second {i_group i_winner}
 dict set local_names cnk_sel_rwin {i_valid i_group}
 
 # The line-buffer phase counter and the ECC event register of cnk_cost, with a
-# six-bit add in front of the latter
-dict set local_names cnk_cost_linebuf {i_phase o_corr o_uncorr}
+# six-bit add in front of the latter. The pixel ready pops the output FIFO of
+# cnk_rect, whose pointer and count registers take it behind a few gates, and
+# enables the input signature register of cnk_safe.
+dict set local_names cnk_cost_linebuf {i_phase o_corr o_uncorr o_pix_ready}
+
+# Each line buffer hands a lane its write progress straight from its
+# written-row and word registers. Its read grant is the buffer's run flag and
+# a compare of the phase counter in the body of cnk_cost.
+dict set local_names cnk_cost_lane {
+  i_left_written_row i_left_written_words i_right_written_row i_right_written_words
+  i_left_grant i_right_grant
+}
 
 # The four row-bank trackers, the output skid and the ECC register stay in
 # the body of cnk_post. A lane's claim and row go to the bank registers, and
 # its claim check is the busy flag of one bank picked by that row. The lane's
 # RAM events go into the ECC register behind an eight-input add. The emitter
 # handshake also reaches the other emitter through the lane arbiter, so it
-# keeps the even split.
-dict set local_names cnk_post_fill {o_claim o_row i_claim_ok o_corr o_uncorr}
+# keeps the even split. The word write grant of cnk_post_rows is the write
+# register of lane A, or that of lane B one gate after both.
+dict set local_names cnk_post_fill {o_claim o_row i_claim_ok o_corr o_uncorr i_write_grant}
 dict set local_names cnk_post_emit {i_bank_busy i_bank_row i_bank_written o_fetch_row o_opix}
 dict set local_names cnk_post_rows {o_corr o_uncorr}
 
@@ -109,6 +123,25 @@ dict set local_names cnk_post_rows {o_corr o_uncorr}
 dict set local_names cnk_rev_buf {i_forward i_reverse o_corr o_uncorr}
 dict set local_names cnk_rev_encode {i_enable i_col_last i_row_last i_last_group}
 dict set local_names cnk_rev_decode {i_forward i_reverse i_last_group}
+
+# The sequencer faces registers of cnk_csr and of both DMA units. The stop
+# flag is a register, the queue head valid, head check and status room are a
+# count compare or a slot mux of the queue registers, and each idle flag is a
+# compare of the unit's outstanding count and channel registers. A status
+# entry goes into the flop queue, the interrupt status and the error log of
+# cnk_csr, behind at most a compare of its cause.
+dict set local_names cnk_safe {
+  i_stop i_head_valid i_head_ok i_stat_room i_rd_idle i_wr_idle o_stat_entry
+}
+
+# The ECC clear selects this cycle's events into the counters of cnk_safe
+dict set local_names cnk_csr {o_ecc_clear}
+
+# A record burst take moves the offer pointer and the active flag of the
+# cnk_rev record buffer behind one gate, and a beat pop moves its head FIFO
+# pointers and read reserve behind a few. The pixel ready goes into the output
+# skid of cnk_post and enables the output signature registers of cnk_safe.
+dict set local_names cnk_wdma {o_burst_take o_beat_pop o_opix_ready}
 
 proc port_classes {names} {
   set inputs {}
@@ -136,13 +169,13 @@ foreach port [concat $soc_inputs $soc_outputs $local_inputs $local_outputs] {
   dict set classed_port_names [get_property $port full_name] 1
 }
 
-# The reset is synchronous and comes from the engine's reset flop, so it is
-# timed like any other input between units. The first timing repair that can
-# touch it runs after placement has buffered its tree, and the floorplan
-# repair only sizes cells. In cnk_wdma the reset also gates o_opix_ready, so
-# that no pixel is taken while the unit is in reset. That path keeps a single
-# cycle, because the ready counts in the first cycle of a reset and in the
-# first cycle after it.
+# The reset is synchronous. It enters at the engine port, which cnk_top wires
+# to every unit without a flop of its own, and it is timed like any other
+# input between units. The first timing repair that can touch it runs after
+# placement has buffered its tree, and the floorplan repair only sizes cells.
+# In cnk_wdma the reset also gates o_opix_ready, so that no pixel is taken
+# while the unit is in reset. That path keeps a single cycle, because the
+# ready counts in the first cycle of a reset and in the first cycle after it.
 set unit_inputs {}
 foreach port [all_inputs -no_clocks] {
   if {![dict exists $classed_port_names [get_property $port full_name]]} {
