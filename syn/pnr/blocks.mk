@@ -4,7 +4,10 @@
 rect_TOP := cnk_rect
 rect_LISTS := rtl/common/common.f rtl/rect/rect.f
 rect_MACROS := fakeram7_256x32
-rect_UTILIZATION := 40
+# With the decimator the core at 40% came to 55,343 um2, and its detailed
+# router grew past the 24 GB of the build machine. At 50% the core is 44,273
+# um2, below the 47,771 um2 that routed in 20 GB before the decimator.
+rect_UTILIZATION := 50
 # Its first routed run kept +7.7 ps of hold at the fast corner
 rect_HOLD_MARGIN := 20
 
