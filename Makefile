@@ -201,15 +201,17 @@ synth:
 	grep -E "Elapsed|Maximum resident" $(BUILD)/synth/time.txt | tee -a $(BUILD)/synth/report.txt
 
 # Gate-level simulation of the make synth netlists, outside CI. Each step runs
-# under a virtual memory cap, GLS_MEM_KB for the whole netlist and
-# GLS_SMALL_MEM_KB for the RTL and single units.
+# under a virtual memory cap, GLS_MEM_KB for the build of the whole netlist,
+# GLS_RUN_MEM_KB for each run on it and for cnk_dsi alone, and
+# GLS_SMALL_MEM_KB for the RTL and the other units.
 SYNTH_DIR ?= $(BUILD)/synth
-GLS_MEM_KB ?= 15500000
+GLS_MEM_KB ?= 20500000
+GLS_RUN_MEM_KB ?= 9500000
 GLS_SMALL_MEM_KB ?= 3500000
 
 gls:
 	mkdir -p $(BUILD)/gls
-	GLS_MEM_KB=$(GLS_MEM_KB) GLS_SMALL_MEM_KB=$(GLS_SMALL_MEM_KB) GLS_JOBS=2 PYTHON=$(PYTHON) \
+	GLS_MEM_KB=$(GLS_MEM_KB) GLS_RUN_MEM_KB=$(GLS_RUN_MEM_KB) GLS_SMALL_MEM_KB=$(GLS_SMALL_MEM_KB) GLS_JOBS=2 PYTHON=$(PYTHON) \
 	  bash dv/gls/run.sh $(SYNTH_DIR) $(BUILD)/gls | tee $(BUILD)/gls/report.txt
 
 clean:

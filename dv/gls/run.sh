@@ -1,13 +1,15 @@
 #!/bin/bash
 # Gate-level simulation of the netlists of make synth: reset from X and three jobs
 # usage: dv/gls/run.sh <synth folder> <output folder>
-# GLS_MEM_KB caps the virtual memory of each whole-netlist step and
+# GLS_MEM_KB caps the virtual memory of the whole-netlist build,
+# GLS_RUN_MEM_KB that of each run on it (GLS_MEM_KB unless set) and
 # GLS_SMALL_MEM_KB that of the RTL and single-unit steps.
 set -euo pipefail
 
 synth=${1:?usage: run.sh <synth folder> <output folder>}
 out=${2:?usage: run.sh <synth folder> <output folder>}
 mem_kb=${GLS_MEM_KB:-7000000}
+run_kb=${GLS_RUN_MEM_KB:-$mem_kb}
 small_kb=${GLS_SMALL_MEM_KB:-3500000}
 jobs=${GLS_JOBS:-2}
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -21,7 +23,7 @@ max_cycles=20000
 # Units reset from X on their own, with the outputs that count as control:
 # first the three that drive the control ports of cnk_top, then the others.
 # A valid inside a bundle is its top bit (o_sgm[794]), and cnk_dsi needs the
-# whole-netlist cap.
+# cap of a whole-netlist run.
 unit_controls="csr:o_pready,o_pslverr,o_irq rdma:o_arvalid,o_rready wdma:o_awvalid,o_wvalid,o_bready
   safe:o_busy,o_clear,o_halted,o_head_pop,o_idle,o_start,o_stat_push,o_stop_issue,o_ecc_event
   mesh:o_bounds_valid,o_pos_valid rect:o_bounds_ready,o_pix_valid,o_pos_ready
@@ -185,9 +187,9 @@ fi
 # Reset from X of the whole netlist in Icarus
 if [ $whole -eq 0 ]; then
   echo "gls: reset from X of the whole netlist FAILED, not run without its Icarus build"
-elif fits "the reset from X" "$mem_kb"; then
+elif fits "the reset from X" "$run_kb"; then
   (
-    ulimit -v "$mem_kb"
+    ulimit -v "$run_kb"
     /usr/bin/time -v -o "$out/xcheck.time" \
       vvp -n "$out/tb_gls.vvp" +reset_cycles=1 +xcheck_cycles=$xcheck_cycles +max_cycles=1000
   ) > "$out/xcheck.log" 2>&1 || true
@@ -204,7 +206,7 @@ for entry in $unit_controls; do
   controls=${entry#*:}
   cap=$small_kb
   case " $large_units " in
-    *" $unit "*) cap=$mem_kb ;;
+    *" $unit "*) cap=$run_kb ;;
   esac
   "$python" "$root/dv/gls/unit_bench.py" --netlist "$synth/$unit/cnk_${unit}_repaired.v" \
     --module "cnk_$unit" --control "$controls" --out "$out/tb_$unit.sv" \
@@ -242,9 +244,9 @@ for entry in $jobs_list; do
   if [ $whole -eq 0 ]; then
     echo "gls: job $name FAILED, not run without the Icarus build of the whole netlist"
     status=1
-  elif fits "the job $name" "$mem_kb"; then
+  elif fits "the job $name" "$run_kb"; then
     (
-      ulimit -v "$mem_kb"
+      ulimit -v "$run_kb"
       /usr/bin/time -v -o "$out/job_$folder.time" \
         vvp -n "$out/tb_gls.vvp" +vectors="$out/$folder" +max_cycles=$max_cycles
     ) > "$out/job_$folder.log" 2>&1 || true
