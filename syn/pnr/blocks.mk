@@ -11,6 +11,13 @@ rect_UTILIZATION := 50
 # Its first routed run kept +7.7 ps of hold at the fast corner
 rect_HOLD_MARGIN := 20
 
+# Decimator of cnk_rect, which averages 2x2 blocks for the coarse pass. At the
+# layout width its row RAM (256 words) stays below the macro threshold and is
+# built from flops, so it is also laid out on its own.
+rect_decim_TOP := cnk_rect_decim
+rect_decim_LISTS := rtl/common/common.f rtl/rect/rect.f
+rect_decim_UTILIZATION := 55
+
 # Path buffer of one upper aggregation path
 sgm_pbuf_TOP := cnk_sgm_pbuf
 sgm_pbuf_LISTS := rtl/common/common.f rtl/sgm/sgm.f
