@@ -22,13 +22,13 @@ max_cycles=20000
 
 # Units reset from X on their own, with the outputs that count as control:
 # first the three that drive the control ports of cnk_top, then the others.
-# A valid inside a bundle is its top bit (o_sgm[794]), and cnk_dsi needs the
-# cap of a whole-netlist run.
+# The valid of a bundle is the top bit of each lane's struct (o_rwin/2), and
+# cnk_dsi needs the cap of a whole-netlist run.
 unit_controls="csr:o_pready,o_pslverr,o_irq rdma:o_arvalid,o_rready wdma:o_awvalid,o_wvalid,o_bready
   safe:o_busy,o_clear,o_halted,o_head_pop,o_idle,o_start,o_stat_push,o_stop_issue,o_ecc_event
   mesh:o_bounds_valid,o_pos_valid rect:o_bounds_ready,o_pix_valid,o_pos_ready
   cost:o_left_ready,o_right_ready,o_feat_valid post:o_opix_valid,o_credit
-  sel:o_disp[47],o_rwin[63],o_rwin[31] sgm:o_sgm[794],o_wb[47],o_wb[23] dsi:o_dsi[618],o_feat_ready
+  sel:o_disp/1,o_rwin/2 sgm:o_sgm/1,o_wb/2 dsi:o_dsi/1,o_feat_ready
   rev:o_credit,o_burst_valid,o_beat_valid,o_rec_mismatch"
 large_units="dsi"
 

@@ -86,7 +86,8 @@ def main():
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--module", required=True)
     parser.add_argument("--control", required=True,
-                        help="comma-separated control outputs, a bit of a bundle as name[bit]")
+                        help="comma-separated control outputs, a bit of a bundle as name[bit], "
+                             "the valid (top) bit of each of N equal lanes as name/N")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -95,8 +96,19 @@ def main():
     for name in ("i_clk", "i_rst_n"):
         if name not in {port for _, _, port in found}:
             raise SystemExit(f"{args.module} has no port {name}")
-    control = []
+    entries = []
     for entry in args.control.split(","):
+        lanes = re.fullmatch(r"(\w+)/(\d+)", entry)
+        if not lanes:
+            entries.append(entry)
+            continue
+        name, count = lanes.group(1), int(lanes.group(2))
+        if name not in widths or count < 1 or widths[name] % count:
+            raise SystemExit(f"{args.module} has no output {name} of {count} equal lanes")
+        lane_width = widths[name] // count
+        entries += [f"{name}[{(lane + 1) * lane_width - 1}]" for lane in range(count)]
+    control = []
+    for entry in entries:
         match = re.fullmatch(r"(\w+)(?:\[(\d+)\])?", entry)
         if not match or match.group(1) not in widths:
             raise SystemExit(f"{args.module} has no output {entry}")
