@@ -148,7 +148,10 @@ post_rows_UTILIZATION := 40
 dsi_window_TOP := cnk_dsi_window
 dsi_window_LISTS := rtl/common/common.f rtl/dsi/dsi.f
 dsi_window_DEFINES := -D CNK_LAYOUT_WINDOW_LEVELS=64
-dsi_window_UTILIZATION := 55
+# Its 8,329 port bits did not fit the 4,260 pin positions, two tracks apart, of
+# the core at 55%. At 40% and one track apart there are about 9,800.
+dsi_window_UTILIZATION := 40
+dsi_window_PLACE_PINS_ARGS := -min_distance 1 -min_distance_in_tracks
 
 # One of the 64 cost leaves of cnk_dsi
 dsi_pe_TOP := cnk_cost_pe

@@ -54,6 +54,9 @@ export PNR_MACRO_GAP = $(or $($(PNR_BLOCK)_MACRO_GAP),6.0)
 export PNR_MACRO_STYLE = $(or $($(PNR_BLOCK)_MACRO_STYLE),rows)
 export PNR_MACRO_COLUMNS = $(or $($(PNR_BLOCK)_MACRO_COLUMNS),2)
 
+# Pin placement options of a block that names them
+export PLACE_PINS_ARGS = $($(PNR_BLOCK)_PLACE_PINS_ARGS)
+
 # Clock tree options of a block that names them, else the flow's own
 export CTS_ARGS = $($(PNR_BLOCK)_CTS_ARGS)
 
