@@ -832,6 +832,20 @@ even split, because the lane arbiter turns one emitter's valid into the
 other's ready, and so do the read path of the path buffer into the recurrence
 and the request from ``cnk_dsi``.
 
+A port between two units is local in the same way when the register at its
+other end sits in the neighbouring unit, directly or behind a few gates. The
+write progress that a ``cnk_cost_linebuf`` hands its lane comes straight from
+its written-row and word registers, and the status entry of ``cnk_safe`` goes
+into the status queue and error log registers of ``cnk_csr`` behind at most a
+compare of the cause. The block SDC names these ports for ``cost_lane``,
+``cost_linebuf``, ``post_fill``, ``safe``, ``csr`` and ``wdma``, each with the
+registers that justify it. The neighbour's own layout keeps the even split on
+its end of such a port, so nothing yet checks that its register and gates fit
+in the 400 ps. A port whose other end is real logic keeps the even split, for
+example the row limit of ``cost_linebuf``, which cnk_cost computes with a
+two-lane add, compare and minimum, and the abort tag of ``safe``, which is the
+APB write data.
+
 Port delays are counted from the clock pin of one of the block's flops
 (``-reference_pin``), because every unit sits on one balanced clock tree in
 the engine and a fixed figure cannot follow trees of about 700 ps in
@@ -933,29 +947,50 @@ because no fakeram has fewer than 64 words.
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures of the routed blocks are in the README (Layout), and so is the
-state of the cnk_rev blocks. Of the other blocks ``rect``, ``mesh`` and
-``sgm_bank`` are routed. The whole path buffer
+The figures of the routed blocks are in the README (Layout). Of the blocks
+whose RTL changed for the 384-level mode, ``rev_decode``, ``post_emit``,
+``sel_second``, ``beat_sig``, ``sel_refine``, ``post_fill`` and the decimator
+of ``cnk_rect`` (``rect_decim``) are routed with this tree. The first run of ``post_fill``, with the even split, failed
+setup by 179.2 ps at the slow corner on ``i_write_grant`` to ``o_credit``,
+and the second, with the 400 ps budget of Port delays, met it.
+``mesh``, ``sgm_bank``, ``rev_encode`` and ``rev_buf`` were routed with the
+release 1.1 RTL, which has not changed for them since. The whole path buffer
 (``sgm_pbuf``) reached the detailed router on the ``columns`` floorplan (four
 columns, a core 1.6 times as high as wide, 40% utilization) with setup and
 hold met after global route, but the router grew to 24.3 GB and the build
-machine ran out of memory. The router's memory grows with the core rather than
-with the macros or its thread count, so the path buffer is laid out as three
-copies of ``sgm_bank``.
+machine ran out of memory. The router's memory grows with the core rather
+than with the macros or its thread count, so the path buffer is laid out as
+three copies of ``sgm_bank``.
+
+``rect`` with its decimator came to a core of 55,343 um2 at 40% utilization.
+Its router passed 22.5 GB at 70% of the first iteration, on 8 threads and
+alone on the machine, and was ended at 24.3 GB, after global route had left
++139.4 ps of setup. At 50% its core is 44,273 um2, below the 47,771 um2 that
+routed in 20.0 GB before the decimator, and ``rect`` now uses that
+utilization. At 512 the row RAM of the decimator (256 words of 15 bits) stays
+below the 4,096 bits past which an array is put on a macro and is built from
+flops, so ``rect`` comes to 62,377 cells, above one run, and the decimator is
+also laid out alone (``rect_decim``).
 
 The table gives the cells and macros of the flow's synthesis and the core area
 at the block's utilization (``make pnr-floorplan BLOCK=<name>``), the
-``sgm_pbuf`` row with the macros in rows and a square core. Blocks not routed
-have passed floorplan only. The ``sgm_pbuf``, ``sgm_bank``, ``sgm_path``,
-``post_rows`` and ``dsi_pe`` rows are of release 1.0, because the RTL of those
-blocks had not changed since, and every other row is of this tree. The window
-starts of 384-level mode have since changed ``cnk_sgm_path`` and the row
-minimum of ``cnk_sgm_pbuf`` (16 bits a word instead of 14), and the
-``sgm_pbuf`` and ``sgm_path`` floorplans have not been rerun.
+``sgm_pbuf`` row with the macros in rows and a square core. The ``sgm_pbuf``,
+``sgm_bank``, ``sgm_path``, ``post_rows`` and ``dsi_pe`` rows are of release
+1.0, because the RTL of those blocks had not changed since. The window starts
+of 384-level mode have since changed ``cnk_sgm_path`` and the row minimum of
+``cnk_sgm_pbuf`` (16 bits a word instead of 14), and the ``sgm_pbuf`` and
+``sgm_path`` floorplans have not been rerun. The ``rdma``, ``sel_rwin`` and
+``sel_argmin`` rows are of the release 1.1 RTL.
 
 ============ =========================== ====== ======= ====================================== ============== ============================
 block        top module                  copies cells   macros                                 core, um2      state
 ============ =========================== ====== ======= ====================================== ============== ============================
+rect         cnk_rect                    2      62,377  40 fakeram7_256x32                     44,273 at 50%  detailed route out of memory
+                                                                                                              at 40%, not yet run at 50%
+rect_decim   cnk_rect_decim              2      21,513  none                                   5,529 at 56%   routed
+dsi_window   cnk_dsi_window at 64 levels 2      39,715  none                                   9,905 at 55%   pins did not fit at 55%, now 40%
+post_fill    cnk_post_fill               2      7,913   12 fakeregfile_128x64                  10,722 at 40%  routed
+safe         cnk_safe                    1      31,612  none                                   8,098 at 55%   floorplan, one run stopped
 sgm_pbuf     cnk_sgm_pbuf                3      28,000  18 fakeram7_256x256, 2 fakeram7_256x32 136,347 at 40% detailed route out of memory
 sgm_bank     cnk_ecc_ram, one group bank 9      10,735  6 fakeram7_256x256                     36,280 at 50%  routed
 sgm_path     cnk_sgm_path                4      27,759  none                                   6,934 at 55%   floorplan
@@ -963,42 +998,37 @@ wdma         cnk_wdma                    1      68,771  3 fakeregfile_64x64     
 cost_linebuf cnk_cost_linebuf            2      18,166  30 fakeram7_64x28                      11,863 at 40%  floorplan
 cost_lane    cnk_cost_lane               2      28,297  none                                   7,151 at 55%   floorplan
 sel_argmin   cnk_sel_argmin              1      5,680   none                                   1,202 at 55%   floorplan
-sel_second   cnk_sel_second              1      9,147   none                                   1,878 at 55%   floorplan
-sel_refine   cnk_sel_refine              1      2,824   none                                   738 at 55%     floorplan
+sel_second   cnk_sel_second              1      9,739   none                                   1,897 at 59%   routed
+sel_refine   cnk_sel_refine              1      2,899   none                                   751 at 58%     routed
 sel_rwin     cnk_sel_rwin                2      37,017  none                                   9,007 at 55%   floorplan
-post_fill    cnk_post_fill               2      6,972   12 fakeregfile_128x64                  10,722 at 40%  floorplan
-post_emit    cnk_post_emit               2      8,925   none                                   2,137 at 55%   floorplan
+post_emit    cnk_post_emit               2      10,296  none                                   2,506 at 57%   routed
 post_rows    cnk_post_rows               1      1,975   8 fakeram7_128x64                      7,819 at 40%   floorplan
 dsi_pe       cnk_cost_pe                 64     4,643   none                                   1,053 at 55%   floorplan
-dsi_window   cnk_dsi_window              2      112,221 none                                   27,987 at 55%  floorplan, above one run
 csr          cnk_csr                     1      43,269  none                                   10,230 at 55%  floorplan
-safe         cnk_safe                    1      7,258   none                                   1,951 at 55%   floorplan
 rdma         cnk_rdma                    1      33,099  none                                   7,958 at 55%   floorplan
 ============ =========================== ====== ======= ====================================== ============== ============================
 
-Six floorplans fail setup at the slow corner, each on a single-cycle path from
-an input port to an output port that the even split of the port budgets leaves
-no time. The table gives the worst setup slack of every floorplan of this tree
-(``make pnr-floorplan BLOCK=<name>``), with the held descriptor paths of Port
-delays under their two-cycle exception.
+With the 400 ps budget on ports that face a register of the neighbouring unit
+(Port delays), five of the six floorplans that failed setup on a single-cycle
+path across the block now meet it. ``csr`` still fails, on the path from the
+reset through the APB decode to the abort request, which cnk_safe turns into
+its fault state and status entry in the same cycle. The first slack is that of
+the even split, the second that of the current SDC, both at the slow corner
+after floorplan (``make pnr-floorplan BLOCK=<name>``).
 
-============ ========= ===============================================
-block        setup, ps worst path
-============ ========= ===============================================
-cost_lane    -473.2    ``i_left_written_row`` to ``o_left_read``
-safe         -406.1    ``i_abort_tag`` to ``o_stat_entry``
-cost_linebuf -367.5    ``i_row_limit`` to ``o_pix_ready``
-csr          -245.9    ``i_rst_n`` to ``o_ecc_clear``
-wdma         -244.4    ``i_clear`` to ``o_burst_take``
-post_fill    -199.2    ``i_write_grant`` to ``o_credit``
-post_emit    +192.7    flop to ``o_read``
-rdma         +211.9    ``i_rst_n`` to ``o_arvalid``
-sel_refine   +261.1    input to a flop
-sel_rwin     +363.2    input to a flop
-sel_argmin   +398.6    input to a flop
-dsi_window   +665.5    input to a flop
-sel_second   +928.1    input to a flop
-============ ========= ===============================================
+============ ============== ============== ==============================================
+block        even split, ps this tree, ps  worst path now
+============ ============== ============== ==============================================
+csr          -272.2         -266.6         ``i_rst_n`` to ``o_abort_req``
+cost_lane    -473.2         +123.8         ``i_height`` to a row register of a fetch
+wdma         -210.4         +146.2         ``i_desc`` to ``rec_bursts_r``
+post_emit    +148.7         +148.7         flop to ``o_read``
+rdma         +220.2         +220.2         ``i_rst_n`` to ``o_arvalid``
+safe         -473.7         +267.8         ``i_abort_tag`` to ``o_stat_entry``
+cost_linebuf -367.5         +353.6         ``i_row_limit`` to ``o_pix_ready``
+post_fill    -199.2         +465.1         ``i_width`` to a row register
+dsi_window                  +681.2         at 64 levels
+============ ============== ============== ==============================================
 
 The fakeram macros have one liberty view, so the layout times them with their
 typical figures at both corners. The platform's fast-corner library of simple

@@ -1438,12 +1438,23 @@ flop here is ``DFFHQx4``), ``empty.v`` and the macro models of
 the specify blocks, so the simulation has zero delay. No routed netlist has
 been simulated. The run fails when a netlist, a model or a tool is missing,
 when a cell type has no model, or when a step exceeds its ``ulimit -v`` cap
-(``GLS_MEM_KB``, 15,500,000 KB, for the whole netlist and cnk_dsi,
+(``GLS_MEM_KB``, 20,500,000 KB, for the build of the whole netlist,
+``GLS_RUN_MEM_KB``, 9,500,000 KB, for each run on it and for cnk_dsi alone,
 ``GLS_SMALL_MEM_KB``, 3,500,000 KB, for the rest). A step whose cap exceeds the
 free memory is not started and counts as failed, so ``make gls`` never pushes a
-layout run out of memory. The whole netlist needs about 15 GB (5.7 GB for each
-run after its build) and cannot share the 24 GB build machine with a layout in
-detailed route.
+layout run out of memory. The build of the whole netlist needs 17.4 GB and
+each run on it 6.9 GB, so the build cannot share the 24 GB build machine with
+a layout in detailed route.
+
+Icarus links a cell output that drives one bit of a vector wire as a part
+select, and folding these selects takes time in the square of the wire's
+width. With the 384-column windows of cnk_dsi (internal wires of 23,808 bits)
+the build of the whole netlist was still elaborating after an hour. Before the
+build ``dv/gls/split_wires.py`` therefore copies each unit netlist with every
+internal wire of 256 bits or more declared as one escaped scalar per bit
+(``\name[5]``), with the same connections, and the copies are what Icarus
+reads. Ports keep their vectors, and a wire used other than bit by bit stays
+whole. cnk_dsi alone then builds in 48 s.
 
 ``dv/gls/tb_gls.sv`` has its own APB requester and AXI memory (in-order
 answers, 20 cycles of latency, 80% random ready), because the top-level
@@ -1469,16 +1480,16 @@ bench or the generator. It checks two things:
   of the eight-path job are not compared word for word, only through the
   record mismatch bit of the status word.
 
-The RTL step of ``make gls`` gave these cycle counts on the RTL of this tree.
-They run from the start of the simulation, so they include the reset cycle and
-the 64 cycles of the X check. The 384-level job has not yet run on a netlist.
+The RTL step of ``make gls`` gave these cycle counts on the RTL of this tree,
+and the netlist of this tree matched them. They run from the start of the
+simulation, so they include the reset cycle and the 64 cycles of the X check.
 
 ============================ ================== ==================================
-job                          cycles on the RTL  cycles on the release 1.1 netlist
+job                          cycles on the RTL  cycles on the netlist of this tree
 ============================ ================== ==================================
-16x1, 64 levels              500                500
-16x2, 64 levels, eight-path  966                948
-32x2, 384 levels             992                not run
+16x1, 64 levels              502                502
+16x2, 64 levels, eight-path  968                968
+32x2, 384 levels             994                994
 ============================ ================== ==================================
 
 Every pixel of a 32-wide job gets window start 0, because a coarse row of 16
@@ -1495,7 +1506,13 @@ such as the unreset descriptor at the head of the cnk_csr queue. This check
 assumes that the other units' outputs are known after reset, which only the
 whole-netlist run shows, and it does not reach control that depends on RAM
 data. The README (Measured results) gives the results of the ``make gls`` run
-on the netlists of the release 1.1 RTL.
+on the netlists of this tree. The control outputs of cnk_sel, cnk_sgm and
+cnk_dsi are the valid bits of their bundles, which ``run.sh`` names as the top
+bit of each lane's struct (``o_rwin/2``), taken from the port width. In that
+run it still named them by fixed bit numbers, which the wider bundles of the
+384-level mode had moved, so the checks of cnk_sgm and cnk_dsi failed on data
+bits and that of cnk_sel passed on data bits. The three checks were run again
+with the valid bits, outside the ``make gls`` run, on the same netlists.
 
 Icarus is used because Verilator 5.052 simulates the flop model with a race.
 Three ``DFFHQx4`` in a chain, instantiated last to first, all take the new input
@@ -1514,18 +1531,19 @@ and ``python3`` with apt when they are missing, and NumPy and pytest into
 ``verilator_coverage``, slang, Yosys, sby and bitwuzla are expected in the
 machine image, and the run stops when one is missing, which falls short of the
 project's rule that the script installs every tool. The README gives the wall
-times of the command. The 2-core run was pinned while two layout runs,
-``make gls``, ``make perf`` and ``make accuracy`` used the other six cores.
-Its steps, from the log and the file times of that run, took these times:
+times of the command. The 2-core run was pinned while ``make gls``,
+``make timing``, ``make perf``, ``make accuracy``, three layouts and several
+floorplans used the other six cores. Its steps, from the file times of that
+run, took these times:
 
 ============================================= =================
 step, 2 cores                                 wall time
 ============================================= =================
-``make lint`` and ``make test-layout``        about 50 s
-coverage binary build                         about 345 s
-the test list on the coverage binary          about 1115 s
-``make elab``                                 about 85 s
-``make mutants``                              980 s
-coverage report                               31 s
-``make formal``                               60 s
+``make lint`` and ``make test-layout``        about 75 s
+coverage binary build                         about 420 s
+the test list on the coverage binary          about 1570 s
+``make elab``                                 about 210 s
+``make mutants``                              1460 s
+coverage report                               48 s
+``make formal``                               151 s
 ============================================= =================

@@ -31,18 +31,20 @@ specification. Chinook-SGM architecture explains the design, Verification
 holds the test plan with its results, and Design review keeps the review of
 the plan with the test that covers each finding. All four are in doc/.
 
-This tree is release 1.1, which adds eight-path mode to release 1.0, with the
-384-level coarse-to-fine mode added on top, and its `VERSION` register still
-reads 1.1 (0x00010001). The build offers the mode (`FEATURES` reads 0x7F). A
-384-level job runs its coarse and fine passes through every unit, bit-exact
-with the reference model in every 384-level test of `make test`, at 4.052
-cycles per output pixel on the 1920x32 strip. Release 1.2 will be stated once
-the mode's closure is done, which still lacks the layout of the changed blocks
-and a gate-level run of a 384-level job (Known issues). Four-path and
-eight-path jobs stay bit-exact with the reference model and within their rate
-limits. Measured results are of this tree unless a row says otherwise, and
-Known issues lists every miss, waiver and weakness still open. The rows of
-`make gls` and the layouts are of the release 1.1 RTL (Layout).
+This tree is release 1.1 (four-path and eight-path jobs) with the 384-level
+coarse-to-fine mode added, and its `VERSION` register already reads 1.2
+(0x00010002). The build offers every mode (`FEATURES` reads 0x7F). A
+384-level job runs a coarse pass over images averaged over 2x2 blocks, writes
+a guide map to the scratch region and then runs a fine pass in which every
+pixel searches three of six 64-level groups around its guide. It is bit-exact
+with the reference model in every 384-level test of `make test` and takes
+4.052 cycles per output pixel on the 1920x32 strip. Four-path and eight-path
+jobs stay bit-exact with the reference model and within their rate limits.
+Release 1.2 will be stated once every block whose RTL changed for the mode
+has been laid out, which `rect`, the lane window of cnk_dsi and eight other
+blocks still lack (Known issues). Every figure below is of this tree unless a
+row says otherwise, and Known issues lists every miss, waiver and weakness
+still open.
 
 ## Features
 
@@ -60,10 +62,10 @@ Known issues lists every miss, waiver and weakness still open. The rows of
 | uniqueness test, parabolic sub-pixel fit through a pipelined divider, confidence codes | built |
 | right-view winners along the diagonal, left-right check, 3x3 median | built |
 | RAM arrays above 4,096 bits on ASAP7 fakeram or fakeregfile macros, whole-engine synthesis and timing | built (`make synth`), with five arrays above that size kept in flops (Known issues) |
-| eight-path mode: reverse pass through every unit, records in a scratch region, 12-bit sums, squared record signature, `REC_MISMATCH` | built, 6.257 cycles per pixel on 1920x32 at 192 levels (`make perf`), about 28 frame pairs per second at 1920x1280, below the 30 of four-path mode |
+| eight-path mode: reverse pass through every unit, records in a scratch region, 12-bit sums, squared record signature, `REC_MISMATCH` | built, 6.258 cycles per pixel on 1920x32 at 192 levels (`make perf`), about 28 frame pairs per second at 1920x1280, below the 30 of four-path mode |
 | 24 read and 24 write bursts outstanding, record streams on read IDs 4 and 5 and write ID 1 | built |
-| 384-level mode: coarse pass over images averaged over 2x2 blocks, guide map in the scratch region, fine pass over three of six 64-level groups per pixel, 1/8-pixel field, guide signature with one read sum per lane, `GUIDE_MISMATCH` | built, 4.052 cycles per pixel on 1920x32 (`make perf`), about 46 frame pairs per second at 1920x1280; not yet laid out or run at gate level (Known issues) |
-| place and route of single blocks at a reduced width | built (`make pnr`). `rect`, `mesh`, one group bank of the path buffer (`sgm_bank`) and the four parts of cnk_rev are routed with this tree (see Layout). |
+| 384-level mode: coarse pass over images averaged over 2x2 blocks, guide map in the scratch region, fine pass over three of six 64-level groups per pixel, 1/8-pixel field, guide signature with one read sum per lane, `GUIDE_MISMATCH` | built, 4.052 cycles per pixel on 1920x32 (`make perf`), about 46 frame pairs per second at 1920x1280, bit-exact at gate level in one 32x2 job (`make gls`); its blocks not all laid out yet (Known issues) |
+| place and route of single blocks at a reduced width | built (`make pnr`). Seven blocks are routed with this tree and four more with the release 1.1 RTL, and ten blocks whose RTL changed are not yet routed (Layout) |
 
 ## Running
 
@@ -98,8 +100,8 @@ of every check are in Verification.
 Performance figures come from jobs with 200 cycles of memory latency and 75%
 random ready on every channel, counted from the first descriptor write to the
 status push. The figures of `make perf`, `make accuracy`, `make test`,
-`make timing` and `make synth` come from runs of the RTL as it stands, and
-those of `make gls` from the release 1.1 RTL. The timing method is in Chinook-SGM architecture (Synthesis and
+`make timing`, `make synth` and `make gls` come from runs of the RTL as it
+stands. The timing method is in Chinook-SGM architecture (Synthesis and
 layout).
 
 | figure | target | measured | make target |
@@ -122,34 +124,35 @@ layout).
 | cycles from an error, watchdog expiry or abort to its status | | at most 1,111 seen, 869 in 384-level jobs | `make test` (`err_`, `err8_` and `err384_` tests) |
 | cycles from an error, watchdog expiry or abort to the last new AR or AW | at most 3 | at most 3, checked at every event | `make test` (`err_` and `err8_` tests) |
 | worst setup slack, cnk_sgm | 0 or more | +529.3 ps | `make timing-sgm` |
-| worst setup slack, cnk_dsi | 0 or more | +398.8 ps | `make timing-dsi` |
-| standard cells and flops of cnk_dsi, with the 384-column windows | | 606,089 cells and 108,409 flops | `make timing-dsi` |
-| worst setup slack, cnk_cost | 0 or more | +374 ps | `make timing-cost` |
+| worst setup slack, cnk_dsi | 0 or more | +420.3 ps | `make timing-dsi` |
+| standard cells and flops of cnk_dsi, with the 384-column windows | | 602,675 cells and 108,411 flops | `make timing-dsi` |
+| worst setup slack, cnk_cost | 0 or more | +374.3 ps | `make timing-cost` |
 | worst setup slack, cnk_rev | 0 or more | +655.6 ps | `make timing-rev` |
 | standard cells and flops of cnk_rev | | 78,560 cells and 13,648 flops (123,390 and 22,516 with the record queues in flops) | `make timing-rev` |
-| worst setup slack, cnk_sel, cnk_post | 0 or more | +340 ps, +483.2 ps | `make timing-sel`, `make timing-post` |
+| worst setup slack, cnk_sel, cnk_post | 0 or more | +339.7 ps, +483.2 ps | `make timing-sel`, `make timing-post` |
 | standard cells and flops of cnk_post | | 30,816 cells and 5,171 flops, 8 RAM black boxes (212,651 and 40,693 with the queues and rings in flops) | `make timing-post` |
-| worst setup slack, cnk_rect, cnk_mesh | 0 or more | +751 ps, +857 ps | `make timing-rect`, `make timing-mesh` |
-| worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +884.4 ps, +635.1 ps | `make timing-rdma`, `make timing-wdma` |
-| standard cells and flops of cnk_wdma | | 63,004 cells and 11,075 flops (109,930 and 20,097 with the record slots) | `make timing-wdma` |
-| worst setup slack, cnk_csr, cnk_safe | 0 or more | +435.3 ps, +668.0 ps | `make timing-csr`, `make timing-safe` |
-| worst setup slack of the whole engine, RAMs on macros | 0 or more | +181.3 ps inside cnk_sgm (into a path-buffer macro), +281.4 ps port to port | `make synth` |
-| standard cells and area of the whole engine | | 1,457,125 cells, 888,659 um2, of which cnk_dsi 602,675 cells and cnk_post 31,877 | `make synth` |
+| worst setup slack, cnk_rect, cnk_mesh | 0 or more | +751.3 ps, +856.9 ps | `make timing-rect`, `make timing-mesh` |
+| worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +884.4 ps, +706.3 ps | `make timing-rdma`, `make timing-wdma` |
+| standard cells and flops of cnk_wdma | | 63,074 cells and 11,075 flops (109,930 and 20,097 with the record slots) | `make timing-wdma` |
+| worst setup slack, cnk_csr, cnk_safe | 0 or more | +368.3 ps, +668.0 ps | `make timing-csr`, `make timing-safe` |
+| worst setup slack of the whole engine, RAMs on macros | 0 or more | +181.3 ps inside cnk_sgm (into a path-buffer macro), +223.1 ps port to port (`o_apb_prdata`) | `make synth` |
+| standard cells and area of the whole engine | | 1,457,157 cells, 888,662 um2, of which cnk_dsi 602,675 cells and cnk_post 31,877 | `make synth` |
 | macros | | 340 (199 fakeram7_2048x39, 60 fakeram7_256x32, 30 fakeram7_64x21, 12 fakeram7_64x28, 36 fakeregfile_128x64, 3 fakeregfile_64x64), 700,933 um2 | `make synth` |
-| wall time and peak memory of `make synth` (2 units at once, on a machine shared with CI) | | 14 min 18 s, 4.4 GB | `make synth` |
-| whole synthesized netlist (1,211,835 cells, 286 macros) reset from X in Icarus | every control output known after reset | every control port known from the end of reset, release 1.1 RTL | `make gls` |
-| the same netlist running the smallest four-path job (16x1) | the job passes | bit-exact in 500 cycles, as on the RTL, release 1.1 RTL | `make gls` |
-| the same netlist running the smallest eight-path job (16x2, both passes) | the job passes | bit-exact in 948 cycles, as on the RTL, release 1.1 RTL | `make gls` |
-| every unit netlist reset from X on its own | every control output known after reset | known in all twelve units, release 1.1 RTL | `make gls` |
-| Icarus build of the whole netlist, the eight-path job on it, and the whole `make gls` run, on a machine shared with CI and two layouts | | 12 min 32 s and 14.8 GB, 23 min 53 s, about 64 min | `make gls` |
+| wall time and peak memory of `make synth` (2 units at once, on a machine shared with three layouts) | | 13 min 26 s, 4.4 GB | `make synth` |
+| whole synthesized netlist (1,457,157 cells, 340 macros) reset from X in Icarus | every control output known after reset | every control port known from the end of reset | `make gls` |
+| the same netlist running the smallest four-path job (16x1) | the job passes | bit-exact in 502 cycles, as on the RTL | `make gls` |
+| the same netlist running the smallest eight-path job (16x2, both passes) | the job passes | bit-exact in 968 cycles, as on the RTL | `make gls` |
+| the same netlist running the smallest 384-level job (32x2, both passes) | the job passes | bit-exact in 994 cycles, as on the RTL | `make gls` |
+| every unit netlist reset from X on its own | every control output known after reset | known in all twelve units: nine in the `make gls` run, and cnk_sel, cnk_sgm and cnk_dsi in a second run of their checks with the valid bits of their bundles (Verification, Gate-level simulation) | `make gls` |
+| Icarus build of the whole netlist, the eight-path and 384-level jobs on it, on a machine shared with layouts | | 3 min 50 s and 17.4 GB, 21 min 54 s, 18 min 57 s (6.9 GB each run) | `make gls GLS_MEM_KB=19000000` |
 | `make test` | every test passes | 57 passed at the layout width and 715 passed at 1920 (the model self-checks among them), 1 known failure (`top8_outstanding_850`, Known issues) | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 96 rows: 74 killed, 17 equivalent, 2 waived, 3 survivors (rows 71, 94 and 97, Known issues) | `make mutants` |
 | `make formal` | every proof passes | 19 full proofs pass, among them the path-cost bound of an upper path and of the left path (also with the neighbour terms of any window starts), the record order of eight-path jobs and the guide order of 384-level jobs (no read while a write waits for its response), and the path buffer banks of cnk_sgm with free window starts | `make formal` |
 | RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.3% (2097 of 2111) | `make coverage` |
 | RTL branches hit, after the exclusions | at least 90% | 99.1% (2329 of 2349) | `make coverage` |
 | test plan cover points hit | every point | 114 of 117, 3 excluded as unreachable, among them 22 of eight-path mode and 27 of 384-level mode | `make coverage` |
-| wall time of the CI command in a clean clone with an empty HOME, pinned to 2 cores | within CI's 120 minutes | 2669 s (44.5 min) on the release 1.1 tree, with two layouts, `make gls` and other builds on the other cores; not run again on this tree (Known issues) | `.ci/run` (`make lint test elab mutants coverage formal`) |
-| the same on all 8 cores, with one `make formal` beside it for 3 minutes | about 30 minutes, within CI's 120 | 1579 s (26.3 min; mutants 475 s, formal 132 s) | `.ci/run` (`make lint test elab mutants coverage formal`) |
+| wall time of the CI command in a clean clone with an empty HOME, pinned to 2 cores | within CI's 120 minutes | 3934 s (65.6 min; tests 1,570 s, mutants 1,460 s, formal 151 s), with `make gls`, `make timing`, `make perf`, `make accuracy`, three layouts and floorplans on the other six cores, on this tree before the changes to the layout and gate-level scripts, which CI does not run | `.ci/run` (`make lint test elab mutants coverage formal`) |
+| the same on all 8 cores, with one `make formal` beside it for 3 minutes, on the tree before `VERSION` 1.2 and the layout and gate-level script changes | about 30 minutes, within CI's 120 | 1579 s (26.3 min; mutants 475 s, formal 132 s), not run on this tree | `.ci/run` (`make lint test elab mutants coverage formal`) |
 
 Neither the requirements nor the specification give a figure for the
 rectifier rate or the read rate of one stream. The two tests fail below 1.8
@@ -177,46 +180,63 @@ slack row is of:
 ### Layout
 
 `make pnr BLOCK=<name>` takes one block through the OpenROAD flow scripts on
-ASAP7, on 4 cores unless `PNR_CORES` says otherwise, and fails on a missing report, an unrouted net, a router
-violation, or negative setup or hold slack at the slow (WC) or fast (BC)
-corner. The blocks are laid out at a width of 512 pixels (set only through
-`CNK_LAYOUT_MAX_WIDTH`), where every width-derived RAM depth tiles onto
-256-word macros. The cut into blocks, the port delays and every run are in
-Chinook-SGM architecture (Synthesis and layout).
+ASAP7, on 4 cores unless `PNR_CORES` says otherwise, and fails on a missing
+report, an unrouted net, a router violation, or negative setup or hold slack
+at the slow (WC) or fast (BC) corner. The blocks are laid out at a width of
+512 pixels (set only through `CNK_LAYOUT_MAX_WIDTH`), where every
+width-derived RAM depth tiles onto 256-word macros, and the lane window of
+cnk_dsi (`dsi_window`) at a reduced size of 64 levels (set only through
+`CNK_LAYOUT_WINDOW_LEVELS`), one group instead of six. The cut into blocks,
+the port delays and every run are in Chinook-SGM architecture (Synthesis and
+layout).
 
 | block | standard cells | macros | core, um2 | utilization | setup WC | hold WC | setup BC | hold BC | router violations | wall time | peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `rect` (cnk_rect) | 40,031 | 40 fakeram7_256x32 | 47,771 | 41.5% | +237.0 ps | +57.0 ps | +635.2 ps | +20.5 ps | 0, no unrouted net | 64 min on 6 cores, about 9 min of it paused | 20.0 GB | `make pnr BLOCK=rect PNR_CORES=6` |
-| `mesh` (cnk_mesh) | 18,292 | 6 fakeram7_64x28 | 5,457 | 56.8% | +541.0 ps | +54.5 ps | +864.9 ps | +12.2 ps | 0, no unrouted net | 19 min on 4 cores | 5.8 GB | `make pnr BLOCK=mesh PNR_CORES=4` |
-| `sgm_bank` (one of the three group banks of cnk_sgm_pbuf) | 15,816 | 6 fakeram7_256x256 | 36,280 | 51.6% | +323.6 ps | +81.6 ps | +724.9 ps | +3.0 ps | 0, no unrouted net | 59 min on 8 cores | 13.6 GB | `make pnr BLOCK=sgm_bank PNR_CORES=8` |
-| `rev_encode` (the record encoder of cnk_rev) | 39,354 | none | 10,383 | 57.4% | +485.7 ps | +31.4 ps | +792.4 ps | +18.0 ps | 0, no unrouted net | 54 min on 4 cores | 12.2 GB | `make pnr BLOCK=rev_encode` |
-| `rev_buf` (the record buffer of one cnk_rev lane) | 9,490 | 6 fakeregfile_128x64 | 7,015 | 42.1% | +207.8 ps | +63.8 ps | +525.6 ps | +15.5 ps | 0, no unrouted net | 14 min on 4 cores | 6.3 GB | `make pnr BLOCK=rev_buf` |
-| `rev_decode` (the record decoder of cnk_rev) | 17,747 | none | 4,674 | 61.4% | +310.6 ps | +22.5 ps | +765.5 ps | +15.7 ps | 0, no unrouted net | 22 min on 4 cores | 6.2 GB | `make pnr BLOCK=rev_decode` |
-| `beat_sig`, then named `rev_sig` (one of the two record signature blocks of cnk_rev) | 6,615 | none | 1,567 | 56.9% | +587.7 ps | +67.0 ps | +888.6 ps | +23.2 ps | 0, no unrouted net | 6 min on 4 cores | 3.0 GB | `make pnr BLOCK=rev_sig` (now `beat_sig`) |
+| `rect_decim` (the decimator of cnk_rect, its row RAM in flops at this width) | 21,513 | none | 5,529 | 56.1% | +379.7 ps | +48.7 ps | +781.5 ps | +14.7 ps | 0, no unrouted net | 47 min on 2 cores | 6.3 GB | `make pnr BLOCK=rect_decim PNR_CORES=2` |
+| `rev_decode` (the record decoder of cnk_rev) | 17,686 | none | 4,674 | 61.4% | +279.8 ps | +23.7 ps | +741.1 ps | +21.2 ps | 0, no unrouted net | 37 min on 2 cores | 5.6 GB | `make pnr BLOCK=rev_decode PNR_CORES=2` |
+| `post_fill` (input buffer, left-right check and word assembly of one cnk_post lane, with its queues and ring on 12 fakeregfile macros) | 7,913 | 12 fakeregfile_128x64 | 10,722 | 41.7% | +253.8 ps | +71.3 ps | +594.1 ps | +25.3 ps | 0, no unrouted net | 22 min on 2 cores | 4.2 GB | `make pnr BLOCK=post_fill PNR_CORES=2` |
+| `post_emit` (row emitter and median of one cnk_post lane) | 10,296 | none | 2,506 | 56.8% | +142.5 ps | +42.6 ps | +514.6 ps | +11.3 ps | 0, no unrouted net | 24 min on 2 cores | 3.5 GB | `make pnr BLOCK=post_emit PNR_CORES=2` |
+| `sel_second` (second pass of cnk_sel) | 9,739 | none | 1,897 | 58.9% | +569.7 ps | +54.7 ps | +950.8 ps | +18.3 ps | 0, no unrouted net | 24 min on 2 cores | 3.0 GB | `make pnr BLOCK=sel_second PNR_CORES=2` |
+| `beat_sig` (one of the two record signature blocks of cnk_rev) | 6,615 | none | 1,567 | 56.9% | +587.7 ps | +67.0 ps | +888.6 ps | +23.2 ps | 0, no unrouted net | 11 min on 2 cores | 2.4 GB | `make pnr BLOCK=beat_sig PNR_CORES=2` |
+| `sel_refine` (codes and sub-pixel divider of cnk_sel) | 2,899 | none | 751 | 58.1% | +110.6 ps | +44.5 ps | +679.0 ps | +13.4 ps | 0, no unrouted net | 7 min on 2 cores | 1.7 GB | `make pnr BLOCK=sel_refine PNR_CORES=2` |
+| `mesh` (cnk_mesh), release 1.1 RTL, unchanged since | 18,292 | 6 fakeram7_64x28 | 5,457 | 56.8% | +541.0 ps | +54.5 ps | +864.9 ps | +12.2 ps | 0, no unrouted net | 19 min on 4 cores | 5.8 GB | `make pnr BLOCK=mesh PNR_CORES=4` |
+| `sgm_bank` (one of the three group banks of cnk_sgm_pbuf), release 1.1 RTL, unchanged since | 15,816 | 6 fakeram7_256x256 | 36,280 | 51.6% | +323.6 ps | +81.6 ps | +724.9 ps | +3.0 ps | 0, no unrouted net | 59 min on 8 cores | 13.6 GB | `make pnr BLOCK=sgm_bank PNR_CORES=8` |
+| `rev_encode` (the record encoder of cnk_rev), release 1.1 RTL, unchanged since | 39,354 | none | 10,383 | 57.4% | +485.7 ps | +31.4 ps | +792.4 ps | +18.0 ps | 0, no unrouted net | 54 min on 4 cores | 12.2 GB | `make pnr BLOCK=rev_encode` |
+| `rev_buf` (the record buffer of one cnk_rev lane), release 1.1 RTL, unchanged since | 9,490 | 6 fakeregfile_128x64 | 7,015 | 42.1% | +207.8 ps | +63.8 ps | +525.6 ps | +15.5 ps | 0, no unrouted net | 14 min on 4 cores | 6.3 GB | `make pnr BLOCK=rev_buf` |
 
 The figures are read from the final reports by syn/pnr/check.py, and the
-targets are those of the requirements at 2353 ps. Every row is of the release
-1.1 RTL. The `rect` and `mesh` rows have the 20 ps hold repair margin. The router of `rect` was
-paused for about 9 minutes while `make gls` finished, so that the two would
-not run out of memory together. The `sgm_bank` row is its second run, the
-first with that margin, and its RAM wrapper has not changed since release 1.0.
-cnk_rev is laid out part by part, because its parts meet only in its small
-body. The `rev_decode` row is its second run.
-The first failed setup by 169.5 ps (WC) and 84.9 ps (BC) on a path from the
-path sums (`i_sgm`) to the pop of the lane's head record (`o_pop`), which
-crossed the block without a register and so was charged both port budgets. The
-decoder now pops from a flop in the cycle after the pixel's last group.
+targets are those of the requirements at 2353 ps. The runs of this tree
+shared the machine with other layouts, `make gls` and the CI command, so
+their wall times are long for their size. The `mesh`, `sgm_bank`,
+`rev_encode` and `rev_buf` rows are of the release 1.1 RTL. Their module
+files have not changed since, but cnk_pkg, which they import, has gained the
+definitions of the 384-level mode. `post_fill`, `mesh`, `sgm_bank` and the four blocks of
+cnk_rev have the 20 ps hold repair margin. cnk_rev is laid out part
+by part, because its parts meet only in its small body.
+
+The blocks below have not been routed with the RTL of this tree. Their state
+and the attempts so far are in Known issues and in Chinook-SGM architecture
+(Layout results).
+
+| block | state |
+|---|---|
+| `rect` (cnk_rect with its decimator, 62,377 cells) | two runs ended by the machine running out of memory in detailed route: at 40% utilization with two small layouts beside it, and alone at 24.3 GB on 8 threads, after global route with +139.4 ps of setup. Its utilization is now 50% (core 44,273 um2 in `make pnr-floorplan`), not yet routed. The decimator alone is routed (`rect_decim`) |
+| `dsi_window` (one cnk_dsi lane window at 64 levels, 39,715 cells) | first run failed at pin placement, because its 8,329 port bits did not fit the 4,260 pin positions of its core at 55%. It now uses 40% with its pins one track apart (9,960 positions), which passed pin placement, placement and global route in a second run that had not finished detailed route when these results were taken |
+| `safe` (cnk_safe) | first run with the old port budgets stopped in detailed route to make room for `make gls`, at -658.9 ps of setup after global route; +267.8 ps in `make pnr-floorplan` with the new budgets, not yet routed |
+| `cost_lane`, `cost_linebuf`, `wdma` | +123.8 ps, +353.6 ps and +146.2 ps of setup in `make pnr-floorplan` with the new port budgets, not yet routed. `wdma` (63,074 cells) is above one run and would be cut at its histogram and row assemblers |
+| `csr` (cnk_csr) | -266.6 ps of setup in `make pnr-floorplan`, on a path from the reset through the APB decode to the abort request, which cnk_safe turns into its status entry within the same cycle (Known issues), not routed |
+| `rdma`, `sel_rwin`, `sgm_path` | floorplan only, of an earlier tree |
 
 The whole path buffer of one upper path (`sgm_pbuf`, 20 macros) has not been
 routed. Its fourth run passed global route with setup and hold met, but its
 detailed router grew to 24.3 GB, on 3 threads as on 6, and was ended by the
-machine running out of memory. In the routed blocks the router's memory
-grows with the core (5.8 GB for the 5,457 um2 of `mesh`, 12.2 to 13.6 GB for
-the 36,280 um2 of `sgm_bank` and 20.0 GB for the 47,771 um2 of `rect`), and
-`sgm_pbuf` needs a core of about 136,000 um2 at 40%, so the path buffer is
-laid out one group bank at a time instead. Its 18 fakeram7_256x256 are in the
-three banks. Its row-minimum RAM (2 fakeram7_256x32) and event counts are in
-no block.
+machine running out of memory. The router's memory grows with the core
+(5.8 GB for the 5,457 um2 of `mesh`, 13.6 GB for the 36,280 um2 of
+`sgm_bank`, 20.0 GB for the 47,771 um2 of `rect` before its decimator and
+more than 24 GB for its 55,343 um2 with it), and `sgm_pbuf` needs a core of
+about 136,000 um2 at 40%, so the path buffer is laid out one group bank at a
+time instead. Its 18 fakeram7_256x256 are in the three banks. Its row-minimum
+RAM (2 fakeram7_256x32) and event counts are in no block.
 
 ## Accuracy
 
@@ -241,7 +261,7 @@ floating-point SGM.
 | valid share of non-occluded pixels | | 96.97% to 99.99%, 99.34% overall | `make accuracy` |
 | valid pixels within one disparity of the float SGM | at least 99% | 99.97% to 100.00% per scene | `make accuracy` |
 | bad share among valid non-occluded pixels | | 0.00% to 1.59% per scene of the target set, 0.33% over the set | `make accuracy` |
-| wall time, two processes, 37 scenes in both modes and 17 scenes in 384-level mode, on a machine shared with seven other builds | | 1,105 s | `make accuracy` |
+| wall time, two processes, 37 scenes in both modes and 17 scenes in 384-level mode, on a machine shared with CI and `make gls` | | 227 s | `make accuracy` |
 | both figures on the engine's own map, 160x32 at 64 levels | at most 4%, at least 99% | 2.49%, 100.00% | `make test` (`top_accuracy_ci`) |
 | eight-path mode: bad pixels per scene, invalid counted as bad | at most 4% | at most 2.70% (`planes_n8_warp_192`), every scene of the target set passes | `make accuracy` |
 | eight-path mode: bad pixels over the target set | | 0.56% | `make accuracy` |
@@ -265,11 +285,19 @@ is in the interface specification (Recommended settings).
 Layout and sign-off, detailed in Chinook-SGM architecture (Synthesis and
 layout):
 
-- No block has been laid out and `make gls` has not run on a netlist since
-  the units took up the 384-level mode. A layout of `rect` with its decimator
-  was started once and ended by the kernel's out-of-memory killer in detailed
-  route at 20.7 GB, while other builds shared the machine. cnk_dsi has grown to
-  606,089 cells in `make timing`.
+- Release 1.2 is not yet stated, because not every block whose RTL changed
+  for the 384-level mode has been laid out (Layout). Routed with this tree
+  are the decimator of cnk_rect (`rect_decim`), `rev_decode`, `post_fill`,
+  `post_emit`, `sel_second`, `beat_sig` and `sel_refine`. `rect`, `dsi_window`, `safe`, `cost_lane`, `cost_linebuf`,
+  `csr`, `wdma`, `rdma`, `sel_rwin` and `sgm_path` are not, and the table of
+  Layout gives where each stands.
+- The detailed router of `rect` with its decimator needs more than the 24 GB
+  of the build machine at 40% utilization (core 55,343 um2). It now uses 50%
+  (44,273 um2), which has not been routed. At the layout width the row RAM of
+  the decimator (256 words) stays below the macro threshold and is built from
+  flops, so `rect` comes to 62,377 cells, above the 40,000 past which the
+  requirements lay a block out at reduced size or unit by unit. The decimator
+  is routed on its own (`rect_decim`, 21,513 cells).
 - The whole path buffer of one upper path (`sgm_pbuf`) is not routed,
   because its detailed router needs more than the 24 GB of the build machine.
   It is laid out as three copies of one group bank (`sgm_bank`), and its
@@ -278,26 +306,34 @@ layout):
   repair aims at 20 ps, on an input into a macro data pin.
 - `mesh` passes fast-corner hold by only 12.2 ps against the 20 ps that its
   hold repair aims at.
-- cnk_rev is laid out part by part. `rev_buf` and `rev_decode` pass
-  fast-corner hold by 15.5 ps and 15.7 ps against the 20 ps that their hold
-  repair aims at. The body of cnk_rev (pass flags, signature compare, ECC
+- cnk_rev is laid out part by part. `rev_buf` passes fast-corner hold by
+  15.5 ps against the 20 ps that its hold repair aims at. The body of cnk_rev (pass flags, signature compare, ECC
   register) is in no block.
-- The router of `rect` peaked at 20.0 GB of the 24 GB machine, so nothing
-  large can run beside it.
-- `csr` (43,269 cells), `post_fill` (51,076), `wdma` (68,771) and
-  `dsi_window` (112,221, up from 67,136 in release 1.0, because its windows
-  shift either way since eight-path mode) are above the 40,000 cells past
+- `wdma` (63,074 cells in `make timing-wdma`) is above the 40,000 cells past
   which the requirements lay a block out at reduced size or unit by unit.
+  The lane window of cnk_dsi is laid out at 64 levels (39,715 cells in
+  `make pnr-floorplan`), because at all 384 levels it is several times the
+  size of one layout run.
 - The bodies of cnk_cost, cnk_sel, cnk_post and cnk_dsi and the glue of
   cnk_sgm are in no block, and cnk_dsi needs RTL changes to be cut.
-- `csr`, `safe`, `rdma` and 13 other blocks have reached floorplan only.
-- Six floorplans fail setup on a single-cycle path that crosses the block
-  without a register, which the even split of the port budgets leaves no
-  time: `cost_lane` (-473.2 ps), `safe` (-406.1 ps), `cost_linebuf`
-  (-367.5 ps), `csr` (-245.9 ps), `wdma` (-244.4 ps) and `post_fill`
-  (-169.0 ps), in `make pnr-floorplan`. The paths from held descriptor fields
-  have a two-cycle exception in the block SDC, which rests on cnk_safe
-  clearing every job before the next start, checked in simulation only.
+- The floorplan of `csr` fails setup by 266.6 ps on a path from the reset
+  through the APB decode to the abort request (`make pnr-floorplan`). The
+  abort request is real logic in cnk_safe, which turns it into its fault
+  state and status entry in the same cycle, so the path crosses csr with no
+  register and is charged two even port budgets. Registering the abort
+  request in cnk_csr would fix it, but an abort would then reach the
+  sequencer a cycle later, which changes the abort race rules of the
+  specification. The reset enters at the engine port and reaches every unit
+  without a flop.
+- Ports whose other end is a register of the neighbouring unit get a 400 ps
+  budget in the block SDC (Chinook-SGM architecture, Port delays), which
+  brought the floorplans of `cost_lane`, `safe`, `cost_linebuf`, `wdma` and
+  `post_fill` from -473.2 to -199.2 ps up to +123.8 to +465.1 ps. The
+  neighbour's own layout keeps the even split on its end of such a port, so
+  nothing yet checks that its register and gates fit in the 400 ps. The paths
+  from held descriptor fields have a two-cycle exception in the block SDC,
+  which rests on cnk_safe clearing every job before the next start, checked
+  in simulation only.
 - The fakeram macros have one liberty view, and some fast-corner arcs of the
   ASAP7 simple cells may go untimed (STA-1111).
 - `make synth` leaves hold to the clock tree (-9.4 ps before it), and its Yosys
@@ -305,9 +341,15 @@ layout):
 - Only cnk_mesh and cnk_rect are simulated at the layout width. Of
   `sgm_bank` only the macro tiling is, in the tiling bench (Verification,
   Macro models and the tiling bench).
-- `make gls` needs about 15 GB, so it cannot share the build machine with a
-  layout in detailed route. No routed netlist has been simulated
-  (Verification, Gate-level simulation).
+- The Icarus build of the whole netlist for `make gls` needs 17.4 GB, so it
+  cannot share the build machine with a layout in detailed route. No routed
+  netlist has been simulated (Verification, Gate-level simulation).
+- In the `make gls` run of this tree the reset checks of cnk_sgm and cnk_dsi
+  alone failed, because `dv/gls/run.sh` named the valid bits of their bundles
+  by fixed numbers that the 384-level fields had moved onto data bits, and
+  that of cnk_sel passed on data bits. It now takes the valid bits from the
+  port widths, and the three checks pass when run again on their own, but
+  `make gls` as a whole has not been run again since.
 
 Design, detailed in Chinook-SGM architecture:
 
@@ -397,9 +439,9 @@ Verification (Reference model, Accuracy and 384-level unit tests):
   fine pass reads every guide row long before it writes its last map row, so
   they have settled at the status push of a real job, but only an assertion
   checks it (`a_guide_sums_settled`).
-- At gate level the mode is checked by one job of 32x2 (`make gls`), which
-  has run only in the RTL step so far. At that width every pixel has window
-  start 0, so no window move is simulated on a netlist.
+- At gate level the mode is checked by one job of 32x2 (`make gls`). At that
+  width every pixel has window start 0, so no window move is simulated on a
+  netlist.
 - The decimator row RAMs and the guide buffers are not yet in the ECC tests
   of the top level. The decimator RAM has its single and double flips in the
   rect bench only.
@@ -504,10 +546,8 @@ Verification, detailed in the section of Verification that each item names:
   RTL now avoids the construct (Survivors).
 - `.ci/run` expects Verilator, slang, Yosys, sby and bitwuzla in the machine
   image and fails when one is missing, but does not install them (CI run).
-- The CI command has not been timed on two cores since the 384-level tests,
-  cover points and mutant rows joined it. Its 2-core figure is of the release
-  1.1 tree, taken with a layout and other builds on the other six cores, and
-  this tree adds about 130 tests and 20 mutant rows (CI run).
+- The CI command has been timed on all cores only on the tree before
+  `VERSION` 1.2 (1579 s), not on this one (CI run).
 - `planes_n8_warp_192` misses the 4% limit with 4.57%, mostly near depth
   edges, and no cost blend or P2 table that was tried reaches it (Accuracy).
 - The reference model gives 7.6% on a slanted plane with a textureless
