@@ -17,17 +17,27 @@ DECLARATION = re.compile(
     r"^[ \t]*wire[ \t]*\[(\d+):(\d+)\][ \t]*(\\\S+|[A-Za-z_][\w$]*)[ \t]*;[ \t]*\n", re.M)
 
 
-def reference_pattern(name):
-    """A use of the wire: escaped names end in a space before the select."""
-    if name.startswith("\\"):
-        return re.escape(name) + r"(?=[\s,;)}])"
-    return r"(?<![\w$\\.])" + re.escape(name) + r"(?![\w$])"
+def uses_pattern(names):
+    """Every use of the named wires, with the bit when it is a single-bit select.
+
+    Escaped names end in a space, so their select follows after one."""
+    escaped = sorted((name for name in names if name.startswith("\\")), key=len, reverse=True)
+    plain = sorted((name for name in names if not name.startswith("\\")), key=len, reverse=True)
+    branches = []
+    if escaped:
+        branches.append(r"(?P<escaped>" + "|".join(map(re.escape, escaped)) +
+                        r")(?=[\s,;)}])(?: \[(?P<escaped_bit>\d+)\])?")
+    if plain:
+        branches.append(r"(?<![\w$\\.])(?P<plain>" + "|".join(map(re.escape, plain)) +
+                        r")(?![\w$])(?:\[(?P<plain_bit>\d+)\])?")
+    return re.compile("|".join(branches))
 
 
-def select_pattern(name):
-    if name.startswith("\\"):
-        return re.escape(name) + r" \[(\d+)\]"
-    return r"(?<![\w$\\.])" + re.escape(name) + r"\[(\d+)\]"
+def use_of(match):
+    groups = match.groupdict()
+    if groups.get("escaped") is not None:
+        return groups["escaped"], groups["escaped_bit"]
+    return groups["plain"], groups["plain_bit"]
 
 
 def bit_name(name, bit):
@@ -39,17 +49,21 @@ def split(text, min_width):
     declared = {}
     for match in DECLARATION.finditer(text):
         high, low, name = int(match.group(1)), int(match.group(2)), match.group(3)
-        if high - low + 1 >= min_width and high >= low:
+        if high - low + 1 >= min_width:
             declared.setdefault(name, []).append((low, high))
     wires = {name: spans[0] for name, spans in declared.items() if len(spans) == 1}
+    if not wires:
+        return text, []
 
-    # Keep a wire whole when some use of it is not a single bit
-    split_names = []
-    for name in sorted(wires):
-        uses = len(re.findall(reference_pattern(name), text))
-        selects = len(re.findall(select_pattern(name), text))
-        if uses == selects + 1:
-            split_names.append(name)
+    # Keep a wire whole when some use of it other than its declaration is not
+    # a single bit
+    uses = uses_pattern(wires)
+    whole_uses = dict.fromkeys(wires, 0)
+    for match in uses.finditer(text):
+        name, bit = use_of(match)
+        if bit is None:
+            whole_uses[name] += 1
+    split_names = sorted(name for name, count in whole_uses.items() if count == 1)
     if not split_names:
         return text, []
 
@@ -60,17 +74,17 @@ def split(text, min_width):
         low, high = wires[name]
         return "".join(f" wire {bit_name(name, bit)};\n" for bit in range(low, high + 1))
 
-    text = DECLARATION.sub(declare, text)
-    for name in split_names:
+    def rename(match):
+        name, bit = use_of(match)
+        if bit is None:
+            return match.group(0)
         low, high = wires[name]
+        if not low <= int(bit) <= high:
+            raise ValueError(f"{name} [{bit}] is outside [{high}:{low}]")
+        return bit_name(name, bit)
 
-        def rename(match, name=name, low=low, high=high):
-            bit = int(match.group(1))
-            if not low <= bit <= high:
-                raise ValueError(f"{name} [{bit}] is outside [{high}:{low}]")
-            return bit_name(name, bit)
-
-        text = re.sub(select_pattern(name), rename, text)
+    text = DECLARATION.sub(declare, text)
+    text = uses_pattern(split_names).sub(rename, text)
     return text, split_names
 
 
