@@ -143,6 +143,14 @@ dict set local_names cnk_csr {o_ecc_clear}
 # skid of cnk_post and enables the output signature registers of cnk_safe.
 dict set local_names cnk_wdma {o_burst_take o_beat_pop o_opix_ready}
 
+# cnk_csr sits at the APB edge of the engine, and the reset reaches it from
+# the engine port as directly as the APB inputs that it gates into the write
+# strobe and the abort request, so it gets their share. Every other unit keeps
+# the even split on its reset, which crosses the engine to reach it.
+if {$::env(DESIGN_NAME) eq "cnk_csr"} {
+  lappend soc_names i_rst_n
+}
+
 proc port_classes {names} {
   set inputs {}
   set outputs {}
