@@ -205,7 +205,7 @@ synth:
 # GLS_RUN_MEM_KB for each run on it and for cnk_dsi alone, and
 # GLS_SMALL_MEM_KB for the RTL and the other units.
 SYNTH_DIR ?= $(BUILD)/synth
-GLS_MEM_KB ?= 20500000
+GLS_MEM_KB ?= 19000000
 GLS_RUN_MEM_KB ?= 9500000
 GLS_SMALL_MEM_KB ?= 3500000
 

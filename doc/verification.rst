@@ -1438,7 +1438,7 @@ flop here is ``DFFHQx4``), ``empty.v`` and the macro models of
 the specify blocks, so the simulation has zero delay. No routed netlist has
 been simulated. The run fails when a netlist, a model or a tool is missing,
 when a cell type has no model, or when a step exceeds its ``ulimit -v`` cap
-(``GLS_MEM_KB``, 20,500,000 KB, for the build of the whole netlist,
+(``GLS_MEM_KB``, 19,000,000 KB, for the build of the whole netlist,
 ``GLS_RUN_MEM_KB``, 9,500,000 KB, for each run on it and for cnk_dsi alone,
 ``GLS_SMALL_MEM_KB``, 3,500,000 KB, for the rest). A step whose cap exceeds the
 free memory is not started and counts as failed, so ``make gls`` never pushes a
