@@ -10,9 +10,10 @@ rect_MACROS := fakeram7_256x32
 rect_UTILIZATION := 50
 # Its first routed run kept +7.7 ps of hold at the fast corner
 rect_HOLD_MARGIN := 20
-# At 50% the clock tree's detailed placement found no site for a dummy load
-# among the macro rows, so its buffers keep clear of the macros
-rect_CTS_ARGS := -sink_clustering_enable -repair_clock_nets -obstruction_aware
+# At 50% the detailed placement after clock tree synthesis found no site for
+# a dummy load inverter (CKINVDCx20) that the tree of the macro clock pins had
+# put among the top macro row, so the tree is built without dummy loads
+rect_CTS_ARGS := -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
 
 # Decimator of cnk_rect, which averages 2x2 blocks for the coarse pass. At the
 # layout width its row RAM (256 words) stays below the macro threshold and is
