@@ -818,6 +818,7 @@ port                                             delay, ps
 ================================================ ================================================================
 between two units, or two blocks of one unit     1151.5, the cycle after the 50 ps uncertainty split evenly
 AXI4 and APB4, towards the SoC                   700, as in ``make synth``
+reset of ``csr``                                 700, as the APB4 inputs that it gates
 local, facing a register in the body of the unit 400 for the body, which covers the clock-to-output, a small mux
                                                  or compare and a wire across the unit
 every input, hold                                50, the neighbour's fastest clock-to-output
@@ -851,7 +852,11 @@ Port delays are counted from the clock pin of one of the block's flops
 the engine and a fixed figure cannot follow trees of about 700 ps in
 ``sgm_pbuf`` at the slow corner and 110 ps in ``mesh`` at the fast one. The
 reset is synchronous and timed like any other input, because the first repair
-that can touch it runs after placement has buffered its tree. The clock
+that can touch it runs after placement has buffered its tree. It enters at the
+engine port and reaches every unit without a flop. ``csr`` sits beside that
+port and gates the APB4 access with it into the write strobe and the abort
+request, so its reset gets the 700 ps of those APB4 inputs. Every other unit
+is across the engine from the port and keeps the even split. The clock
 uncertainty is 50 ps for setup and 20 ps for hold, which cycle jitter does not
 enter.
 
