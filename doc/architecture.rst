@@ -593,9 +593,9 @@ decides, for each group, whether the neighbour's word and each of its two
 boundary levels are present. A level with no present term gets ``BEST_NONE``
 (1023) as its best term, which the last stage never takes, so the level becomes
 C + P2. A best term from a boundary level alone can reach 510 + P1, which is
-why the best term is 10 bits wide. For example, with s = 1 above and s = 0 here,
-group 0 has no neighbour word, and only its level 63 has a term, L(64) + P1
-from the row above's group 1. Level 191 of group 2 takes L(192) + P1 from
+why the best term is 10 bits wide. For example, with s = 1 above and s = 0
+here, group 0 has no neighbour word, and only its level 63 has a term,
+L(64) + P1 from the row above's group 1. Level 191 of group 2 takes L(192) + P1 from
 the row above's group 3, whose word came at phase 0 and which the path kept
 from group 0 of its own slot.
 
@@ -758,16 +758,17 @@ cells of the slow corner, with the RAMs tiled onto macros, and then
 output and leaves small gates driving up to 54 macro pins, so the platform
 resizer (``repair_design``) resizes and buffers each unit netlist before
 timing and changes no logic. OpenSTA times the linked hierarchy at 2353 ps
-against ``syn/cnk_top.sdc``, which gives every port its own input and output
-delay, maximum and minimum, with the macros at their one typical corner. The
-reset is not timed before placement, and hold is left to the clock tree. The
-Yosys mapping can use ASAP7 cells that the platform excludes, because only the
-resizer applies its ``set_dont_use`` list. ``make timing-<unit>`` synthesizes
-one unit alone onto the same cells, with each RAM a black box whose read data
-arrives 500 ps after the clock, and times it at 2353 ps with 500 ps of input
-and output delay on every port (``syn/unit.sdc``). The figures of both are in
-the README (Measured results), and the netlist of ``make gls`` is described in
-Verification (Gate-level simulation).
+against ``syn/cnk_top.sdc``, with the macros at their one typical corner. The
+SDC gives every port a maximum delay of 700 ps and a minimum of 50 ps on the
+inputs and 0 ps on the outputs. The reset is not timed before placement, and
+hold is left to the clock tree. The Yosys mapping can use ASAP7 cells that the
+platform excludes, because only the resizer applies its ``set_dont_use``
+list. ``make timing-<unit>`` synthesizes one unit alone onto the same cells,
+with each RAM a black box whose read data arrives 500 ps after the clock, and
+times it at 2353 ps with 500 ps of input and output delay on every port
+(``syn/unit.sdc``). The figures of both are in the README (Measured results),
+and the netlist of ``make gls`` is described in Verification (Gate-level
+simulation).
 
 In the release 1.0 run the worst hold slack before the clock tree was -9 ps,
 from an input port straight into a ``cnk_rdma`` flop. The worst setup path
@@ -782,21 +783,23 @@ Layout flow
 ASAP7, from synthesis to detailed route. Every block uses one ORFS
 configuration (``syn/pnr/config.mk``) and one SDC (``syn/pnr/block.sdc``), and
 ``syn/pnr/blocks.mk`` gives each block its top module, file lists, macros,
-utilization and floorplan options. Setup is signed off at the slow corner (SS,
-0.63 V, 100 C) and hold at the fast corner (FF, 0.77 V, 25 C).
+utilization and floorplan options. Setup and hold are both checked at the
+slow corner (SS, 0.63 V, 100 C) and at the fast corner (FF, 0.77 V, 25 C).
 ``syn/pnr/check.py`` fails the run on a missing report or figure, an unrouted
-net, a router violation and negative setup or hold slack.
+net, a router violation and negative setup or hold slack at either corner.
 
-A whole-engine layout is out of reach at more than a million cells, since
-60,000 cells already take 18 GB. The blocks are laid out at an image width of
-512, set only in the layout flow through ``CNK_LAYOUT_MAX_WIDTH``, while
-``MAX_WIDTH`` in ``cnk_pkg`` stays 1920 in every other build. At 512 every
-width-derived depth is a power of two and tiles onto 256-word macros. The line
-cache of ``cnk_rect`` becomes 40 fakeram7_256x32, and the path buffer of one
-upper path 18 fakeram7_256x256 with two fakeram7_256x32 for its row minimum,
-where at 640 or 320 it would need 165 fakeram7_128x64. ``make lint`` and
-``make elab`` check the whole engine at 1920 and at 512, but only ``cnk_mesh``
-and ``cnk_rect`` are simulated at 512 (``make test-layout``).
+A whole-engine layout is out of reach at more than a million cells, because
+the detailed router's memory grows with the core area, and the cores of
+``rect`` and ``sgm_pbuf`` already took it past the 24 GB of the build machine
+(Layout results). The blocks are laid out at an image width of 512, set only
+in the layout flow through ``CNK_LAYOUT_MAX_WIDTH``, while ``MAX_WIDTH`` in
+``cnk_pkg`` stays 1920 in every other build. At 512 every width-derived depth
+is a power of two and tiles onto 256-word macros. The line cache of
+``cnk_rect`` becomes 40 fakeram7_256x32, and the path buffer of one upper path
+18 fakeram7_256x256 with two fakeram7_256x32 for its row minimum, where at 640
+or 320 it would need 165 fakeram7_128x64. ``make lint`` and ``make elab``
+check the whole engine at 1920 and at 512, but only ``cnk_mesh`` and
+``cnk_rect`` are simulated at 512 (``make test-layout``).
 
 ``syn/pnr/macro_place.tcl`` places the macros, because the flow's own macro
 placer gave no result on the 40 macros of ``rect`` in 15 minutes. By default
@@ -857,16 +860,19 @@ engine port and reaches every unit without a flop. ``csr`` sits beside that
 port and gates the APB4 access with it into the write strobe and the abort
 request, so its reset gets the 700 ps of those APB4 inputs. Every other unit
 is across the engine from the port and keeps the even split. The clock
-uncertainty is 50 ps for setup and 20 ps for hold, which cycle jitter does not
-enter.
+uncertainty is 50 ps for setup and 20 ps for hold. A hold check compares two
+edges of the same clock cycle, so cycle jitter does not enter it, and its
+margin only covers the spread of the tree that the timer does not see.
 
 Inputs into a macro data pin limit fast-corner hold, because the macro clock
 arrives later than that of the reference flop (by 16 ps in ``mesh`` and 51 ps
 in ``sgm_bank``) and the fakeram liberty asks for 50 ps of hold. With no
 margin the flow's hold repair left ``mesh`` 5.4 ps and ``sgm_bank`` 4.2 ps
-short after routing, so ``rect``, ``mesh``, ``sgm_bank`` and the four blocks
-of cnk_rev aim it at 20 ps (``<block>_HOLD_MARGIN``). The router still takes
-part of that margin.
+short after routing. The hold repair of ``rect``, ``mesh``, ``sgm_bank``,
+``post_fill`` and ``rev_buf``, which have macros, therefore aims at 20 ps
+(``<block>_HOLD_MARGIN``), and so does that of the other three blocks of
+cnk_rev (``rev_encode``, ``rev_decode`` and ``beat_sig``), which have none. The
+router still takes part of that margin.
 
 A combinational path from an input port straight to an output port is charged
 both budgets and has no time of its own. Such a path was the worst one in five
@@ -876,20 +882,20 @@ start, which only comes after the clear that ends the job. The field therefore
 changes only into a start cycle or an idle one, and in those cycles every
 output it reaches is held low by a run flag that the clear or the reset left
 low. The block SDC gives these paths two cycles (``set_multicycle_path -setup
-2``, hold at the launch edge) in the blocks and ports of the table.
-Each of these modules instantiates the checker ``cnk_held_job_check`` with
-its fields and outputs. Its ``a_desc_stable`` checks that the fields hold
-still from the cycle after ``i_start`` to the clear, and its
-``a_idle_outside_job`` that the outputs stay low outside a job and in its
-start cycle. The read slots and the bank are not
-gated, but they are only used with their request.
+2``, hold at the launch edge) in the blocks and ports of the table. Each of
+these modules instantiates the checker ``cnk_held_job_check`` with its fields
+and outputs. Its ``a_desc_stable`` checks that the fields hold still from the
+cycle after ``i_start`` to the clear, and its ``a_idle_outside_job`` that the
+outputs stay low outside a job and in its start cycle. The read slots and the
+bank are not gated, but they are only used with their request.
 
 ============ ============================= ================================= =================
 block        two-cycle fields              into                              before, ps
 ============ ============================= ================================= =================
 cost_lane    ``i_height``                  ``o_left_read``, ``o_right_read`` -847.8
 cost_linebuf ``i_height``                  ``o_pix_ready``                   -367.5
-post_emit    ``i_height``, ``i_median_en`` ``o_read``, ``o_read_bank``       -747.5
+post_emit    ``i_height``, ``i_coarse``,   ``o_read``, ``o_read_bank``       -747.5
+             ``i_median_en``
 post_fill    ``i_height``                  ``o_credit``, ``o_claim``         -387.6
 ============ ============================= ================================= =================
 
@@ -897,12 +903,11 @@ The slacks are the worst setup slack at the slow corner after floorplan
 (``make pnr-floorplan BLOCK=<name>``) without the exception, and the slack
 table of Layout results gives them with it. Before the exception the worst
 path of ``cost_lane``, ``post_emit`` and ``post_fill`` was the ``i_height``
-path, and that of ``cost_linebuf`` the one it still has. The paths that still
-fail are real single-cycle paths that cross the block without a register.
-``make synth`` times them from flop to flop, and they have not been changed in
-the RTL. The row limit of ``cost_linebuf`` grows during the job, and cnk_wdma
-launches no record burst in a clear or stop cycle, so ``i_clear`` reaches
-``o_burst_take`` of ``wdma`` in the same cycle.
+path, and that of ``cost_linebuf`` the one it still has, from ``i_row_limit``
+to ``o_pix_ready``. The row limit is no descriptor field and grows during the
+job, so that path keeps a single cycle. The other paths that cross these
+blocks without a register are real single-cycle paths as well. ``make synth``
+times them from flop to flop, and they have not been changed in the RTL.
 
 Blocks
 ~~~~~~
