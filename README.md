@@ -89,11 +89,10 @@ make pnr BLOCK=rect           # place and route of one block at the layout width
 
 `make test` runs `make test-layout` first and then the lists in dv/tests on
 one Verilator binary that holds every bench, with fixed seeds and random
-initial state. A test that fails
-for a reason under Known issues is named in dv/tests/known_failures.txt and
-does not fail the run. `make mutants` applies the 96 deliberate one-line
-faults of dv/mutants/mutants.tsv, each to a copy of the tree. The pass rules
-of every check are in Verification.
+initial state. A test that fails for a reason under Known issues is named in
+dv/tests/known_failures.txt and does not fail the run. `make mutants` applies
+the 96 deliberate one-line faults of dv/mutants/mutants.tsv, each to a copy of
+the tree. The pass rules of every check are in Verification.
 
 ## Measured results
 
@@ -138,12 +137,12 @@ layout).
 | worst setup slack of the whole engine, RAMs on macros | 0 or more | +181.3 ps inside cnk_sgm (into a path-buffer macro), +223.1 ps port to port (`o_apb_prdata`) | `make synth` |
 | standard cells and area of the whole engine | | 1,457,157 cells, 888,662 um2, of which cnk_dsi 602,675 cells and cnk_post 31,877 | `make synth` |
 | macros | | 340 (199 fakeram7_2048x39, 60 fakeram7_256x32, 30 fakeram7_64x21, 12 fakeram7_64x28, 36 fakeregfile_128x64, 3 fakeregfile_64x64), 700,933 um2 | `make synth` |
-| wall time and peak memory of `make synth` (2 units at once, on a machine shared with three layouts) | | 13 min 26 s, 4.4 GB | `make synth` |
+| wall time and peak memory of `make synth` (2 units at once, on a machine shared with three layouts) | | 13 min 26 s, 4.4 GB | `make synth SYNTH_JOBS=2` |
 | whole synthesized netlist (1,457,157 cells, 340 macros) reset from X in Icarus | every control output known after reset | every control port known from the end of reset | `make gls` |
 | the same netlist running the smallest four-path job (16x1) | the job passes | bit-exact in 502 cycles, as on the RTL | `make gls` |
 | the same netlist running the smallest eight-path job (16x2, both passes) | the job passes | bit-exact in 968 cycles, as on the RTL | `make gls` |
 | the same netlist running the smallest 384-level job (32x2, both passes) | the job passes | bit-exact in 994 cycles, as on the RTL | `make gls` |
-| every unit netlist reset from X on its own | every control output known after reset | known in all twelve units: nine in the `make gls` run, and cnk_sel, cnk_sgm and cnk_dsi in a second run of their checks with the valid bits of their bundles (Verification, Gate-level simulation) | `make gls` |
+| every unit netlist reset from X on its own | every control output known after reset | known in all twelve units: nine in the `make gls` run, which failed on the checks of cnk_sgm and cnk_dsi because of a bug in the test (Known issues), and cnk_sel, cnk_sgm and cnk_dsi in a separate run of their checks with the valid bits of their bundles (Verification, Gate-level simulation) | `make gls` (nine units), the three checks run again on their own outside `make gls` (three units) |
 | Icarus build of the whole netlist, the eight-path and 384-level jobs on it, on a machine shared with layouts | | 3 min 50 s and 17.4 GB, 21 min 54 s, 18 min 57 s (6.9 GB each run) | `make gls GLS_MEM_KB=19000000` |
 | `make test` | every test passes | 57 passed at the layout width and 715 passed at 1920 (the model self-checks among them), 1 known failure (`top8_outstanding_850`, Known issues) | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 96 rows: 74 killed, 17 equivalent, 2 waived, 3 survivors (rows 71, 94 and 97, Known issues) | `make mutants` |
@@ -151,8 +150,8 @@ layout).
 | RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.3% (2097 of 2111) | `make coverage` |
 | RTL branches hit, after the exclusions | at least 90% | 99.1% (2329 of 2349) | `make coverage` |
 | test plan cover points hit | every point | 114 of 117, 3 excluded as unreachable, among them 22 of eight-path mode and 27 of 384-level mode | `make coverage` |
-| wall time of the CI command in a clean clone with an empty HOME, pinned to 2 cores | within CI's 120 minutes | 3934 s (65.6 min; tests 1,570 s, mutants 1,460 s, formal 151 s), with `make gls`, `make timing`, `make perf`, `make accuracy`, three layouts and floorplans on the other six cores, on this tree before the changes to the layout and gate-level scripts, which CI does not run | `.ci/run` (`make lint test elab mutants coverage formal`) |
-| the same on all 8 cores, with one `make formal` beside it for 3 minutes, on the tree before `VERSION` 1.2 and the layout and gate-level script changes | about 30 minutes, within CI's 120 | 1579 s (26.3 min; mutants 475 s, formal 132 s), not run on this tree | `.ci/run` (`make lint test elab mutants coverage formal`) |
+| wall time of the CI command in a clean clone with an empty HOME, pinned to 2 cores | half an hour aimed at, 120 minutes at most | 3934 s (65.6 min, of which tests 1,570 s, mutants 1,460 s and formal 151 s), with `make gls`, `make timing`, `make perf`, `make accuracy`, three layouts and floorplans on the other six cores, on this tree before the changes to the layout and gate-level scripts, which CI does not run | `.ci/run` (`make lint test elab mutants coverage formal`) |
+| the same on all 8 cores, with one `make formal` beside it for 3 minutes, on the tree before `VERSION` 1.2 and the layout and gate-level script changes | half an hour aimed at, 120 minutes at most | 1579 s (26.3 min, of which mutants 475 s and formal 132 s), not run on this tree | `.ci/run` (`make lint test elab mutants coverage formal`) |
 
 Neither the requirements nor the specification give a figure for the
 rectifier rate or the read rate of one stream. The two tests fail below 1.8
@@ -243,13 +242,13 @@ RAM (2 fakeram7_256x32) and event counts are in no block.
 `make accuracy` runs the bit-exact model with all five features and the
 recommended settings over 36 synthetic scenes of 640x120 pixels, and one more
 outside the target set, in four-path and in eight-path mode. Each mode is
-compared with a floating-point SGM of the same paths. A pixel is bad when its disparity is more than one
-pixel from the truth. Only non-occluded pixels count, and an invalid one
-counts as bad. The model of 384-level mode runs on 17 scenes of 1600x48
-pixels of its own, against a floating-point SGM with the same coarse pass and
-guide rule, and the agreement with a floating-point SGM over all 384 levels
-is reported without a target. The engine's own map is checked on one
-384-level scene of its own by `top_accuracy_ci_384`.
+compared with a floating-point SGM of the same paths. A pixel is bad when its
+disparity is more than one pixel from the truth. Only non-occluded pixels
+count, and an invalid one counts as bad. The model of 384-level mode runs on
+17 scenes of 1600x48 pixels of its own, against a floating-point SGM with the
+same coarse pass and guide rule, and the agreement with a floating-point SGM
+over all 384 levels is reported without a target. The engine's own map is
+checked on one 384-level scene of its own by `top_accuracy_ci_384`.
 Verification (Accuracy) describes the scenes, the metric and the
 floating-point SGM.
 
@@ -306,12 +305,13 @@ layout):
   repair aims at 20 ps, on an input into a macro data pin.
 - `mesh` passes fast-corner hold by only 12.2 ps against the 20 ps that its
   hold repair aims at.
-- cnk_rev is laid out part by part. `rev_buf` passes fast-corner hold by
-  15.5 ps against the 20 ps that its hold repair aims at. The body of cnk_rev (pass flags, signature compare, ECC
-  register) is in no block.
-- `wdma` (63,074 cells in `make timing-wdma`) is above the 40,000 cells past
-  which the requirements lay a block out at reduced size or unit by unit.
-  The lane window of cnk_dsi is laid out at 64 levels (39,715 cells in
+- cnk_rev is laid out part by part. `rev_buf` and `rev_encode` pass
+  fast-corner hold by only 15.5 ps and 18.0 ps against the 20 ps that their
+  hold repair aims at. The body of cnk_rev (pass flags, signature compare,
+  ECC register) is in no block.
+- `wdma` (63,074 cells in `make timing-wdma`) is above the specification's
+  40,000 cells, past which a block is laid out at reduced size or unit by
+  unit. The lane window of cnk_dsi is laid out at 64 levels (39,715 cells in
   `make pnr-floorplan`), because at all 384 levels it is several times the
   size of one layout run.
 - The bodies of cnk_cost, cnk_sel, cnk_post and cnk_dsi and the glue of
@@ -328,7 +328,7 @@ layout):
 - Ports whose other end is a register of the neighbouring unit get a 400 ps
   budget in the block SDC (Chinook-SGM architecture, Port delays), which
   brought the floorplans of `cost_lane`, `safe`, `cost_linebuf`, `wdma` and
-  `post_fill` from -473.2 to -199.2 ps up to +123.8 to +465.1 ps. The
+  `post_fill` from -473.7 to -199.2 ps up to +123.8 to +465.1 ps. The
   neighbour's own layout keeps the even split on its end of such a port, so
   nothing yet checks that its register and gates fit in the 400 ps. The paths
   from held descriptor fields have a two-cycle exception in the block SDC,
@@ -397,7 +397,8 @@ Verification (Eight-path tests):
   so in the reverse pass.
 - The priming of the reverse pass is not hidden behind other work. In the
   dsi bench at 640 wide and 192 levels 3.4% of the slots are empty while both
-  lanes are busy, against 1.7% planned at 1920.
+  lanes are busy, against about 1.7% for rows of 1920 pixels (Chinook-SGM
+  architecture, Eight-path mode).
 - The record buffer of cnk_rev offers a lane's bursts in the order they were
   opened and asserts that they complete in that order, which the encoder's
   scan order gives. It keeps one burst of its ring in reserve, so about 14
@@ -524,10 +525,10 @@ Verification, detailed in the section of Verification that each item names:
 - The P2 index of a pixel is checked from group to group in simulation only
   (`a_p2_index_steady` in cnk_sgm), on the register that the table lookup
   reads and not on the lookup itself (What the proofs leave out).
-- Coverage counts the 1,891 lines that Verilator instruments, of about 15,900
-  lines of RTL (Coverage).
+- Coverage counts only the lines that Verilator instruments, which are a
+  small part of the about 17,900 lines of RTL (Coverage).
 - CI runs the list on the coverage binary only, so the plain binary of
-  `make test`, `make perf` and `make gls` is not built there (Coverage).
+  `make test` and `make perf` is not built there (Coverage).
 - The coverage stamp sees a change of cnk_pkg.sv, which two generators read,
   only once the binary is rebuilt (Coverage).
 - The two cover points of ECC source 4 are excluded, because cnk_sel has no
@@ -544,10 +545,13 @@ Verification, detailed in the section of Verification that each item names:
 - The sub-pixel rule for den = 0 cannot be reached, so no test covers it.
 - Yosys' slang front end read a signed index in cnk_sel_rwin wrongly, and the
   RTL now avoids the construct (Survivors).
-- `.ci/run` expects Verilator, slang, Yosys, sby and bitwuzla in the machine
-  image and fails when one is missing, but does not install them (CI run).
+- `.ci/run` expects Verilator, `verilator_coverage`, slang, Yosys, sby and
+  bitwuzla in the machine image and fails when one is missing, but does not
+  install them (CI run).
 - The CI command has been timed on all cores only on the tree before
-  `VERSION` 1.2 (1579 s), not on this one (CI run).
+  `VERSION` 1.2 (1579 s), not on this one (CI run). Pinned to 2 cores it took
+  65.6 minutes on this tree, above the half hour that the requirements aim at
+  for CI.
 - `planes_n8_warp_192` misses the 4% limit with 4.57%, mostly near depth
   edges, and no cost blend or P2 table that was tried reaches it (Accuracy).
 - The reference model gives 7.6% on a slanted plane with a textureless
