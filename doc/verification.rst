@@ -1243,8 +1243,8 @@ with ``verilator_coverage --write``, and ``dv/coverage/report.py`` checks the
 targets and fails when its own sums of the per-test files differ from the
 merged file. ``dv/coverage/coverage.vlt`` leaves the testbench out. Verilator
 instruments statements and branches, not continuous assignments or
-declarations, so the 1,891 lines counted are a small part of the about 15,900
-lines of RTL.
+declarations, so the lines counted are a small part of the about 17,900 lines
+of RTL.
 
 The targets are 90% of the lines and 90% of the branches of the RTL, after the
 exclusions, and every cover point. The README (Measured results) gives the
@@ -1254,10 +1254,10 @@ missed branches in rtl/common (5), cnk_cost (4), cnk_sel (2) and cnk_safe (1).
 
 In CI ``.ci/run`` sets ``TEST_COVERAGE=1``, so ``make test`` runs the list
 once, on the coverage binary, with the same checks, seeds and known failures,
-and ``make coverage`` reports on that run. The plain binary of ``make test``,
-``make perf`` and ``make gls`` is therefore not built in CI. It differs from
-the coverage binary by the counters, the cover point modules and the start-up
-code at ``-O0``. Without the variable ``make test`` uses the plain binary in
+and ``make coverage`` reports on that run. The plain binary of ``make test``
+and ``make perf`` is therefore not built in CI. It differs from the coverage
+binary by the counters, the cover point modules and the start-up code at
+``-O0``. Without the variable ``make test`` uses the plain binary in
 ``build/sim`` and ``make coverage`` runs the list itself. A run of the list
 deletes ``build/cov/tests/stamp.json`` as it starts and writes it when the
 whole list has run, with the SHA-256 of the binary, the lists, every test's
@@ -1440,11 +1440,12 @@ been simulated. The run fails when a netlist, a model or a tool is missing,
 when a cell type has no model, or when a step exceeds its ``ulimit -v`` cap
 (``GLS_MEM_KB``, 19,000,000 KB, for the build of the whole netlist,
 ``GLS_RUN_MEM_KB``, 9,500,000 KB, for each run on it and for cnk_dsi alone,
-``GLS_SMALL_MEM_KB``, 3,500,000 KB, for the rest). A step whose cap exceeds the
-free memory is not started and counts as failed, so ``make gls`` never pushes a
-layout run out of memory. The build of the whole netlist needs 17.4 GB and
-each run on it 6.9 GB, so the build cannot share the 24 GB build machine with
-a layout in detailed route.
+``GLS_SMALL_MEM_KB``, 3,500,000 KB, for the rest). A step whose cap exceeds
+``MemAvailable`` in ``/proc/meminfo`` is not started and counts as failed. The
+memory is read only as a step starts, so a layout that grows during the step
+can still run the machine out of memory. The build of the whole netlist needs
+17.4 GB and each run on it 6.9 GB, so the build cannot share the 24 GB build
+machine with a layout in detailed route.
 
 Icarus links a cell output that drives one bit of a vector wire as a part
 select, and folding these selects takes time in the square of the wire's
@@ -1529,12 +1530,11 @@ clone with an empty HOME. It installs ``make``, ``g++``, ``git``, ``ccache``
 and ``python3`` with apt when they are missing, and NumPy and pytest into
 ``build/venv``, because Debian's system Python refuses pip installs. Verilator,
 ``verilator_coverage``, slang, Yosys, sby and bitwuzla are expected in the
-machine image, and the run stops when one is missing, which falls short of the
-project's rule that the script installs every tool. The README gives the wall
-times of the command. The 2-core run was pinned while ``make gls``,
-``make timing``, ``make perf``, ``make accuracy``, three layouts and several
-floorplans used the other six cores. Its steps, from the file times of that
-run, took these times:
+machine image, and the run stops when one is missing. ``.ci/run`` does not
+install them. The README gives the wall times of the command. The 2-core run
+was pinned while ``make gls``, ``make timing``, ``make perf``,
+``make accuracy``, three layouts and several floorplans used the other six
+cores. Its steps, from the file times of that run, took these times:
 
 ============================================= =================
 step, 2 cores                                 wall time
