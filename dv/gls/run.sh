@@ -2,14 +2,15 @@
 # Gate-level simulation of the netlists of make synth: reset from X and three jobs
 # usage: dv/gls/run.sh <synth folder> <output folder>
 # GLS_MEM_KB caps the virtual memory of the whole-netlist build,
-# GLS_RUN_MEM_KB that of each run on it (GLS_MEM_KB unless set) and
-# GLS_SMALL_MEM_KB that of the RTL and single-unit steps.
+# GLS_RUN_MEM_KB that of each run on it and of cnk_dsi alone, and
+# GLS_SMALL_MEM_KB that of the RTL and the other single-unit steps. The
+# defaults are those of the Makefile.
 set -euo pipefail
 
 synth=${1:?usage: run.sh <synth folder> <output folder>}
 out=${2:?usage: run.sh <synth folder> <output folder>}
-mem_kb=${GLS_MEM_KB:-7000000}
-run_kb=${GLS_RUN_MEM_KB:-$mem_kb}
+mem_kb=${GLS_MEM_KB:-19000000}
+run_kb=${GLS_RUN_MEM_KB:-9500000}
 small_kb=${GLS_SMALL_MEM_KB:-3500000}
 jobs=${GLS_JOBS:-2}
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -111,8 +112,9 @@ verdict() {
   echo "gls: $name passed"
 }
 
-# A step runs only when its cap fits in the memory that is free, so that it
-# never pushes a layout run on the same machine out of memory
+# A step starts only when its cap fits in the memory available at that
+# moment. Memory is not watched after the start, so a layout that grows
+# during the step can still run the machine out of memory.
 fits() {
   local name=$1 cap=$2 free_kb
   free_kb=$(awk '/^MemAvailable:/ {print $2}' /proc/meminfo)
