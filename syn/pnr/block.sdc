@@ -92,6 +92,12 @@ dict set local_names cnk_sel_argmin {o_best}
 dict set local_names cnk_sel_second {i_group i_winner}
 dict set local_names cnk_sel_rwin {i_valid i_group}
 
+# A unit's descriptor input is the job register of cnk_safe, which cnk_top
+# wires to every unit. cnk_sel hands the width, first level, group count and
+# pass flag straight on to its right-view winners, and cnk_wdma takes its
+# descriptor whole.
+dict lappend local_names cnk_sel_rwin i_width i_dmin i_groups i_fine
+
 # The line-buffer phase counter and the ECC event register of cnk_cost, with a
 # six-bit add in front of the latter. The pixel ready pops the output FIFO of
 # cnk_rect, whose pointer and count registers take it behind a few gates, and
@@ -141,7 +147,7 @@ dict set local_names cnk_csr {o_ecc_clear}
 # cnk_rev record buffer behind one gate, and a beat pop moves its head FIFO
 # pointers and read reserve behind a few. The pixel ready goes into the output
 # skid of cnk_post and enables the output signature registers of cnk_safe.
-dict set local_names cnk_wdma {o_burst_take o_beat_pop o_opix_ready}
+dict set local_names cnk_wdma {o_burst_take o_beat_pop o_opix_ready i_desc}
 
 # cnk_csr sits at the APB edge of the engine, and the reset reaches it from
 # the engine port as directly as the APB inputs that it gates into the write
