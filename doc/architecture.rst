@@ -912,12 +912,14 @@ times them from flop to flop, and they have not been changed in the RTL.
 Blocks
 ~~~~~~
 
-Units above about 60,000 cells, the size of one layout run, are laid out in
-parts cut at a submodule boundary. The requirements name 40,000 cells as the
-size past which a block is laid out at reduced size or unit by unit, so
-``csr``, ``wdma`` and ``dsi_window`` are above the requirements' figure.
-A block with two copies is laid out once, with the parameters of lane A or of
-the left image.
+Every unit is laid out on its own, which is the specification's way of laying
+out a design past 40,000 cells. A unit whose detailed router would need more
+than the 24 GB of the build machine is cut at a submodule boundary or laid out
+at a reduced size. The router's memory grows with the core area, by about
+1.1 GB per 1,000 um2 for blocks of standard cells (Layout results). ``csr``,
+``rect``, ``wdma`` and ``sel_rwin`` are kept whole, although the flow's
+synthesis gives each of them more than 40,000 cells. A block with two copies is laid
+out once, with the parameters of lane A or of the left image.
 
 One upper path of ``cnk_sgm`` came to 61,514 cells at 512, so ``cnk_sgm`` is
 cut into the path buffer (``cnk_sgm_pbuf``, block ``sgm_pbuf``) and the
@@ -929,115 +931,126 @@ parameters of one bank, six fakeram7_256x256 in one column pair). ``cnk_cost``
 sized by ``make pnr-floorplan`` of the whole unit. Since its queues and rings
 moved onto two-port RAMs, ``cnk_post`` comes to 36,792 cells and 32 macros
 (8 fakeram7_128x64, 24 fakeregfile_128x64) and would fit one run, but the
-blocks are kept. cnk_rev is cut into its
-encoder (``rev_encode``), the record buffer of one lane (``rev_buf``), its
-decoder (``rev_decode``) and one of its two signature blocks (``beat_sig``,
-the shared leaf ``cnk_beat_sig``).
-What each unit holds in its own body is in no block: the row limits,
-line-buffer phase and ECC sum of ``cnk_cost``, the group delay line, merge and
-winner taps of ``cnk_sel``, the bank trackers, lane arbiter, output skid and
-ECC register of ``cnk_post``, the glue of ``cnk_sgm`` with its row-minimum RAM
-and event counts, the glue of ``cnk_rev``, and everything of ``cnk_dsi`` but
-its leaves and windows.
+blocks are kept. cnk_rev is cut into its encoder (``rev_encode``), the record
+buffer of one lane (``rev_buf``), its decoder (``rev_decode``) and one of its
+two signature blocks (``beat_sig``, the shared leaf ``cnk_beat_sig``). What
+each unit holds in its own body is in no block: the row limits, line-buffer
+phase and ECC sum of ``cnk_cost``, the group delay line, merge and winner taps
+of ``cnk_sel``, the bank trackers, lane arbiter, output skid and ECC register
+of ``cnk_post``, the glue of ``cnk_sgm`` with its row-minimum RAM and event
+counts, the glue of ``cnk_rev``, and everything of ``cnk_dsi`` but its leaves
+and windows.
 
-``cnk_dsi`` cannot be cut below 60,000 cells without RTL changes. A lane
-window (``cnk_dsi_window``, 112,221 cells) holds 20,429 enabled flops, mostly
-the right SAD columns (7,840) and census words (11,904), which shift either
-way since eight-path mode. In release 1.0 it came to 67,136 cells. The body
-(group selection, leaf input registers and side pipeline) counts 75,256 cells
-in a Yosys run outside the make targets, with windows and leaves as black
-boxes. The window would have to be split into its SAD columns and census
-words, and the leaf registers moved into a module that serves half of the
-leaves. The flow has not synthesized the whole of ``cnk_dsi`` at 512. ``wdma``
-is kept whole at 68,771 cells, above one run, and would be cut at its
-histogram (``cnk_wdma_hist``) and row assemblers (``cnk_wdma_row``). At 512
-the node RAM of ``mesh`` (32 x 156 bits) takes six fakeram7_64x28 half used,
-because no fakeram has fewer than 64 words.
+``cnk_dsi`` is laid out as its 64 cost leaves (``dsi_pe``) and its lane window
+at a reduced size of 64 levels (``CNK_LAYOUT_WINDOW_LEVELS``), one group of
+the six that a 384-level search holds. At all 384 levels a window is several
+times the size that one run can route. The window at 64 levels has 8,329 port
+bits, which do not fit the pin positions of its core at 55%, so it uses 40%
+with its pins one track apart. Its body (group selection, leaf input
+registers, guide buffer and side pipeline) is in no block. At 512 the node RAM
+of ``mesh`` (32 x 156 bits) takes six fakeram7_64x28 half used, because no
+fakeram has fewer than 64 words, and the row RAM of the ``rect`` decimator
+(256 words of 15 bits) stays below the 4,096 bits past which an array is put
+on a macro, so it is built from flops. The decimator is also laid out alone
+(``rect_decim``).
 
 Layout results
 ~~~~~~~~~~~~~~
 
 The figures of the routed blocks are in the README (Layout). Of the blocks
-whose RTL changed for the 384-level mode, ``rev_decode``, ``post_emit``,
-``sel_second``, ``beat_sig``, ``sel_refine``, ``post_fill`` and the decimator
-of ``cnk_rect`` (``rect_decim``) are routed with this tree. The first run of ``post_fill``, with the even split, failed
-setup by 179.2 ps at the slow corner on ``i_write_grant`` to ``o_credit``,
-and the second, with the 400 ps budget of Port delays, met it.
-``mesh``, ``sgm_bank``, ``rev_encode`` and ``rev_buf`` were routed with the
-release 1.1 RTL, which has not changed for them since. The whole path buffer
-(``sgm_pbuf``) reached the detailed router on the ``columns`` floorplan (four
-columns, a core 1.6 times as high as wide, 40% utilization) with setup and
-hold met after global route, but the router grew to 24.3 GB and the build
-machine ran out of memory. The router's memory grows with the core rather
-than with the macros or its thread count, so the path buffer is laid out as
-three copies of ``sgm_bank``.
+whose RTL changed for the 384-level mode, all but ``sel_rwin`` and ``wdma``
+are routed with this tree. ``mesh``, ``sgm_bank``, ``rev_encode`` and
+``rev_buf`` were routed with the release 1.1 RTL, which has not changed for
+them since. Several blocks needed more than one run:
 
-``rect`` with its decimator came to a core of 55,343 um2 at 40% utilization.
-Its router passed 22.5 GB at 70% of the first iteration, on 8 threads and
-alone on the machine, and was ended at 24.3 GB, after global route had left
-+139.4 ps of setup. At 50% its core is 44,273 um2, below the 47,771 um2 that
-routed in 20.0 GB before the decimator, and ``rect`` now uses that
-utilization. At 512 the row RAM of the decimator (256 words of 15 bits) stays
-below the 4,096 bits past which an array is put on a macro and is built from
-flops, so ``rect`` comes to 62,377 cells, above one run, and the decimator is
-also laid out alone (``rect_decim``).
+============ ================================================================
+block        runs before the routed one
+============ ================================================================
+rect         at 40% utilization (core 55,343 um2) the detailed router passed
+             22.5 GB at 70% of its first iteration, on 8 threads and alone on
+             the machine, and was ended at 24.3 GB after global route had left
+             +139.4 ps of setup. At 50% the detailed placement after clock
+             tree synthesis found no site for a dummy load inverter
+             (CKINVDCx20) that the tree of the macro clock pins had put among
+             the top macro row, so the tree is now built without dummy loads
+dsi_window   at 55% its 8,329 port bits did not fit the 4,260 pin positions
+             of the core. At 40% with the pins one track apart the detailed
+             router was ended by the machine running out of memory beside
+             other layouts, and it was restarted from the global route of the
+             same run
+safe         with the even split on its sequencer ports the run was stopped
+             in detailed route, at -658.9 ps of setup after global route
+post_fill    with the even split the run failed setup by 179.2 ps at the slow
+             corner, on ``i_write_grant`` to ``o_credit``
+============ ================================================================
 
-The table gives the cells and macros of the flow's synthesis and the core area
-at the block's utilization (``make pnr-floorplan BLOCK=<name>``), the
-``sgm_pbuf`` row with the macros in rows and a square core. The ``sgm_pbuf``,
-``sgm_bank``, ``sgm_path``, ``post_rows`` and ``dsi_pe`` rows are of release
-1.0, because the RTL of those blocks had not changed since. The window starts
-of 384-level mode have since changed ``cnk_sgm_path`` and the row minimum of
-``cnk_sgm_pbuf`` (16 bits a word instead of 14), and the ``sgm_pbuf`` and
-``sgm_path`` floorplans have not been rerun. The ``rdma``, ``sel_rwin`` and
-``sel_argmin`` rows are of the release 1.1 RTL.
+The whole path buffer (``sgm_pbuf``) reached the detailed router on the
+``columns`` floorplan (four columns, a core 1.6 times as high as wide, 40%
+utilization) with setup and hold met after global route, but the router grew
+to 24.3 GB and the build machine ran out of memory. The router's memory grows
+with the core rather than with the macros or its thread count, so the path
+buffer is laid out as three copies of ``sgm_bank``. ``sel_rwin`` and ``wdma``
+have cores of 18,021 um2 and 17,833 um2 at 55%, and at the 1.1 GB per 1,000
+um2 of the routed blocks of standard cells each needs about 20 GB and the
+machine alone. Their first runs up to global route, with the even split on
+their descriptor inputs, left -15.6 ps of setup from ``i_width`` in
+``sel_rwin`` and +4.5 ps from ``i_desc`` in ``wdma``. With the 400 ps of a
+register port on those inputs (Port delays) global route left +348.4 ps and
++48.7 ps. Neither has been routed yet.
 
-============ =========================== ====== ======= ====================================== ============== ============================
-block        top module                  copies cells   macros                                 core, um2      state
-============ =========================== ====== ======= ====================================== ============== ============================
-rect         cnk_rect                    2      62,377  40 fakeram7_256x32                     44,273 at 50%  detailed route out of memory
-                                                                                                              at 40%, not yet run at 50%
-rect_decim   cnk_rect_decim              2      21,513  none                                   5,529 at 56%   routed
-dsi_window   cnk_dsi_window at 64 levels 2      39,715  none                                   9,905 at 55%   pins did not fit at 55%, now 40%
-post_fill    cnk_post_fill               2      7,913   12 fakeregfile_128x64                  10,722 at 40%  routed
-safe         cnk_safe                    1      31,612  none                                   8,098 at 55%   floorplan, one run stopped
-sgm_pbuf     cnk_sgm_pbuf                3      28,000  18 fakeram7_256x256, 2 fakeram7_256x32 136,347 at 40% detailed route out of memory
-sgm_bank     cnk_ecc_ram, one group bank 9      10,735  6 fakeram7_256x256                     36,280 at 50%  routed
-sgm_path     cnk_sgm_path                4      27,759  none                                   6,934 at 55%   floorplan
-wdma         cnk_wdma                    1      68,771  3 fakeregfile_64x64                    17,964 at 55%  floorplan, above one run
-cost_linebuf cnk_cost_linebuf            2      18,166  30 fakeram7_64x28                      11,863 at 40%  floorplan
-cost_lane    cnk_cost_lane               2      28,297  none                                   7,151 at 55%   floorplan
-sel_argmin   cnk_sel_argmin              1      5,680   none                                   1,202 at 55%   floorplan
-sel_second   cnk_sel_second              1      9,739   none                                   1,897 at 59%   routed
-sel_refine   cnk_sel_refine              1      2,899   none                                   751 at 58%     routed
-sel_rwin     cnk_sel_rwin                2      37,017  none                                   9,007 at 55%   floorplan
-post_emit    cnk_post_emit               2      10,296  none                                   2,506 at 57%   routed
-post_rows    cnk_post_rows               1      1,975   8 fakeram7_128x64                      7,819 at 40%   floorplan
-dsi_pe       cnk_cost_pe                 64     4,643   none                                   1,053 at 55%   floorplan
-csr          cnk_csr                     1      43,269  none                                   10,230 at 55%  floorplan
-rdma         cnk_rdma                    1      33,099  none                                   7,958 at 55%   floorplan
-============ =========================== ====== ======= ====================================== ============== ============================
+The table gives the cells and macros of the flow's synthesis and the core
+area at the block's utilization, both as ``make pnr-floorplan
+BLOCK=<name>`` reports them, the ``sgm_pbuf`` row with the macros in rows and
+a square core. The ``sgm_pbuf``, ``sgm_bank``, ``post_rows`` and ``dsi_pe``
+rows are of release 1.0, because the RTL of those blocks had not changed
+since. The window starts of 384-level mode have since changed the row
+minimum of ``cnk_sgm_pbuf`` (16 bits a word instead of 14), and the
+``sgm_pbuf`` floorplan has not been rerun. The ``sel_argmin`` row is of the
+release 1.1 RTL.
 
-With the 400 ps budget on ports that face a register of the neighbouring unit
-(Port delays), five of the six floorplans that failed setup on a single-cycle
-path across the block now meet it. ``csr`` still fails, on the path from the
-reset through the APB decode to the abort request, which cnk_safe turns into
-its fault state and status entry in the same cycle. The first slack is that of
-the even split, the second that of the current SDC, both at the slow corner
-after floorplan (``make pnr-floorplan BLOCK=<name>``).
+============ =========================== ====== ====== ====================================== ============== ============================
+block        top module                  copies cells  macros                                 core, um2      state
+============ =========================== ====== ====== ====================================== ============== ============================
+rect         cnk_rect                    2      62,377 40 fakeram7_256x32                     44,273 at 50%  routed
+rect_decim   cnk_rect_decim              2      22,627 none                                   5,529 at 55%   routed
+dsi_window   cnk_dsi_window at 64 levels 2      39,715 none                                   13,630 at 40%  routed
+post_fill    cnk_post_fill               2      6,984  12 fakeregfile_128x64                  10,722 at 40%  routed
+safe         cnk_safe                    1      31,612 none                                   8,098 at 55%   routed
+sgm_pbuf     cnk_sgm_pbuf                3      28,000 18 fakeram7_256x256, 2 fakeram7_256x32 136,347 at 40% detailed route out of memory
+sgm_bank     cnk_ecc_ram, one group bank 9      10,735 6 fakeram7_256x256                     36,280 at 50%  routed
+sgm_path     cnk_sgm_path                4      28,824 none                                   7,256 at 55%   routed
+wdma         cnk_wdma                    1      68,044 3 fakeregfile_64x64                    17,833 at 55%  global route only
+cost_linebuf cnk_cost_linebuf            2      18,196 30 fakeram7_64x28                      11,863 at 40%  routed
+cost_lane    cnk_cost_lane               2      28,297 none                                   7,151 at 55%   routed
+sel_argmin   cnk_sel_argmin              1      5,680  none                                   1,202 at 55%   floorplan
+sel_second   cnk_sel_second              1      9,234  none                                   1,897 at 55%   routed
+sel_refine   cnk_sel_refine              1      2,849  none                                   751 at 55%     routed
+sel_rwin     cnk_sel_rwin                2      71,915 none                                   18,021 at 55%  global route only
+post_emit    cnk_post_emit               2      10,610 none                                   2,506 at 55%   routed
+post_rows    cnk_post_rows               1      1,975  8 fakeram7_128x64                      7,819 at 40%   floorplan
+dsi_pe       cnk_cost_pe                 64     4,643  none                                   1,053 at 55%   floorplan
+csr          cnk_csr                     1      42,231 none                                   10,099 at 55%  routed
+rdma         cnk_rdma                    1      33,409 none                                   8,011 at 55%   routed
+============ =========================== ====== ====== ====================================== ============== ============================
+
+With the 400 ps budget on ports that face a register of the neighbouring
+unit (Port delays), every floorplan that failed setup on a single-cycle path
+across the block with the even split now meets it. The first slack is that
+of the even split, the second that of the current SDC, both at the slow
+corner after floorplan (``make pnr-floorplan BLOCK=<name>``).
 
 ============ ============== ============== ==============================================
 block        even split, ps this tree, ps  worst path now
 ============ ============== ============== ==============================================
-csr          -272.2         -266.6         ``i_rst_n`` to ``o_abort_req``
+csr          -272.2         +72.9          ``i_rst_n`` to ``o_abort_req``
 cost_lane    -473.2         +123.8         ``i_height`` to a row register of a fetch
-wdma         -210.4         +146.2         ``i_desc`` to ``rec_bursts_r``
+wdma         -210.4         +214.1         ``i_rst_n`` to ``o_awvalid``
 post_emit    +148.7         +148.7         flop to ``o_read``
-rdma         +220.2         +220.2         ``i_rst_n`` to ``o_arvalid``
 safe         -473.7         +267.8         ``i_abort_tag`` to ``o_stat_entry``
 cost_linebuf -367.5         +353.6         ``i_row_limit`` to ``o_pix_ready``
 post_fill    -199.2         +465.1         ``i_width`` to a row register
 dsi_window                  +681.2         at 64 levels
+sel_rwin                    +825.6         ``i_rst_n`` to a winner register
 ============ ============== ============== ==============================================
 
 The fakeram macros have one liberty view, so the layout times them with their

@@ -37,12 +37,11 @@ coarse-to-fine mode added, and its `VERSION` register already reads 1.2
 384-level job runs a coarse pass over images averaged over 2x2 blocks, writes
 a guide map to the scratch region and then runs a fine pass in which every
 pixel searches three of six 64-level groups around its guide. It is bit-exact
-with the reference model in every 384-level test of `make test` and takes
-4.052 cycles per output pixel on the 1920x32 strip. Four-path and eight-path
-jobs stay bit-exact with the reference model and within their rate limits.
-Release 1.2 will be stated once every block whose RTL changed for the mode
-has been laid out, which `rect`, the lane window of cnk_dsi and eight other
-blocks still lack (Known issues). Every figure below is of this tree unless a
+with the reference model in every 384-level test of `make test`. Four-path
+and eight-path jobs stay bit-exact with the reference model and within their
+rate limits. Release 1.2 will be stated once `sel_rwin` and `wdma`, the two
+blocks whose RTL changed for the mode and which are not yet routed, have been
+laid out (Known issues). Every figure below is of this tree unless a
 row says otherwise, and Known issues lists every miss, waiver and weakness
 still open.
 
@@ -64,8 +63,8 @@ still open.
 | RAM arrays above 4,096 bits on ASAP7 fakeram or fakeregfile macros, whole-engine synthesis and timing | built (`make synth`), with five arrays above that size kept in flops (Known issues) |
 | eight-path mode: reverse pass through every unit, records in a scratch region, 12-bit sums, squared record signature, `REC_MISMATCH` | built, 6.258 cycles per pixel on 1920x32 at 192 levels (`make perf`), about 28 frame pairs per second at 1920x1280, below the 30 of four-path mode |
 | 24 read and 24 write bursts outstanding, record streams on read IDs 4 and 5 and write ID 1 | built |
-| 384-level mode: coarse pass over images averaged over 2x2 blocks, guide map in the scratch region, fine pass over three of six 64-level groups per pixel, 1/8-pixel field, guide signature with one read sum per lane, `GUIDE_MISMATCH` | built, 4.052 cycles per pixel on 1920x32 (`make perf`), about 46 frame pairs per second at 1920x1280, bit-exact at gate level in one 32x2 job (`make gls`); its blocks not all laid out yet (Known issues) |
-| place and route of single blocks at a reduced width | built (`make pnr`). Seven blocks are routed with this tree and four more with the release 1.1 RTL, and ten blocks whose RTL changed are not yet routed (Layout) |
+| 384-level mode: coarse pass over images averaged over 2x2 blocks, guide map in the scratch region, fine pass over three of six 64-level groups per pixel, 1/8-pixel field, guide signature with one read sum per lane, `GUIDE_MISMATCH` | built, 4.052 cycles per pixel on 1920x32 (`make perf`), about 46 frame pairs per second at 1920x1280, bit-exact at gate level in one 32x2 job (`make gls`), two of its changed blocks not yet laid out (Known issues) |
+| place and route of single blocks at a reduced width | built (`make pnr`). Fifteen blocks are routed with this tree and four more with the release 1.1 RTL. Two blocks whose RTL changed are not yet routed (Layout) |
 
 ## Running
 
@@ -151,7 +150,7 @@ layout).
 | RTL branches hit, after the exclusions | at least 90% | 99.1% (2329 of 2349) | `make coverage` |
 | test plan cover points hit | every point | 114 of 117, 3 excluded as unreachable, among them 22 of eight-path mode and 27 of 384-level mode | `make coverage` |
 | wall time of the CI command in a clean clone with an empty HOME, pinned to 2 cores | half an hour aimed at, 120 minutes at most | 3934 s (65.6 min, of which tests 1,570 s, mutants 1,460 s and formal 151 s), with `make gls`, `make timing`, `make perf`, `make accuracy`, three layouts and floorplans on the other six cores, on this tree before the changes to the layout and gate-level scripts, which CI does not run | `.ci/run` (`make lint test elab mutants coverage formal`) |
-| the same on all 8 cores, with one `make formal` beside it for 3 minutes, on the tree before `VERSION` 1.2 and the layout and gate-level script changes | half an hour aimed at, 120 minutes at most | 1579 s (26.3 min, of which mutants 475 s and formal 132 s), not run on this tree | `.ci/run` (`make lint test elab mutants coverage formal`) |
+| the same on all 8 cores, with one layout and two floorplans beside it | half an hour aimed at, 120 minutes at most | 1650 s (27.5 min, of which mutants 459 s and formal 142 s), the same test, mutant, coverage and proof results as the 2-core run | `.ci/run` (`make lint test elab mutants coverage formal`) |
 
 Neither the requirements nor the specification give a figure for the
 rectifier rate or the read rate of one stream. The two tests fail below 1.8
@@ -182,8 +181,7 @@ slack row is of:
 ASAP7, on 4 cores unless `PNR_CORES` says otherwise, and fails on a missing
 report, an unrouted net, a router violation, or negative setup or hold slack
 at the slow (WC) or fast (BC) corner. The blocks are laid out at a width of
-512 pixels (set only through `CNK_LAYOUT_MAX_WIDTH`), where every
-width-derived RAM depth tiles onto 256-word macros, and the lane window of
+512 pixels (set only through `CNK_LAYOUT_MAX_WIDTH`), and the lane window of
 cnk_dsi (`dsi_window`) at a reduced size of 64 levels (set only through
 `CNK_LAYOUT_WINDOW_LEVELS`), one group instead of six. The cut into blocks,
 the port delays and every run are in Chinook-SGM architecture (Synthesis and
@@ -191,7 +189,15 @@ layout).
 
 | block | standard cells | macros | core, um2 | utilization | setup WC | hold WC | setup BC | hold BC | router violations | wall time | peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `rect` (cnk_rect with its decimator, whose row RAM is in flops at this width) | 60,546 | 40 fakeram7_256x32 | 44,273 | 51.3% | +195.4 ps | +58.7 ps | +656.0 ps | +18.9 ps | 0, no unrouted net | 65 min on 2 and 8 cores, in two parts | 22.5 GB | `make pnr BLOCK=rect PNR_CORES=8` |
 | `rect_decim` (the decimator of cnk_rect, its row RAM in flops at this width) | 21,513 | none | 5,529 | 56.1% | +379.7 ps | +48.7 ps | +781.5 ps | +14.7 ps | 0, no unrouted net | 47 min on 2 cores | 6.3 GB | `make pnr BLOCK=rect_decim PNR_CORES=2` |
+| `dsi_window` (one cnk_dsi lane window at 64 levels) | 45,764 | none | 13,630 | 45.2% | +181.9 ps | +76.7 ps | +642.4 ps | +21.6 ps | 0, no unrouted net | 64 min on 4 cores, detailed route restarted | 14.8 GB | `make pnr BLOCK=dsi_window` |
+| `safe` (cnk_safe) | 33,489 | none | 8,098 | 58.5% | +69.5 ps | +37.2 ps | +432.1 ps | +8.3 ps | 0, no unrouted net | 40 min on 3 cores | 9.3 GB | `make pnr BLOCK=safe PNR_CORES=3` |
+| `csr` (cnk_csr) | 41,316 | none | 10,099 | 56.5% | +8.5 ps | +36.8 ps | +241.3 ps | +6.8 ps | 0, no unrouted net | 78 min on 2 and 3 cores, in two parts | 11.7 GB | `make pnr BLOCK=csr PNR_CORES=3` |
+| `rdma` (cnk_rdma) | 31,981 | none | 8,011 | 56.2% | +275.6 ps | +22.4 ps | +351.1 ps | +11.0 ps | 0, no unrouted net | 50 min on 2 and 3 cores, in two parts | 9.0 GB | `make pnr BLOCK=rdma PNR_CORES=3` |
+| `cost_lane` (one cnk_cost lane) | 28,847 | none | 7,151 | 58.2% | +24.6 ps | +46.5 ps | +478.2 ps | +17.7 ps | 0, no unrouted net | 38 min on 3 cores | 8.2 GB | `make pnr BLOCK=cost_lane PNR_CORES=3` |
+| `cost_linebuf` (the line buffers of one cnk_cost image) | 18,224 | 30 fakeram7_64x28 | 11,863 | 41.4% | +234.6 ps | +38.8 ps | +538.0 ps | +3.8 ps | 0, no unrouted net | 35 min on 3 cores | 7.0 GB | `make pnr BLOCK=cost_linebuf PNR_CORES=3` |
+| `sgm_path` (the recurrence of one cnk_sgm path) | 29,140 | none | 7,256 | 57.4% | +25.2 ps | +56.5 ps | +583.0 ps | +29.1 ps | 0, no unrouted net | 44 min on 2 and 3 cores, in two parts | 8.5 GB | `make pnr BLOCK=sgm_path PNR_CORES=3` |
 | `rev_decode` (the record decoder of cnk_rev) | 17,686 | none | 4,674 | 61.4% | +279.8 ps | +23.7 ps | +741.1 ps | +21.2 ps | 0, no unrouted net | 37 min on 2 cores | 5.6 GB | `make pnr BLOCK=rev_decode PNR_CORES=2` |
 | `post_fill` (input buffer, left-right check and word assembly of one cnk_post lane, with its queues and ring on 12 fakeregfile macros) | 7,913 | 12 fakeregfile_128x64 | 10,722 | 41.7% | +253.8 ps | +71.3 ps | +594.1 ps | +25.3 ps | 0, no unrouted net | 22 min on 2 cores | 4.2 GB | `make pnr BLOCK=post_fill PNR_CORES=2` |
 | `post_emit` (row emitter and median of one cnk_post lane) | 10,296 | none | 2,506 | 56.8% | +142.5 ps | +42.6 ps | +514.6 ps | +11.3 ps | 0, no unrouted net | 24 min on 2 cores | 3.5 GB | `make pnr BLOCK=post_emit PNR_CORES=2` |
@@ -203,39 +209,47 @@ layout).
 | `rev_encode` (the record encoder of cnk_rev), release 1.1 RTL, unchanged since | 39,354 | none | 10,383 | 57.4% | +485.7 ps | +31.4 ps | +792.4 ps | +18.0 ps | 0, no unrouted net | 54 min on 4 cores | 12.2 GB | `make pnr BLOCK=rev_encode` |
 | `rev_buf` (the record buffer of one cnk_rev lane), release 1.1 RTL, unchanged since | 9,490 | 6 fakeregfile_128x64 | 7,015 | 42.1% | +207.8 ps | +63.8 ps | +525.6 ps | +15.5 ps | 0, no unrouted net | 14 min on 4 cores | 6.3 GB | `make pnr BLOCK=rev_buf` |
 
-The figures are read from the final reports by syn/pnr/check.py, and the
-targets are those of the requirements at 2353 ps. The runs of this tree
-shared the machine with other layouts, `make gls` and the CI command, so
-their wall times are long for their size. The `mesh`, `sgm_bank`,
-`rev_encode` and `rev_buf` rows are of the release 1.1 RTL. Their module
-files have not changed since, but cnk_pkg, which they import, has gained the
-definitions of the 384-level mode. `post_fill`, `mesh`, `sgm_bank` and the four blocks of
-cnk_rev have the 20 ps hold repair margin. cnk_rev is laid out part
-by part, because its parts meet only in its small body.
+syn/pnr/check.py reads the cells, core, utilization and slacks from the
+figures that the flow's final report writes at both corners, the router
+violations from the detailed route log, and the wall time and peak memory from
+the run's `time.txt`. The targets are those of the specification at 2353 ps.
+The runs of this tree shared the machine with other layouts, so their wall
+times are long for their size. `dsi_window` was ended by the machine running
+out of memory in detailed route, beside other layouts, and its detailed route
+was restarted from the global route of the same run. `csr`, `rdma`, `sgm_path`
+and `rect` were run up to global route and finished later in the same folder
+(the flow's `grt` and `finish` targets, which `make pnr` runs in one go), so
+that the low-memory steps of several blocks could share the machine. For these
+five runs the table gives the sum of the wall times of both parts and the
+larger of their peaks. The `mesh`, `sgm_bank`, `rev_encode` and `rev_buf` rows
+are of the release 1.1 RTL, and their module files have not changed since.
+`mesh`, `rev_encode` and `rev_buf` import cnk_pkg, which has gained the
+definitions of the 384-level mode, and `rev_encode` and `rev_buf` also
+cnk_rev_pkg, which has lost three unused constants. `rect`, `post_fill`,
+`mesh`, `sgm_bank` and the four blocks of cnk_rev have the 20 ps hold repair
+margin. cnk_rev is laid out part by part, because its parts meet only in its
+small body.
 
-The blocks below have not been routed with the RTL of this tree. Their state
-and the attempts so far are in Known issues and in Chinook-SGM architecture
-(Layout results).
+The blocks below have not been routed with the RTL of this tree. Known issues
+and Chinook-SGM architecture (Layout results) give the reasons.
 
 | block | state |
 |---|---|
-| `rect` (cnk_rect with its decimator, 62,377 cells) | two runs ended by the machine running out of memory in detailed route: at 40% utilization with two small layouts beside it, and alone at 24.3 GB on 8 threads, after global route with +139.4 ps of setup. Its utilization is now 50% (core 44,273 um2 in `make pnr-floorplan`), not yet routed. The decimator alone is routed (`rect_decim`) |
-| `dsi_window` (one cnk_dsi lane window at 64 levels, 39,715 cells) | first run failed at pin placement, because its 8,329 port bits did not fit the 4,260 pin positions of its core at 55%. It now uses 40% with its pins one track apart (9,960 positions), which passed pin placement, placement and global route in a second run that had not finished detailed route when these results were taken |
-| `safe` (cnk_safe) | first run with the old port budgets stopped in detailed route to make room for `make gls`, at -658.9 ps of setup after global route; +267.8 ps in `make pnr-floorplan` with the new budgets, not yet routed |
-| `cost_lane`, `cost_linebuf`, `wdma` | +123.8 ps, +353.6 ps and +146.2 ps of setup in `make pnr-floorplan` with the new port budgets, not yet routed. `wdma` (63,074 cells) is above one run and would be cut at its histogram and row assemblers |
-| `csr` (cnk_csr) | -266.6 ps of setup in `make pnr-floorplan`, on a path from the reset through the APB decode to the abort request, which cnk_safe turns into its status entry within the same cycle (Known issues), not routed |
-| `rdma`, `sel_rwin`, `sgm_path` | floorplan only, of an earlier tree |
+| `sel_rwin` (right-view winners of one cnk_sel lane) | not routed. The winner windows of the 384-level search bring it to 71,915 cells and a core of 18,021 um2 at 55%, which needs about 20 GB in detailed route and the machine alone. A run up to global route with the even split on its descriptor inputs left -15.6 ps of setup from `i_width`. With those inputs at the 400 ps of a register port (Chinook-SGM architecture, Port delays) a run up to global route left +348.4 ps |
+| `wdma` (cnk_wdma) | not routed. 68,044 cells and a core of 17,833 um2 at 55%, which needs about 20 GB in detailed route and the machine alone. A run up to global route with the even split on its descriptor left +4.5 ps of setup. With the descriptor at the 400 ps of a register port a run up to global route left +48.7 ps |
+| `sel_argmin`, `post_rows`, `dsi_pe` | floorplan only. Their RTL has not changed since release 1.1 |
 
 The whole path buffer of one upper path (`sgm_pbuf`, 20 macros) has not been
 routed. Its fourth run passed global route with setup and hold met, but its
 detailed router grew to 24.3 GB, on 3 threads as on 6, and was ended by the
-machine running out of memory. The router's memory grows with the core
-(5.8 GB for the 5,457 um2 of `mesh`, 13.6 GB for the 36,280 um2 of
-`sgm_bank`, 20.0 GB for the 47,771 um2 of `rect` before its decimator and
-more than 24 GB for its 55,343 um2 with it), and `sgm_pbuf` needs a core of
-about 136,000 um2 at 40%, so the path buffer is laid out one group bank at a
-time instead. Its 18 fakeram7_256x256 are in the three banks. Its row-minimum
-RAM (2 fakeram7_256x32) and event counts are in no block.
+machine running out of memory. The router's memory grows with the core (5.8 GB
+for the 5,457 um2 of `mesh`, 8.2 GB for the 7,151 um2 of `cost_lane`, 14.8 GB
+for the 13,630 um2 of `dsi_window`, 13.6 GB for the 36,280 um2 of `sgm_bank`
+with its six macros, and 22.5 GB for the 44,273 um2 of `rect` at 50%, which at
+40% passed 24 GB), and `sgm_pbuf` needs a core of about 136,000 um2 at 40%, so
+the path buffer is laid out one group bank at a time instead. Its 18
+fakeram7_256x256 are in the three banks. Its row-minimum RAM (2
+fakeram7_256x32) and event counts are in no block.
 
 ## Accuracy
 
@@ -284,47 +298,49 @@ is in the interface specification (Recommended settings).
 Layout and sign-off, detailed in Chinook-SGM architecture (Synthesis and
 layout):
 
-- Release 1.2 is not yet stated, because not every block whose RTL changed
-  for the 384-level mode has been laid out (Layout). Routed with this tree
-  are the decimator of cnk_rect (`rect_decim`), `rev_decode`, `post_fill`,
-  `post_emit`, `sel_second`, `beat_sig` and `sel_refine`. `rect`, `dsi_window`, `safe`, `cost_lane`, `cost_linebuf`,
-  `csr`, `wdma`, `rdma`, `sel_rwin` and `sgm_path` are not, and the table of
-  Layout gives where each stands.
-- The detailed router of `rect` with its decimator needs more than the 24 GB
-  of the build machine at 40% utilization (core 55,343 um2). It now uses 50%
-  (44,273 um2), which has not been routed. At the layout width the row RAM of
-  the decimator (256 words) stays below the macro threshold and is built from
-  flops, so `rect` comes to 62,377 cells, above the 40,000 past which the
-  requirements lay a block out at reduced size or unit by unit. The decimator
-  is routed on its own (`rect_decim`, 21,513 cells).
+- Release 1.2 is not yet stated, because two blocks whose RTL changed for
+  the 384-level mode have not been routed, `sel_rwin` and `wdma` (Layout).
+  Each needs about 20 GB in detailed route and so the build machine alone for
+  about an hour. With the 400 ps budget on their descriptor inputs both reach
+  global route with positive setup slack.
+- `sel_rwin` (71,915 cells), `wdma` (68,044), `rect` (62,377) and `csr`
+  (42,231, all in the flow's synthesis) are laid out whole, although they are
+  above the specification's 40,000 cells past which a design is laid out at
+  reduced size or unit by unit. The units are laid out one by one, and a unit
+  is cut into parts only where its detailed router would need more than the
+  24 GB of the build machine.
+- `rect` with its decimator routes at 50% utilization in 22.5 GB, close to
+  the 24 GB of the build machine, after its run at 40% ran out of memory in
+  detailed route. At the layout width the row RAM of the decimator (256
+  words) stays below the macro threshold and is built from flops. The
+  decimator is also routed on its own (`rect_decim`).
 - The whole path buffer of one upper path (`sgm_pbuf`) is not routed,
   because its detailed router needs more than the 24 GB of the build machine.
   It is laid out as three copies of one group bank (`sgm_bank`), and its
   row-minimum RAM and event counts are in no block.
 - `sgm_bank` passes fast-corner hold by only 3.0 ps, although its hold
   repair aims at 20 ps, on an input into a macro data pin.
-- `mesh` passes fast-corner hold by only 12.2 ps against the 20 ps that its
-  hold repair aims at.
+- `mesh` and `rect` pass fast-corner hold by only 12.2 ps and 18.9 ps
+  against the 20 ps that their hold repair aims at.
 - cnk_rev is laid out part by part. `rev_buf` and `rev_encode` pass
   fast-corner hold by only 15.5 ps and 18.0 ps against the 20 ps that their
   hold repair aims at. The body of cnk_rev (pass flags, signature compare,
   ECC register) is in no block.
-- `wdma` (63,074 cells in `make timing-wdma`) is above the specification's
-  40,000 cells, past which a block is laid out at reduced size or unit by
-  unit. The lane window of cnk_dsi is laid out at 64 levels (39,715 cells in
-  `make pnr-floorplan`), because at all 384 levels it is several times the
-  size of one layout run.
+- The lane window of cnk_dsi is laid out at 64 levels (39,715 cells in the
+  flow's synthesis), because at all 384 levels it is several times the size
+  of one layout run.
 - The bodies of cnk_cost, cnk_sel, cnk_post and cnk_dsi and the glue of
   cnk_sgm are in no block, and cnk_dsi needs RTL changes to be cut.
-- The floorplan of `csr` fails setup by 266.6 ps on a path from the reset
-  through the APB decode to the abort request (`make pnr-floorplan`). The
-  abort request is real logic in cnk_safe, which turns it into its fault
-  state and status entry in the same cycle, so the path crosses csr with no
-  register and is charged two even port budgets. Registering the abort
-  request in cnk_csr would fix it, but an abort would then reach the
-  sequencer a cycle later, which changes the abort race rules of the
-  specification. The reset enters at the engine port and reaches every unit
-  without a flop.
+- The reset enters at the engine port and reaches every unit without a flop.
+  `csr` times it with the 700 ps of the APB4 inputs beside it, and every
+  other block with half the cycle. Neither budget is checked, because
+  `make synth` does not time the reset. Before the reset had its own budget,
+  the floorplan of `csr` failed setup by 266.6 ps from the reset through the
+  APB decode to the abort request. The routed `csr` passes setup by 8.5 ps,
+  on the read of the running job's tag from `i_run_tag` to `o_prdata`, a
+  port of the even split through the APB read mux to a port of the SoC.
+- `csr`, `safe` and `cost_linebuf` pass fast-corner hold by only 6.8 ps,
+  8.3 ps and 3.8 ps. They have no hold repair margin.
 - Ports whose other end is a register of the neighbouring unit get a 400 ps
   budget in the block SDC (Chinook-SGM architecture, Port delays), which
   brought the floorplans of `cost_lane`, `safe`, `cost_linebuf`, `wdma` and
@@ -548,10 +564,9 @@ Verification, detailed in the section of Verification that each item names:
 - `.ci/run` expects Verilator, `verilator_coverage`, slang, Yosys, sby and
   bitwuzla in the machine image and fails when one is missing, but does not
   install them (CI run).
-- The CI command has been timed on all cores only on the tree before
-  `VERSION` 1.2 (1579 s), not on this one (CI run). Pinned to 2 cores it took
-  65.6 minutes on this tree, above the half hour that the requirements aim at
-  for CI.
+- Pinned to 2 cores the CI command took 65.6 minutes on this tree, above the
+  half hour that the requirements aim at for CI, and 27.5 minutes on all 8
+  cores (CI run).
 - `planes_n8_warp_192` misses the 4% limit with 4.57%, mostly near depth
   edges, and no cost blend or P2 table that was tried reaches it (Accuracy).
 - The reference model gives 7.6% on a slanted plane with a textureless
