@@ -868,11 +868,11 @@ Inputs into a macro data pin limit fast-corner hold, because the macro clock
 arrives later than that of the reference flop (by 16 ps in ``mesh`` and 51 ps
 in ``sgm_bank``) and the fakeram liberty asks for 50 ps of hold. With no
 margin the flow's hold repair left ``mesh`` 5.4 ps and ``sgm_bank`` 4.2 ps
-short after routing. The hold repair of ``rect``, ``mesh``, ``sgm_bank``,
-``post_fill`` and ``rev_buf``, which have macros, therefore aims at 20 ps
-(``<block>_HOLD_MARGIN``), and so does that of the other three blocks of
-cnk_rev (``rev_encode``, ``rev_decode`` and ``beat_sig``), which have none. The
-router still takes part of that margin.
+short after routing, and ``wdma`` 27.9 ps. The hold repair of ``rect``,
+``mesh``, ``sgm_bank``, ``post_fill``, ``rev_buf`` and ``wdma``, which have
+macros, therefore aims at 20 ps (``<block>_HOLD_MARGIN``), and so does that of
+the other three blocks of cnk_rev (``rev_encode``, ``rev_decode`` and
+``beat_sig``), which have none. The router still takes part of that margin.
 
 A combinational path from an input port straight to an output port is charged
 both budgets and has no time of its own. Such a path was the worst one in five
@@ -996,7 +996,10 @@ machine alone. Their first runs up to global route, with the even split on
 their descriptor inputs, left -15.6 ps of setup from ``i_width`` in
 ``sel_rwin`` and +4.5 ps from ``i_desc`` in ``wdma``. With the 400 ps of a
 register port on those inputs (Port delays) global route left +348.4 ps and
-+48.7 ps. Neither has been routed yet.
++48.7 ps. ``wdma`` was then routed with 0 violations and setup met, but failed
+fast-corner hold by 27.9 ps from a histogram write register into a fakeregfile
+data pin, and it now has the 20 ps hold margin. ``sel_rwin`` has not been
+routed.
 
 The table gives the cells and macros of the flow's synthesis and the core
 area at the block's utilization, both as ``make pnr-floorplan
@@ -1019,7 +1022,7 @@ safe         cnk_safe                    1      31,612 none                     
 sgm_pbuf     cnk_sgm_pbuf                3      28,000 18 fakeram7_256x256, 2 fakeram7_256x32 136,347 at 40% detailed route out of memory
 sgm_bank     cnk_ecc_ram, one group bank 9      10,735 6 fakeram7_256x256                     36,280 at 50%  routed
 sgm_path     cnk_sgm_path                4      28,824 none                                   7,256 at 55%   routed
-wdma         cnk_wdma                    1      68,044 3 fakeregfile_64x64                    17,833 at 55%  global route only
+wdma         cnk_wdma                    1      68,044 3 fakeregfile_64x64                    17,833 at 55%  fails fast-corner hold
 cost_linebuf cnk_cost_linebuf            2      18,196 30 fakeram7_64x28                      11,863 at 40%  routed
 cost_lane    cnk_cost_lane               2      28,297 none                                   7,151 at 55%   routed
 sel_argmin   cnk_sel_argmin              1      5,680  none                                   1,202 at 55%   floorplan

@@ -93,6 +93,9 @@ wdma_TOP := cnk_wdma
 wdma_LISTS := rtl/common/common.f rtl/wdma/wdma.f
 wdma_MACROS := fakeregfile_64x64
 wdma_UTILIZATION := 55
+# Its first routed run failed fast-corner hold by 27.9 ps from a histogram
+# write register into a macro data pin, as mesh and sgm_bank had
+wdma_HOLD_MARGIN := 20
 
 # Feature generator of one cnk_cost lane
 cost_lane_TOP := cnk_cost_lane

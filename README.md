@@ -33,17 +33,17 @@ the plan with the test that covers each finding. All four are in doc/.
 
 This tree is release 1.1 (four-path and eight-path jobs) with the 384-level
 coarse-to-fine mode added, and its `VERSION` register already reads 1.2
-(0x00010002). The build offers every mode (`FEATURES` reads 0x7F). A
-384-level job runs a coarse pass over images averaged over 2x2 blocks, writes
-a guide map to the scratch region and then runs a fine pass in which every
-pixel searches three of six 64-level groups around its guide. It is bit-exact
-with the reference model in every 384-level test of `make test`. Four-path
-and eight-path jobs stay bit-exact with the reference model and within their
-rate limits. Release 1.2 will be stated once `sel_rwin` and `wdma`, the two
-blocks whose RTL changed for the mode and which are not yet routed, have been
-laid out (Known issues). Every figure below is of this tree unless a
-row says otherwise, and Known issues lists every miss, waiver and weakness
-still open.
+(0x00010002). The build offers every mode (`FEATURES` reads 0x7F). A 384-level
+job runs a coarse pass over images averaged over 2x2 blocks, writes a guide
+map to the scratch region and then runs a fine pass in which every pixel
+searches three of six 64-level groups around its guide. It is bit-exact with
+the reference model in every 384-level test of `make test`. Four-path and
+eight-path jobs stay bit-exact with the reference model and within their rate
+limits. Release 1.2 will be stated once `sel_rwin` and `wdma`, the two blocks
+whose RTL changed for the mode and which have not passed layout, pass it and
+`make gls` has passed as a whole on this tree (Known issues). Every figure
+below is of this tree unless a row says otherwise, and Known issues lists
+every miss, waiver and weakness still open.
 
 ## Features
 
@@ -63,8 +63,8 @@ still open.
 | RAM arrays above 4,096 bits on ASAP7 fakeram or fakeregfile macros, whole-engine synthesis and timing | built (`make synth`), with five arrays above that size kept in flops (Known issues) |
 | eight-path mode: reverse pass through every unit, records in a scratch region, 12-bit sums, squared record signature, `REC_MISMATCH` | built, 6.258 cycles per pixel on 1920x32 at 192 levels (`make perf`), about 28 frame pairs per second at 1920x1280, below the 30 of four-path mode |
 | 24 read and 24 write bursts outstanding, record streams on read IDs 4 and 5 and write ID 1 | built |
-| 384-level mode: coarse pass over images averaged over 2x2 blocks, guide map in the scratch region, fine pass over three of six 64-level groups per pixel, 1/8-pixel field, guide signature with one read sum per lane, `GUIDE_MISMATCH` | built, 4.052 cycles per pixel on 1920x32 (`make perf`), about 46 frame pairs per second at 1920x1280, bit-exact at gate level in one 32x2 job (`make gls`), two of its changed blocks not yet laid out (Known issues) |
-| place and route of single blocks at a reduced width | built (`make pnr`). Fifteen blocks are routed with this tree and four more with the release 1.1 RTL. Two blocks whose RTL changed are not yet routed (Layout) |
+| 384-level mode: coarse pass over images averaged over 2x2 blocks, guide map in the scratch region, fine pass over three of six 64-level groups per pixel, 1/8-pixel field, guide signature with one read sum per lane, `GUIDE_MISMATCH` | built, 4.052 cycles per pixel on 1920x32 (`make perf`), about 46 frame pairs per second at 1920x1280, bit-exact at gate level in one 32x2 job (`make gls`), two of its changed blocks not yet through layout (Known issues) |
+| place and route of single blocks at a reduced width | built (`make pnr`). Fifteen blocks pass with this tree and four more with the release 1.1 RTL. Of the blocks whose RTL changed, `wdma` fails fast-corner hold and `sel_rwin` is not yet routed (Layout) |
 
 ## Running
 
@@ -230,13 +230,13 @@ cnk_rev_pkg, which has lost three unused constants. `rect`, `post_fill`,
 margin. cnk_rev is laid out part by part, because its parts meet only in its
 small body.
 
-The blocks below have not been routed with the RTL of this tree. Known issues
-and Chinook-SGM architecture (Layout results) give the reasons.
+The blocks below have not passed layout with the RTL of this tree. Known
+issues and Chinook-SGM architecture (Layout results) give the reasons.
 
 | block | state |
 |---|---|
 | `sel_rwin` (right-view winners of one cnk_sel lane) | not routed. The winner windows of the 384-level search bring it to 71,915 cells and a core of 18,021 um2 at 55%, which needs about 20 GB in detailed route and the machine alone. A run up to global route with the even split on its descriptor inputs left -15.6 ps of setup from `i_width`. With those inputs at the 400 ps of a register port (Chinook-SGM architecture, Port delays) a run up to global route left +348.4 ps |
-| `wdma` (cnk_wdma) | not routed. 68,044 cells and a core of 17,833 um2 at 55%, which needs about 20 GB in detailed route and the machine alone. A run up to global route with the even split on its descriptor left +4.5 ps of setup. With the descriptor at the 400 ps of a register port a run up to global route left +48.7 ps |
+| `wdma` (cnk_wdma) | routed once with the 400 ps budget on its descriptor, 65,848 cells, 56.5% of 17,833 um2, 0 router violations, setup met at both corners (+92.5 ps WC, +367.6 ps BC) and 15.4 ps of slow-corner hold, but -27.9 ps of fast-corner hold from a histogram write register into a fakeregfile data pin (19.3 GB, 65 min on 2 and 8 cores in two parts, `make pnr BLOCK=wdma PNR_CORES=8`). It now has the 20 ps hold repair margin of the other blocks with macro inputs, which has not been run |
 | `sel_argmin`, `post_rows`, `dsi_pe` | floorplan only. Their RTL has not changed since release 1.1 |
 
 The whole path buffer of one upper path (`sgm_pbuf`, 20 macros) has not been
@@ -298,11 +298,11 @@ is in the interface specification (Recommended settings).
 Layout and sign-off, detailed in Chinook-SGM architecture (Synthesis and
 layout):
 
-- Release 1.2 is not yet stated, because two blocks whose RTL changed for
-  the 384-level mode have not been routed, `sel_rwin` and `wdma` (Layout).
-  Each needs about 20 GB in detailed route and so the build machine alone for
-  about an hour. With the 400 ps budget on their descriptor inputs both reach
-  global route with positive setup slack.
+- Release 1.2 is not yet stated. Of the blocks whose RTL changed for the
+  384-level mode, `wdma` fails fast-corner hold by 27.9 ps from a histogram
+  write register into a macro data pin, and `sel_rwin` has not been routed
+  (Layout). Each needs about 20 GB in detailed route and so the build machine
+  alone. `make gls` has not passed as a whole since its test fix (below).
 - `sel_rwin` (71,915 cells), `wdma` (68,044), `rect` (62,377) and `csr`
   (42,231, all in the flow's synthesis) are laid out whole, although they are
   above the specification's 40,000 cells past which a design is laid out at
