@@ -915,11 +915,11 @@ Blocks
 Every unit is laid out on its own, which is the specification's way of laying
 out a design past 40,000 cells. A unit whose detailed router would need more
 than the 24 GB of the build machine is cut at a submodule boundary or laid out
-at a reduced size. The router's memory grows with the core area, by about
-1.1 GB per 1,000 um2 for blocks of standard cells (Layout results). ``csr``,
-``rect``, ``wdma`` and ``sel_rwin`` are kept whole, although the flow's
-synthesis gives each of them more than 40,000 cells. A block with two copies is laid
-out once, with the parameters of lane A or of the left image.
+at a reduced size. The router's memory grows with the core area (Layout
+results). ``csr``, ``rect``, ``wdma`` and ``sel_rwin`` are kept whole,
+although the flow's synthesis gives each of them more than 40,000 cells. A
+block with two copies is laid out once, with the parameters of lane A or of
+the left image.
 
 One upper path of ``cnk_sgm`` came to 61,514 cells at 512, so ``cnk_sgm`` is
 cut into the path buffer (``cnk_sgm_pbuf``, block ``sgm_pbuf``) and the
