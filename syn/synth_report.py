@@ -63,6 +63,8 @@ def main():
     for key in ("wns_ps", "tns_ps", "worst_hold_slack_ps"):
         if key not in summary:
             fail(f"{key} missing from sta_summary.txt")
+    if not re.fullmatch(r"-?[0-9]+(\.[0-9]+)?", summary["wns_ps"]):
+        fail(f"slack figure {summary['wns_ps']!r} does not parse")
     print(f"worst setup slack {summary['wns_ps']} ps at 2353 ps, total negative slack {summary['tns_ps']} ps, "
           f"worst hold slack {summary['worst_hold_slack_ps']} ps")
 
@@ -90,6 +92,12 @@ def main():
     print("worst paths:")
     for start, end, slack in list(zip(starts, ends, slacks))[:10]:
         print(f"  {float(slack):8.1f} ps  {start} -> {end}")
+
+    # Pass rule: no negative setup slack, checked after the figures are out.
+    # A minus sign fails even where the rounding prints -0.0.
+    if summary["wns_ps"].startswith("-"):
+        fail(f"setup fails, worst slack {summary['wns_ps']} ps at 2353 ps")
+    print("synth: the engine meets setup at 2353 ps")
 
 
 if __name__ == "__main__":

@@ -127,3 +127,13 @@ if [ -n "$hier_stat" ]; then
   cat "$out/synth_hier_cells.txt"
 fi
 cat "$out/sta_summary.txt"
+
+# Pass rule: no negative setup slack at 2353 ps. A value that does not parse
+# fails, and a minus sign fails even where the rounding prints -0.0.
+wns=$(awk '$1 == "wns_ps" { print $2 }' "$out/sta_summary.txt")
+[[ $wns =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || { echo "unit_timing: slack figure '$wns' does not parse" >&2; exit 1; }
+if [[ $wns == -* ]]; then
+  echo "unit_timing: cnk_$unit fails setup, worst slack $wns ps at 2353 ps" >&2
+  exit 1
+fi
+echo "unit_timing: cnk_$unit meets setup at 2353 ps"
