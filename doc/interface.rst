@@ -146,10 +146,11 @@ are 0.
 Data of one read ID returns in order, so each stream is read in order. A
 raised ``arvalid``, ``awvalid`` or ``wvalid`` stays high with stable payload
 until its handshake. ``awvalid`` and ``wvalid`` are raised only for a burst
-whose data is complete in the engine, and W beats may be presented before
-their AW. ``o_axi_rready`` and ``o_axi_bready`` are high whenever the engine
-is out of reset, because every read is issued only after its consumer has
-reserved room for it. At least 24 read bursts can be outstanding, and at
+whose data is complete in the engine, so ``wvalid`` stays high from the first
+to the last beat of a burst, and W beats may be presented before their AW.
+``o_axi_rready`` and ``o_axi_bready`` are high from the second cycle after
+reset, because every read is issued only after its consumer has reserved room
+for it. At least 24 read bursts can be outstanding, and at
 least 24 write bursts, in either mode. ``wstrb`` is always all ones because every write
 covers whole beats.
 
@@ -160,7 +161,8 @@ While ``i_rst_n`` is low, ``o_apb_pready`` is low, every AXI valid and ready
 output is low and no transfer is accepted. Reset returns every register to the
 value in the register map, empties both queues and clears the interrupt. RAM
 contents are not reset and are never read by a job before that job wrote
-them. An APB access in the first cycle after reset is served normally.
+them. ``i_apb_psel`` must be low while ``i_rst_n`` is low, and a transfer
+whose setup phase is in the first cycle after reset is served normally.
 
 Responses to transactions issued before a reset would be taken as responses
 to the next job's requests, because the IDs are fixed. The engine must
@@ -239,7 +241,8 @@ and that strobe asserted.
      - ``ERR_ADDR``
      - RO
      - 0
-     - first failing address of the logged job
+     - failing address of the event that set the cause of the logged entry,
+       0 when that event is not an error response
    * - 0x028
      - ``ERR_CLEAR``
      - WO
@@ -340,7 +343,8 @@ and that strobe asserted.
      - ``S_ERR_ADDR``
      - RO
      - 0
-     - first failing address of that job, 0 if none
+     - failing address of the event that set the cause, 0 when that event is
+       not an error response
    * - 0x108
      - ``S_CRC_LEFT``
      - RO
@@ -360,7 +364,8 @@ and that strobe asserted.
      - ``S_CYCLES``
      - RO
      - 0
-     - cycles from the job's start to its status
+     - cycle of the status push minus the cycle in which the descriptor was
+       taken, 0 for ``BAD_DESC`` and ``NOT_STARTED``
    * - 0x118
      - ``S_POP``
      - WO
@@ -499,7 +504,8 @@ the fields that change. Pushing into a full queue is refused with
      - limit
    * - ``WIDTH``, ``HEIGHT``
      - size W x H of both source images, both rectified images and the map
-     - W a multiple of 16 from 16 to 1920, H from 1 to 1280
+     - W a multiple of 16 from 16 to 1920 (512 in the layout build,
+       ``CNK_LAYOUT_MAX_WIDTH``), H from 1 to 1280
    * - ``DMIN``, ``GROUPS``
      - disparities d = DMIN + k for k from 0 to R-1, R = 64 x ``GROUPS``
      - ``GROUPS`` 1 to 3, DMIN + R at most 256
@@ -891,8 +897,9 @@ cycle does. It ends when every map
 and histogram write has its response and every read that was issued has its
 last beat. Reads not issued by then are never issued. Exactly one status entry
 is then pushed, and the next descriptor can be taken in the following cycle.
-``S_CYCLES`` counts the cycles from the descriptor's removal from the queue to
-the status push.
+``S_CYCLES`` is the cycle of the status push minus the cycle in which the
+descriptor was taken, so it is 0 for a descriptor that fails the check or is
+removed as ``NOT_STARTED``.
 
 .. list-table::
    :header-rows: 1
@@ -1010,6 +1017,11 @@ Same-cycle rules
      - the counter holds this cycle's events only
    * - ``ABORT`` and the job's completion
      - the abort wins if it is written by the cycle of the status push
+   * - watchdog expiry and the job's completion
+     - the watchdog wins if it expires by the cycle of the status push
+   * - two events of the running job in one cycle
+     - ranked read error, write error, watchdog, abort. The first gives the
+       cause and the address, and a matching abort still sets ``ABORTED``
    * - ``ABORT`` and a descriptor being taken with the same tag
      - ignored, the job was not running when the abort was written
    * - a staging write and ``D_PUSH``

@@ -331,8 +331,8 @@ STATUS fields                             csr_stop, csr_queue, csr_queue_jobs, c
 write-one-to-clear, write-only registers  csr_regmap, spec_regs (ABORT, ERR_CLEAR, ECC_CLEAR, D_PUSH, S_POP, data 0)
 D_PUSH keeps the staging registers        spec_regs, a second push that rewrites only tag and bases
 status registers show the queue head      every top test, csr_queue, spec_regs (all six 0 when empty)
-S_CYCLES                                  every top test, with one cycle of tolerance, because the specification does
-                                          not say whether the pop cycle counts
+S_CYCLES                                  every top test, within one cycle of the push cycle minus the take cycle, so
+                                          the check is one cycle looser than the rule of Jobs and status
 error log, first entry kept               csr_irq_errlog, csr_queue, every err and phase test
 ECC counters, granules, saturation,       safe tests, err_ecc_*, csr_irq_errlog. At the top a count between the flips
 ECC_CLEAR                                 and the reads of the flipped words is accepted
