@@ -1426,6 +1426,19 @@ record response at 850 cycles of latency, with SLVERR, then DECERR. The hits
 depend on the timing of the reverse pass, and a change that moves them off the
 switch makes ``make coverage`` fail.
 
+Synthesis timing
+----------------
+
+``make timing-<unit>`` synthesizes one unit on ASAP7 with its RAMs as black
+boxes and times it in OpenSTA at the slow corner against the 2353 ps clock.
+It passes when every report is written, OpenSTA logs no error and the worst
+setup slack is 0 or more. ``make synth`` applies the same rule to the linked
+netlists of the whole engine, which is the only timing of the paths between
+units, and it also fails when a unit is missing from the top netlist or a
+report lacks its figures. A slack figure that does not parse fails, and so
+does a slack that prints as -0.0. Hold is not part of either rule, because
+neither netlist has a clock tree.
+
 Gate-level simulation
 ---------------------
 
