@@ -320,6 +320,8 @@ AXI burst shape, attributes, IDs, order   every top test (WSTRB all ones, RREADY
                                           top_outstanding and top_outstanding_lat_random
 AWVALID and WVALID for complete bursts    every top test, gap-free W burst only (AXI burst rules)
 outputs in reset, first access after it   every top test, top_reset_mid, top_reset_idle, csr_reset
+reset of one rising edge                  top_reset_one_cycle, at power-up, in the reverse pass of an eight-path job and
+                                          in the coarse pass of a 384-level job, then a job of each mode
 reset values of every register            spec_regs (after a job, a corrected ECC error, a refused descriptor and set
                                           enables), csr_reset, top_reset_mid
 engine reset alone by the safe sequence   top_reset_idle, err_stop_reset, spec_regs

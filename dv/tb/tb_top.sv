@@ -465,6 +465,7 @@ module tb_top;
   int b_count;
   int w_beat_in_burst;
   logic rst_q;
+  int reset_edges;
   int rec_reads_open;
 
   // Outstanding bursts per ID and their peaks over the whole test. The mix is
@@ -663,6 +664,7 @@ module tb_top;
   // Reset behaviour at the ports
   always @(posedge clk) begin
     rst_q <= rst_n;
+    reset_edges <= rst_n ? 0 : reset_edges + 1;
     if (!rst_n && !rst_q) begin
       if (apb_pready !== 1'b0) fail("o_apb_pready not low in reset");
       if (arvalid !== 1'b0 || awvalid !== 1'b0 || wvalid !== 1'b0)
@@ -2871,7 +2873,8 @@ module tb_top;
   //   wait <cycles>
   //   wait_start                      until the next job starts
   //   wait_traffic                    until reads and writes are outstanding
-  //   reset_all | reset_engine        reset with or without the memory
+  //   reset_all | reset_engine [<cycles>]   reset with or without the memory,
+  //                                   RESET_CYCLES rising edges unless given
   //   status <word> <err_addr>        wait for a status and compare its head
   //   wait_job <tag> <point>          see wait_job for the points
   //   wait_idle                       poll STATUS.IDLE, nothing outstanding when set
@@ -2960,12 +2963,12 @@ module tb_top;
           wait_for_traffic();
         end
         "reset_all": begin
-          fields = 2;
-          reset_engine("mid-frame, memory model too", 1'b1);
+          fields = read_reset_cycles(fd, count);
+          if (fields == 2) reset_engine("mid-frame, memory model too", 1'b1, count);
         end
         "reset_engine": begin
-          fields = 2;
-          reset_engine("engine alone", 1'b0);
+          fields = read_reset_cycles(fd, count);
+          if (fields == 2) reset_engine("engine alone", 1'b0, count);
         end
         "status": begin
           fields = $fscanf(fd, "%h %h", data, addr);
@@ -3495,12 +3498,43 @@ module tb_top;
     repeat (count) @(negedge clk);
   endtask
 
-  // Engine reset, with the memory in the same cycles when asked. The first
-  // access after it starts its setup phase in the first cycle out of reset.
-  task automatic reset_engine(string why, bit with_memory);
+  // Length of a scripted reset: the rest of the line holds nothing, or one
+  // hex count of rising edges
+  function automatic int read_reset_cycles(input int fd, output int count);
+    string line;
+    string word;
+    int words;
+    bit hex;
+    bit space;
+    void'($fgets(line, fd));
+    word  = "";
+    words = 0;
+    hex   = 1'b1;
+    space = 1'b1;
+    for (int index = 0; index < line.len(); index++) begin
+      if (line[index] inside {" ", "\t", "\r", "\n"}) begin
+        space = 1'b1;
+      end else begin
+        if (space) words++;
+        space = 1'b0;
+        word  = {word, line.substr(index, index)};
+        if (!(line[index] inside {["0" : "9"], ["a" : "f"], ["A" : "F"]})) hex = 1'b0;
+      end
+    end
+    count = int'(RESET_CYCLES);
+    if (words == 0) return 2;
+    if (words > 1 || !hex || word.len() > 7 || word.atohex() < 1) return 0;
+    count = word.atohex();
+    return 2;
+  endfunction
+
+  // Engine reset for a number of rising edges, with the memory in the same
+  // cycles when asked. The first access after it starts its setup phase in
+  // the first cycle out of reset.
+  task automatic reset_engine(string why, bit with_memory, int cycles);
     logic [APB_DATA_W-1:0] data;
     logic slverr;
-    $display("[%0d] reset: %s", cycle, why);
+    $display("[%0d] reset: %s, %0d cycles", cycle, why, cycles);
     rst_n     = 1'b0;
     mem_rst_n = !with_memory;
     running   = null;
@@ -3509,7 +3543,8 @@ module tb_top;
     hold_b    = 1'b0;
     desc_writes.delete();
     pop_cycles.delete();
-    wait_cycles(RESET_CYCLES);
+    // A reset already under way, as at power-up, counts its earlier edges
+    while (reset_edges < cycles) @(negedge clk);
     rst_n = 1'b1;
     mem_rst_n = 1'b1;
     apb_access(1'b0, REG_ID, '0, data, slverr);
@@ -3757,6 +3792,7 @@ module tb_top;
     int sequence_errors;
     string dump_path;
     string burst_problem;
+    int power_up_cycles;
     int write_stall_min;
     int write_stall_max;
     int write_open_min;
@@ -3785,6 +3821,10 @@ module tb_top;
     if (!$value$plusargs("wr_stall_row_end=%d", row_end_stall)) row_end_stall = 0;
     if (!$value$plusargs("apb_pprot=%d", direct_pprot)) direct_pprot = 3'b000;
     if (!$value$plusargs("r_stream_pct=%d", read_stream_pct)) read_stream_pct = 0;
+    // The engine is in reset from time 0, so by default the power-up reset
+    // has one rising edge more than a scripted one
+    if (!$value$plusargs("power_up_reset=%d", power_up_cycles)) power_up_cycles = RESET_CYCLES + 1;
+    if (power_up_cycles < 1) fail("+power_up_reset must be at least 1");
     apb_log = $test$plusargs("apb_log");
     err_checks = $test$plusargs("err_checks");
     $display(
@@ -3798,7 +3838,7 @@ module tb_top;
     host_rst_n = 1'b0;
     @(negedge clk);
     host_rst_n = 1'b1;
-    reset_engine("power-up", 1'b1);
+    reset_engine("power-up", 1'b1, power_up_cycles);
 
     // Descriptor enables the jobs use, which the build must implement
     apb_access(1'b0, REG_FEATURES, '0, features, slverr);
@@ -3964,6 +4004,7 @@ module tb_top;
       direct_pprot = 3'b000;
       rst_n = 1'b0;
       rst_q = 1'b1;
+      reset_edges = 0;
       mem_rst_n = 1'b0;
       host_rst_n = 1'b0;
       apb_direct = 1'b1;

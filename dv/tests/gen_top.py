@@ -655,7 +655,7 @@ def check_floors(desc, counts, floors):
 
 def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_kind="mid",
                   need_effect=False, need_ties=(), floors=None, apb_script=False, damage=None,
-                  reset_point=None, need_window_flags=(), guide_needs=None):
+                  reset_point=None, need_window_flags=(), guide_needs=None, reset_cycles=None):
     """Run the jobs through the model and write the testbench files into out."""
     os.makedirs(out, exist_ok=True)
     rng = np.random.default_rng(seed)
@@ -802,9 +802,22 @@ def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_ki
         write_apb_script(os.path.join(out, "jobs.apb"), job_descs, job_text)
 
     # Jobs started before a reset are pushed directly over APB, then the
-    # script cuts them off in one of two ways
+    # script cuts them off in one of two ways, or each job in turn at its
+    # own point
     if pre_descs:
         with open(os.path.join(out, "pre.apb"), "w", encoding="utf-8") as handle:
+            if isinstance(reset_point, tuple):
+                # The reset follows in the cycle the point is reached, so its
+                # edge falls inside that pass
+                reset_line = "reset_all\n" if reset_cycles is None else f"reset_all {reset_cycles:x}\n"
+                for desc, point in zip(pre_descs, reset_point):
+                    for address, value in sorted(model.desc_registers(desc).items()):
+                        handle.write(f"w {address:03x} {value:08x}\n")
+                    handle.write("w 0a0 00000001\n")
+                    handle.write("wait_start\n")
+                    handle.write(f"wait_job {desc.tag:x} {point}\n")
+                    handle.write(reset_line)
+                return job_descs
             for desc in pre_descs:
                 for address, value in sorted(model.desc_registers(desc).items()):
                     handle.write(f"w {address:03x} {value:08x}\n")
@@ -1559,6 +1572,19 @@ def main():
             print(f"job {desc.tag}: {desc.width}x{desc.height}, dmin {desc.dmin}, {desc.groups} groups, "
                   f"{mode}, DEFAULT_START {getattr(desc, 'default_start', 0)}, features "
                   f"{', '.join(enabled_features(desc)) or 'none'}")
+        return
+
+    if args.case == "reset_one_cycle":
+        # One-cycle resets in the reverse pass of an eight-path job of 32x4
+        # at 192 levels and in the coarse pass of a 384-level job, then a
+        # job of each mode
+        pre_jobs = [eight(0xD0, 32, 4, groups=3), coarse(0xD1, 256, 12)]
+        jobs = [eight(0xD2, 32, 4, groups=3), coarse(0xD3, 64, 4), Job(0xD4, 64, 8, groups=1)]
+        descs = write_vectors(args.out, jobs, args.seed, coarse_features(), pre_jobs,
+                              reset_point=("reverse", "coarse"), reset_cycles=1)
+        for desc in descs:
+            mode = "384-level" if is_coarse(desc) else "eight-path" if is_eight(desc) else "four-path"
+            print(f"job {desc.tag}: {desc.width}x{desc.height}, dmin {desc.dmin}, {desc.groups} groups, {mode}")
         return
 
     jobs, pre_jobs = case_jobs(args.case, args.height)
