@@ -27,7 +27,11 @@ module cnk_held_job_check #(
   end
 
   a_desc_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_r && !i_start |-> $stable(i_held));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && job_r && !i_start |-> $stable(
+      i_held
+  ));
 
   a_idle_outside_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !job_r || i_start |-> !i_active);

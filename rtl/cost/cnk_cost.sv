@@ -200,8 +200,8 @@ module cnk_cost
                    !((|left_read_valid) && (|right_read_valid)));
 
   a_limit_monotonic :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_clear) !$past(
-      i_start
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_clear) $past(
+      i_rst_n && !i_start
   ) |-> left_limit >= $past(
       left_limit
   ) && right_limit >= $past(

@@ -395,8 +395,9 @@ module cnk_dsi
   ));
 
   a_groups_consecutive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   o_dsi.valid && (o_dsi.group != '0) |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) $past(
+      i_rst_n
+  ) && o_dsi.valid && (o_dsi.group != '0) |-> $past(
       o_dsi.valid
   ) && $past(
       o_dsi.col

@@ -197,7 +197,7 @@ module cnk_dsi_sched
 
     a_wb_row_forward :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear || i_start) $past(
-        i_wb[lane].valid
+        i_rst_n && i_wb[lane].valid
     ) && i_wb[lane].valid |-> i_wb[lane].row >= $past(
         i_wb[lane].row
     ));

@@ -433,7 +433,9 @@ module cnk_safe
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_head_pop |-> i_head_valid);
 
   a_start_after_idle_pop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_start |-> $past(
       (state_r == ST_IDLE && launch) || (state_r == ST_TURN && !fault)
   ));
 
@@ -444,7 +446,11 @@ module cnk_safe
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clear |=> !o_clear);
 
   a_desc_stable_while_running :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) running && !o_start |-> $stable(desc_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && running && !o_start |-> $stable(
+      desc_r
+  ));
 
   a_no_start_when_halted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_halted |-> !o_start && !launch);
@@ -472,8 +478,8 @@ module cnk_safe
                    state_r == ST_SWITCH || state_r == ST_TURN |-> !o_stat_push);
 
   a_one_start_per_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start && !$past(
-      launch
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start && $past(
+      i_rst_n && !launch
   ) |-> (desc_r.eight_path || desc_r.coarse_fine) && !o_rev && !o_coarse && rev_done_r);
 
   a_forward_after_reverse_done :
@@ -481,13 +487,18 @@ module cnk_safe
                    o_start && !o_rev && desc_r.eight_path |-> rev_done_r && rev_idle_r);
 
   a_forward_start_dma_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_start && !o_rev && desc_r.eight_path |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) && o_start && !o_rev && desc_r.eight_path |-> $past(
       i_rd_idle && i_wr_idle, 2
   ));
 
   a_rev_stable_in_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $changed(
       o_rev
   ) |-> (o_start && o_rev) || (!o_rev && $past(
       o_clear || drain_expired
@@ -499,7 +510,7 @@ module cnk_safe
 
   a_rev_from_job_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start && $past(
-      launch
+      i_rst_n && launch
   ) |-> o_rev == desc_r.eight_path);
 
   // The fine pass, and with it every guide read, starts only after every
@@ -509,8 +520,11 @@ module cnk_safe
                    o_start && !o_coarse && desc_r.coarse_fine |-> rev_done_r && rev_idle_r);
 
   a_fine_start_dma_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_start && !o_coarse && desc_r.coarse_fine |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) && o_start && !o_coarse && desc_r.coarse_fine |-> $past(
       i_rd_idle && i_wr_idle, 2
   ));
 
@@ -519,7 +533,9 @@ module cnk_safe
                    o_coarse |-> !i_rec_beat[LANE_A].valid && !i_rec_beat[LANE_B].valid);
 
   a_coarse_stable_in_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $changed(
       o_coarse
   ) |-> (o_start && o_coarse) || (!o_coarse && $past(
       o_clear || drain_expired
@@ -531,11 +547,13 @@ module cnk_safe
 
   a_coarse_from_job_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start && $past(
-      launch
+      i_rst_n && launch
   ) |-> o_coarse == desc_r.coarse_fine);
 
   a_core_desc_stable_in_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) running && !o_start |-> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && running && !o_start |-> $stable(
       core_desc_r
   ));
 

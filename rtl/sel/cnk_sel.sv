@@ -225,8 +225,9 @@ module cnk_sel
                    i_sum.valid |-> i_sum.group < i_desc.groups);
 
   a_group_follows_previous :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   i_sum.valid && i_sum.group != '0 |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) $past(
+      i_rst_n
+  ) && i_sum.valid && i_sum.group != '0 |-> $past(
       i_sum.valid
   ) && $past(
       i_sum.group
@@ -246,14 +247,16 @@ module cnk_sel
   ) + GROUP_W'(1'b1));
 
   a_flag_stable_in_pixel :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   i_sum.valid && i_sum.group != '0 |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) $past(
+      i_rst_n
+  ) && i_sum.valid && i_sum.group != '0 |-> $past(
       i_sum.left_flag
   ) == i_sum.left_flag);
 
   a_start_stable_in_pixel :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   i_sum.valid && i_sum.group != '0 |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) $past(
+      i_rst_n
+  ) && i_sum.valid && i_sum.group != '0 |-> $past(
       i_sum.start
   ) == i_sum.start);
 
@@ -283,9 +286,9 @@ module cnk_sel
   )});
 
   a_winner_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   win_r.valid && win_r.found |->
-                   32'(win_r.level) >= GROUP_DISP * 32'($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) $past(
+      i_rst_n
+  ) && win_r.valid && win_r.found |-> 32'(win_r.level) >= GROUP_DISP * 32'($past(
       tree_ctrl.start
   )) && 32'(win_r.level) < GROUP_DISP * (32'($past(
       tree_ctrl.start

@@ -69,14 +69,22 @@ module cnk_sel_divider
 
   // Assertions
 `ifndef SYNTHESIS
+  // i_rst_n of the last STAGES cycles
+  logic [STAGES:1] sva_rst_n_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_rst_n_r <= {sva_rst_n_r[STAGES-1:1], i_rst_n};
+  end
+
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   (&sva_rst_n_r) && o_valid |-> $past(
       i_valid, STAGES
   ));
 
   a_quotient_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   o_valid |-> 64'(o_quotient) * 64'($past(
+                   (&sva_rst_n_r) && o_valid |-> 64'(o_quotient) * 64'($past(
       i_divisor, STAGES
   )) + 64'(step[STAGES].remainder) == 64'($past(
       i_numer, STAGES

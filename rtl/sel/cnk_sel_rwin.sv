@@ -205,7 +205,7 @@ module cnk_sel_rwin
   a_columns_increase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_clear)
                    rwin_r.valid && $past(
-      rwin_r.valid
+      i_rst_n && rwin_r.valid
   ) && rwin_r.row == $past(
       rwin_r.row
   ) |-> rwin_r.col == $past(

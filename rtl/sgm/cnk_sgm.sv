@@ -497,8 +497,9 @@ module cnk_sgm
   // table entries. We compare where the table is read, which also covers the
   // index pipeline, against the group one cycle earlier (a_group_sequence).
   a_p2_index_steady :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      ctrl_a.valid && ctrl_a.group != '0 |-> p2_index_r[STAGE_A] == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) $past(
+      i_rst_n
+  ) && ctrl_a.valid && ctrl_a.group != '0 |-> p2_index_r[STAGE_A] == $past(
       p2_index_r[STAGE_A]
   ))
   else
@@ -529,7 +530,7 @@ module cnk_sgm
     a_wb_monotonic :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start || i_clear)
         wb_r[lane].valid && $past(
-        wb_r[lane].valid
+        i_rst_n && wb_r[lane].valid
     ) && wb_r[lane].row == $past(
         wb_r[lane].row
     ) |-> wb_r[lane].cols >= $past(

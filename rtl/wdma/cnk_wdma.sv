@@ -644,8 +644,9 @@ module cnk_wdma
                    i_coarse && active_r |-> !hist_count && !launch_hist);
 
   a_coarse_pass_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   active_r && !i_start && !i_clear |-> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && active_r && !i_start && !i_clear |-> $stable(
       i_coarse
   ));
 
