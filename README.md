@@ -136,7 +136,7 @@ layout).
 | worst setup slack of the whole engine, RAMs on macros | 0 or more | +181.3 ps inside cnk_sgm (into a path-buffer macro), +223.1 ps port to port (`o_apb_prdata`) | `make synth` |
 | standard cells and area of the whole engine | | 1,457,157 cells, 888,662 um2, of which cnk_dsi 602,675 cells and cnk_post 31,877 | `make synth` |
 | macros | | 340 (199 fakeram7_2048x39, 60 fakeram7_256x32, 30 fakeram7_64x21, 12 fakeram7_64x28, 36 fakeregfile_128x64, 3 fakeregfile_64x64), 700,933 um2 | `make synth` |
-| wall time and peak memory of `make synth` (2 units at once, on a machine shared with three layouts) | | 13 min 26 s, 4.4 GB | `make synth SYNTH_JOBS=2` |
+| wall time and peak memory of `make synth` (3 units at once, on a machine shared with `make timing` and two test builds) | | 13 min 59 s, 4.4 GB | `make synth` |
 | whole synthesized netlist (1,457,157 cells, 340 macros) reset from X in Icarus | every control output known after reset | every control port known from the end of reset | `make gls` |
 | the same netlist running the smallest four-path job (16x1) | the job passes | bit-exact in 502 cycles, as on the RTL | `make gls` |
 | the same netlist running the smallest eight-path job (16x2, both passes) | the job passes | bit-exact in 968 cycles, as on the RTL | `make gls` |
@@ -553,6 +553,20 @@ Verification, detailed in the section of Verification that each item names:
   two source row reads counts as write only (Cover points).
 - The top-level testbench reads five internal nets of cnk_top, and the ECC
   tests flip bits through fixed instance paths (Testbench components).
+- `top8_reset_reverse` and `top384_reset_coarse` reset the engine in the
+  second pass of their job, not in the reverse or coarse pass that their
+  names give, because their scripts wait for traffic after the pass is
+  reached. A reset inside the reverse pass and inside the coarse pass is
+  tested only as the one-cycle resets of `top_reset_one_cycle`.
+- The outputs during reset are checked only while the reset has been low for
+  two rising edges, so a one-cycle reset gets no check of its outputs in
+  reset. The one-cycle reset at power-up in `top_reset_one_cycle` starts from
+  the one random initial state of its seed.
+- `S_CYCLES` is checked within one cycle of the rule of Jobs and status, so
+  the check is one cycle looser than the specification.
+- Assertions that name `i_clear` or `i_start` in their `disable iff` still
+  read the clear or start cycle through `$past` in the cycle after it. None
+  fires in `make test`.
 - With the median on, the post benches accept one to three ECC events per
   injected error (Test lists).
 - Some older all-feature top tests hardly exercise parts of their features
