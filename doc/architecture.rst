@@ -767,8 +767,8 @@ list. ``make timing-<unit>`` synthesizes one unit alone onto the same cells,
 with each RAM a black box whose read data arrives 500 ps after the clock, and
 times it at 2353 ps with 500 ps of input and output delay on every port
 (``syn/unit.sdc``). The figures of both are in the README (Measured results),
-and the netlist of ``make gls`` is described in Verification (Gate-level
-simulation).
+their pass rules and the netlist of ``make gls`` in Verification (Synthesis
+timing, Gate-level simulation).
 
 In the release 1.0 run the worst hold slack before the clock tree was -9 ps,
 from an input port straight into a ``cnk_rdma`` flop. The worst setup path
