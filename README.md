@@ -136,21 +136,21 @@ layout).
 | worst setup slack of the whole engine, RAMs on macros | 0 or more | +181.3 ps inside cnk_sgm (into a path-buffer macro), +223.1 ps port to port (`o_apb_prdata`) | `make synth` |
 | standard cells and area of the whole engine | | 1,457,157 cells, 888,662 um2, of which cnk_dsi 602,675 cells and cnk_post 31,877 | `make synth` |
 | macros | | 340 (199 fakeram7_2048x39, 60 fakeram7_256x32, 30 fakeram7_64x21, 12 fakeram7_64x28, 36 fakeregfile_128x64, 3 fakeregfile_64x64), 700,933 um2 | `make synth` |
-| wall time and peak memory of `make synth` (3 units at once, on a machine shared with `make timing` and two test builds) | | 13 min 59 s, 4.4 GB | `make synth` |
+| wall time and peak memory of `make synth` (3 units at once, on a machine shared with `make timing` and a CI run) | | 21 min 3 s, 4.4 GB | `make synth` |
 | whole synthesized netlist (1,457,157 cells, 340 macros) reset from X in Icarus | every control output known after reset | every control port known from the end of reset | `make gls` |
 | the same netlist running the smallest four-path job (16x1) | the job passes | bit-exact in 502 cycles, as on the RTL | `make gls` |
 | the same netlist running the smallest eight-path job (16x2, both passes) | the job passes | bit-exact in 968 cycles, as on the RTL | `make gls` |
 | the same netlist running the smallest 384-level job (32x2, both passes) | the job passes | bit-exact in 994 cycles, as on the RTL | `make gls` |
 | every unit netlist reset from X on its own | every control output known after reset | known in all twelve units: nine in the `make gls` run, which failed on the checks of cnk_sgm and cnk_dsi because of a bug in the test (Known issues), and cnk_sel, cnk_sgm and cnk_dsi in a separate run of their checks with the valid bits of their bundles (Verification, Gate-level simulation) | `make gls` (nine units), the three checks run again on their own outside `make gls` (three units) |
 | Icarus build of the whole netlist, the eight-path and 384-level jobs on it, on a machine shared with layouts | | 3 min 50 s and 17.4 GB, 21 min 54 s, 18 min 57 s (6.9 GB each run) | `make gls GLS_MEM_KB=19000000` |
-| `make test` | every test passes | 57 passed at the layout width and 715 passed at 1920 (the model self-checks among them), 1 known failure (`top8_outstanding_850`, Known issues) | `make test` |
+| `make test` | every test passes | 57 passed at the layout width and 716 passed at 1920 (the model self-checks among them), 1 known failure (`top8_outstanding_850`, Known issues) | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 96 rows: 74 killed, 17 equivalent, 2 waived, 3 survivors (rows 71, 94 and 97, Known issues) | `make mutants` |
 | `make formal` | every proof passes | 19 full proofs pass, among them the path-cost bound of an upper path and of the left path (also with the neighbour terms of any window starts), the record order of eight-path jobs and the guide order of 384-level jobs (no read while a write waits for its response), and the path buffer banks of cnk_sgm with free window starts | `make formal` |
 | RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.3% (2097 of 2111) | `make coverage` |
 | RTL branches hit, after the exclusions | at least 90% | 99.1% (2329 of 2349) | `make coverage` |
 | test plan cover points hit | every point | 114 of 117, 3 excluded as unreachable, among them 22 of eight-path mode and 27 of 384-level mode | `make coverage` |
-| wall time of the CI command in a clean clone with an empty HOME, pinned to 2 cores | half an hour aimed at, 120 minutes at most | 3934 s (65.6 min, of which tests 1,570 s, mutants 1,460 s and formal 151 s), with `make gls`, `make timing`, `make perf`, `make accuracy`, three layouts and floorplans on the other six cores, on this tree before the changes to the layout and gate-level scripts, which CI does not run | `.ci/run` (`make lint test elab mutants coverage formal`) |
-| the same on all 8 cores, with one layout and two floorplans beside it | half an hour aimed at, 120 minutes at most | 1650 s (27.5 min, of which mutants 459 s and formal 142 s), the same test, mutant, coverage and proof results as the 2-core run | `.ci/run` (`make lint test elab mutants coverage formal`) |
+| wall time of the CI command in a clean clone with an empty HOME, pinned to 2 cores | half an hour aimed at, 120 minutes at most | 3934 s (65.6 min, of which tests 1,570 s, mutants 1,460 s and formal 151 s), with `make gls`, `make timing`, `make perf`, `make accuracy`, three layouts and floorplans on the other six cores, on an earlier tree (bcdab0e), whose files read by CI differ from this tree's by the test `top_reset_one_cycle` and the reset guards of 24 assertions | `.ci/run` (`make lint test elab mutants coverage formal`) |
+| the same on all 8 cores, this tree, with `make synth` and `make timing` beside it | half an hour aimed at, 120 minutes at most | 2042 s (34.0 min, of which mutants 542 s and formal 149 s), the same mutant, coverage and proof results as the 2-core run and one test more | `.ci/run` (`make lint test elab mutants coverage formal`) |
 
 Neither the requirements nor the specification give a figure for the
 rectifier rate or the read rate of one stream. The two tests fail below 1.8
