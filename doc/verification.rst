@@ -180,7 +180,9 @@ events             ``err8_bus``, ``err8_watchdog``, ``err8_abort`` and their ``_
 record RAM ECC     ``err8_ecc_rec_a``, ``err8_ecc_rec_b`` (single and double flips on a word written in
                    the reverse pass), ``rev_ecc_single``, ``rev_ecc_double`` (on a record being decoded)
 descriptor checks  ``top8_bad_desc`` (one per scratch rule), 61 eight-path cases of ``csr_desc_check``
-reset in each pass ``top8_reset_reverse``, ``top8_reset_forward``, then an APB access in the first cycle
+reset in each pass ``top_reset_one_cycle`` (one cycle, in the reverse pass), ``top8_reset_reverse`` and
+                   ``top8_reset_forward`` (both in the forward pass, Known issues), each followed by an APB
+                   access in the first cycle
 rate, outstanding  ``top_perf_8path_1920x32`` (at most 6.4 cycles per pixel), ``top8_outstanding_850``
 accuracy           ``top_accuracy_ci_eight``
 ================== =========================================================================================
@@ -273,7 +275,8 @@ events              ``err384_bus``, ``err384_abort`` and their ``_lat850`` forms
 descriptor checks   ``err384_bad_desc`` (DMIN 126 and 128 run, DMIN 127 and 130, ``GROUPS`` 2,
                     ``EIGHT_PATH``, W 48, H 5, a scratch stride below W, a wrapping guide region and
                     one overlap with each other region are refused)
-reset in each pass  ``top384_reset_coarse``, ``top384_reset_fine``
+reset in each pass  ``top_reset_one_cycle`` (one cycle, in the coarse pass), ``top384_reset_coarse`` and
+                    ``top384_reset_fine`` (both in the fine pass, Known issues)
 rate                ``top_perf_384_1920x32`` (at most 4.2 cycles per pixel), ``top_perf_384_1920x64``
 accuracy            ``top_accuracy_ci_384``
 =================== ========================================================================================
