@@ -805,28 +805,30 @@ def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_ki
     # script cuts them off in one of two ways, or each job in turn at its
     # own point
     if pre_descs:
+        reset_all = "reset_all\n" if reset_cycles is None else f"reset_all {reset_cycles:x}\n"
         with open(os.path.join(out, "pre.apb"), "w", encoding="utf-8") as handle:
-            if isinstance(reset_point, tuple):
-                # The reset follows in the cycle the point is reached, so its
-                # edge falls inside that pass
-                reset_line = "reset_all\n" if reset_cycles is None else f"reset_all {reset_cycles:x}\n"
-                for desc, point in zip(pre_descs, reset_point):
-                    for address, value in sorted(model.desc_registers(desc).items()):
-                        handle.write(f"w {address:03x} {value:08x}\n")
-                    handle.write("w 0a0 00000001\n")
-                    handle.write("wait_start\n")
-                    handle.write(f"wait_job {desc.tag:x} {point}\n")
-                    handle.write(reset_line)
-                return job_descs
-            for desc in pre_descs:
+
+            def push(desc):
                 for address, value in sorted(model.desc_registers(desc).items()):
                     handle.write(f"w {address:03x} {value:08x}\n")
                 handle.write("w 0a0 00000001\n")
+
+            if isinstance(reset_point, tuple):
+                # The reset follows in the cycle the point is reached, so its
+                # edge falls inside that pass
+                for desc, point in zip(pre_descs, reset_point):
+                    push(desc)
+                    handle.write("wait_start\n")
+                    handle.write(f"wait_job {desc.tag:x} {point}\n")
+                    handle.write(reset_all)
+                return job_descs
+            for desc in pre_descs:
+                push(desc)
             handle.write("wait_start\n")
             if reset_point is not None:
                 handle.write(f"wait_job {pre_descs[-1].tag:x} {reset_point}\n")
                 handle.write("wait_traffic\n")
-                handle.write("reset_all\n")
+                handle.write(reset_all)
                 return job_descs
             handle.write(f"wait {RESET_DELAY:x}\n")
             if reset_kind == "idle":
@@ -836,7 +838,7 @@ def write_vectors(out, jobs, seed, features, pre_jobs=(), traffic=None, reset_ki
                 handle.write("reset_engine\n")
             else:
                 handle.write("wait_traffic\n")
-                handle.write("reset_all\n")
+                handle.write(reset_all)
     return job_descs
 
 
