@@ -258,7 +258,7 @@ module cnk_status_formal
     end else begin
       rev_prev_r <= rev;
       coarse_prev_r <= coarse;
-      rev_fall_ok_r <= clear || (u_safe.state_r == 3'd2 && u_safe.drain_expired);
+      rev_fall_ok_r <= clear;
       if (head_pop) begin
         rev_done_r <= 1'b0;
         rev_idle_r <= 1'b0;
@@ -283,14 +283,15 @@ module cnk_status_formal
       if (rev != rev_prev_r) begin
         a_rev_moves_at_pass_edges : assert ((start && rev) || (!rev && rev_fall_ok_r));
       end
-      a_rev_in_eight_path_job : assert (!rev || (desc.eight_path && (busy || clear)));
+      a_rev_in_eight_path_job : assert (!rev || (desc.eight_path && (busy || clear || halted)));
       if (start && !coarse && desc.coarse_fine) begin
         a_fine_after_coarse : assert (rev_done_r && rev_idle_r);
       end
       if (coarse != coarse_prev_r) begin
         a_coarse_moves_at_pass_edges : assert ((start && coarse) || (!coarse && rev_fall_ok_r));
       end
-      a_coarse_in_coarse_fine_job : assert (!coarse || (desc.coarse_fine && (busy || clear)));
+      a_coarse_in_coarse_fine_job :
+      assert (!coarse || (desc.coarse_fine && (busy || clear || halted)));
     end
   end
 
@@ -315,12 +316,8 @@ module cnk_status_formal
       assert (!(u_safe.start_r && !rev && desc.eight_path) || (rev_done_r && rev_idle_r));
       h_fine_start :
       assert (!(u_safe.start_r && !coarse && desc.coarse_fine) || (rev_done_r && rev_idle_r));
-      h_coarse_state :
-      assert (!coarse || u_safe.state_r == 3'd1 || u_safe.state_r == 3'd2
-              || u_safe.state_r == 3'd3 || u_safe.state_r == 3'd5 || u_safe.state_r == 3'd6);
-      h_rev_state :
-      assert (!rev || u_safe.state_r == 3'd1 || u_safe.state_r == 3'd2 || u_safe.state_r == 3'd3
-              || u_safe.state_r == 3'd5 || u_safe.state_r == 3'd6);
+      h_coarse_state : assert (!coarse || u_safe.state_r != 3'd0);
+      h_rev_state : assert (!rev || u_safe.state_r != 3'd0);
       for (int unsigned slot = 0; slot < DESC_QUEUE_DEPTH; slot++) begin
         if (track_r == TRACK_QUEUED && tracked_slot == slot) begin
           assert (u_csr.u_desc_queue.entry_r[slot].tag == symbol);

@@ -542,7 +542,7 @@ module tb_csr;
       if (pass_first && stop_issue) begin
         switch_count <= switch_count + 1;
       end
-      if (!halted && (rev || coarse) !== pass_first) begin
+      if ((rev || coarse) !== pass_first) begin
         fail($sformatf("tag %0d: o_rev or o_coarse moved within a pass", desc.tag));
       end
 

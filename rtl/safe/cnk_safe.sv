@@ -236,11 +236,13 @@ module cnk_safe
       state_r <= state_nxt;
       start_r <= launch | turn;
 
-      // First pass from the job start to the clear that ends it, or to a halt
+      // First pass from the job start to the clear that ends it. A halt has no
+      // clear, so the flags hold until the reset and the units stay in their
+      // pass for any response that arrives after the time-out.
       if (launch) begin
         rev_r <= i_head_desc.eight_path;
         coarse_r <= i_head_desc.coarse_fine;
-      end else if (o_clear || drain_expired) begin
+      end else if (o_clear) begin
         rev_r <= 1'b0;
         coarse_r <= 1'b0;
       end
@@ -501,12 +503,12 @@ module cnk_safe
   ) && $changed(
       o_rev
   ) |-> (o_start && o_rev) || (!o_rev && $past(
-      o_clear || drain_expired
+      o_clear
   )));
 
   a_rev_in_eight_path_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_rev |-> desc_r.eight_path && (running || o_clear));
+                   o_rev |-> desc_r.eight_path && (running || o_clear || o_halted));
 
   a_rev_from_job_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start && $past(
@@ -538,12 +540,12 @@ module cnk_safe
   ) && $changed(
       o_coarse
   ) |-> (o_start && o_coarse) || (!o_coarse && $past(
-      o_clear || drain_expired
+      o_clear
   )));
 
   a_coarse_in_coarse_fine_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_coarse |-> desc_r.coarse_fine && (running || o_clear));
+                   o_coarse |-> desc_r.coarse_fine && (running || o_clear || o_halted));
 
   a_coarse_from_job_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start && $past(
