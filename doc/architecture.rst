@@ -146,6 +146,13 @@ the same drain earlier. With ``i_stop_issue`` both DMA units start no new
 burst, a raised valid stays up until its handshake, and cnk_wdma completes
 every burst whose address or any data beat was presented.
 
+A drain that reaches the drain limit halts the engine without a clear. The
+datapath then keeps the descriptor and the pass flags (``o_rev``,
+``o_coarse``) of the job that timed out until the reset, because a response
+can still arrive. A late beat or write response is taken by the units as in
+that pass, so it moves no unit into another pass, and every RAM word it leads
+a unit to read was written by the same job.
+
 Rectification window
 --------------------
 

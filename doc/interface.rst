@@ -995,7 +995,11 @@ If the drain does not finish within 16,384 cycles, the engine pushes a
 starts no further job. Each descriptor that is queued then, or pushed later,
 is removed with a ``NOT_STARTED`` status as the status queue has room,
 whatever ``CTRL.STOP`` says. Only a reset of the engine together with its AXI
-interconnect leaves this state.
+interconnect leaves this state. Read data and write responses that arrive
+after the time-out are accepted and taken in the pass of the job that timed
+out. They push no status and change no error log or interrupt bit, the ECC
+counters count only errors in RAM words that this job wrote, and
+``STATUS.IDLE`` is set once nothing is outstanding.
 
 Same-cycle rules
 ~~~~~~~~~~~~~~~~
