@@ -72,5 +72,6 @@ int csr_seq_drain_timeout(const char *arg);
 int csr_seq_reset(const char *arg);
 int csr_seq_queue_jobs(const char *arg);
 int csr_seq_two_pass(const char *arg);
+int csr_seq_drain_timeout_two_pass(const char *arg);
 
 #endif

@@ -1287,6 +1287,52 @@ int csr_seq_two_pass(const char *arg) {
   return errors;
 }
 
+/* A two-pass job whose drain times out halts in its first pass. The bench
+ * fails the test if o_rev or o_coarse moves before the reset. */
+int csr_seq_drain_timeout_two_pass(const char *arg) {
+  int errors = 0;
+  int index;
+  cnk_job_t job;
+  cnk_status_t status;
+  uint32_t word;
+  uint32_t value;
+
+  (void)arg;
+  for (index = 0; index < 2; index++) {
+    printf("drain_timeout_two_pass: %s job stuck at the switch of its passes\n",
+           index == 0 ? "eight-path" : "384-level");
+    eight_job(&job, (uint8_t)(0x50 + index), 50, CSR_MODE_STUCK, CSR_PASS_REVERSE);
+    job.watchdog = 400u;
+    word = eight_word(job.tag, CNK_CAUSE_DRAIN_TIMEOUT, 0, 0, 0);
+    if (index == 1) {
+      job.eight_path = 0;
+      job.coarse_fine = 1;
+      job.groups = 3;
+      job.scratch_stride = 256u;
+      word = word_of(job.tag, CNK_CAUSE_DRAIN_TIMEOUT, 0, 0) | CNK_S_WORD_COARSE_FINE_MASK;
+    }
+    errors += submit(&job);
+    errors += wait_busy(1);
+    cnk_tb_wait(CNK_DRAIN_LIMIT + 600u);
+    errors += expect_status(word, &status);
+    cnk_tb_wait(500);
+    value = status_reg();
+    errors += cnk_check("STATUS.HALTED", CNK_STATUS_HALTED_MASK, value & CNK_STATUS_HALTED_MASK);
+    errors += cnk_check("STATUS.BUSY", 0u, value & CNK_STATUS_BUSY_MASK);
+    errors += cnk_check("IRQ FATAL", CNK_IRQ_FATAL_MASK, cnk_irq_status() & CNK_IRQ_FATAL_MASK);
+    errors += expect_end(CSR_END_SWITCH);
+    cnk_tb_bench(CSR_CMD_RESET, 5);
+    errors += cnk_check_read(CNK_REG_STATUS, "STATUS after reset", CNK_STATUS_RESET_VALUE);
+  }
+
+  printf("drain_timeout_two_pass: an eight-path job after the reset\n");
+  eight_job(&job, 0x52, 100, CSR_MODE_NORMAL, CSR_PASS_FORWARD);
+  errors += submit(&job);
+  errors += expect_status(eight_word(0x52, CNK_CAUSE_OK, 0, 0, 0), &status);
+  errors += expect_end(CSR_END_FORWARD);
+  return errors;
+}
+
 /* Registry */
 typedef struct {
   const char *name;
@@ -1307,8 +1353,9 @@ static sequence_entry_t sequences[MAX_SEQUENCES] = {
     {"reset", csr_seq_reset},
     {"queue_jobs", csr_seq_queue_jobs},
     {"two_pass", csr_seq_two_pass},
+    {"drain_timeout_two_pass", csr_seq_drain_timeout_two_pass},
 };
-static int sequence_count = 11;
+static int sequence_count = 12;
 
 int cnk_sequence_register(const char *name, cnk_sequence_fn fn) {
   if (sequence_count >= MAX_SEQUENCES) {
