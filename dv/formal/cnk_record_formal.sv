@@ -482,8 +482,8 @@ module cnk_record_formal
               && !u_wdma.active_r && rec_active == '0 && row_active == '0));
       h_rev_state :
       assert (!rev || u_safe.state_r == ST_RUN || u_safe.state_r == ST_DRAIN
-              || u_safe.state_r == ST_CLEAR || u_safe.state_r == ST_SWITCH
-              || u_safe.state_r == ST_TURN);
+              || u_safe.state_r == ST_CLEAR || u_safe.state_r == ST_HALT
+              || u_safe.state_r == ST_SWITCH || u_safe.state_r == ST_TURN);
       h_start_run : assert (!start || u_safe.state_r == ST_RUN);
       h_start_inactive : assert (!start || rec_active == '0);
       h_forward_empty : assert (rev || halted || records_empty);
