@@ -60,6 +60,7 @@ module cnk_axi_mem #(
     int unsigned beats;
     int unsigned sent;
     longint unsigned due;
+    bit held;
   } read_burst_t;
 
   typedef struct {
@@ -68,6 +69,7 @@ module cnk_axi_mem #(
     int unsigned beats;
     longint unsigned accepted;
     bit flagged;
+    bit held;
   } write_addr_t;
 
   typedef struct {
@@ -81,6 +83,7 @@ module cnk_axi_mem #(
     logic [3:0] id;
     logic [1:0] resp;
     longint unsigned due;
+    bit held;
   } write_resp_t;
 
   // Error ranges answer reads, writes or both
@@ -197,6 +200,16 @@ module cnk_axi_mem #(
   longint unsigned write_stall_until = 0;
   longint unsigned write_open_until = 0;
 
+  // Held responses: the R data of the chosen read burst, or the B response
+  // of the chosen write burst, waits for a release. The countdown counts
+  // address handshakes of the chosen IDs, and zero means nothing is armed.
+  logic [IDS-1:0] read_hold_ids = '0;
+  int unsigned read_hold_countdown = 0;
+  logic [IDS-1:0] write_hold_ids = '0;
+  int unsigned write_hold_countdown = 0;
+  int unsigned read_bursts_held = 0;
+  int unsigned write_bursts_held = 0;
+
   // Transactions in flight
   read_burst_t read_queue[IDS][$];
   write_addr_t write_addr_queue[$];
@@ -206,6 +219,7 @@ module cnk_axi_mem #(
   int unsigned writes_in_flight = 0;
   longint unsigned cycle = 0;
   logic [3:0] read_id_r = '0;
+  int resp_index_r = 0;
 
   // Previous cycle, for the stability checks
   logic ar_waiting_r = 1'b0;
@@ -268,6 +282,62 @@ module cnk_axi_mem #(
     if (cycle + 64'(cycles) > write_stall_until) begin
       write_stall_until = cycle + 64'(cycles);
     end
+  endfunction
+
+  // Holds the R data of the nth read burst from now whose ID is in ids.
+  // Later bursts of that ID wait behind it, as AXI ordering requires, and
+  // other IDs pass it.
+  task automatic hold_read_burst(input logic [IDS-1:0] ids, input int unsigned nth);
+    if (ids == '0 || nth == 0) begin
+      violation($sformatf("hold_read_burst(%h, %0d) out of range", ids, nth));
+    end
+    read_hold_ids = ids;
+    read_hold_countdown = nth;
+  endtask
+
+  // Same for the B response of the nth write burst, counted at AW
+  task automatic hold_write_burst(input logic [IDS-1:0] ids, input int unsigned nth);
+    if (ids == '0 || nth == 0) begin
+      violation($sformatf("hold_write_burst(%h, %0d) out of range", ids, nth));
+    end
+    write_hold_ids = ids;
+    write_hold_countdown = nth;
+  endtask
+
+  // Lets the held bursts go, and gives how many there were
+  function automatic int unsigned release_read_bursts();
+    int unsigned released;
+    released = read_bursts_held;
+    for (int unsigned id = 0; id < IDS; id++) begin
+      for (int index = 0; index < read_queue[id].size(); index++) begin
+        read_queue[id][index].held = 1'b0;
+      end
+    end
+    read_bursts_held = 0;
+    read_hold_countdown = 0;
+    return released;
+  endfunction
+
+  function automatic int unsigned release_write_bursts();
+    int unsigned released;
+    released = write_bursts_held;
+    foreach (write_addr_queue[index]) write_addr_queue[index].held = 1'b0;
+    foreach (write_resp_queue[index]) write_resp_queue[index].held = 1'b0;
+    write_bursts_held = 0;
+    write_hold_countdown = 0;
+    return released;
+  endfunction
+
+  // First write response that may go next: in order, except that one held
+  // response keeps back only the later responses of its own ID
+  function automatic int next_response();
+    logic [IDS-1:0] blocked;
+    blocked = '0;
+    foreach (write_resp_queue[index]) begin
+      if (!blocked[write_resp_queue[index].id] && !write_resp_queue[index].held) return index;
+      blocked[write_resp_queue[index].id] = 1'b1;
+    end
+    return -1;
   endfunction
 
   task automatic strict_engine_rules(input bit on);
@@ -599,7 +669,8 @@ module cnk_axi_mem #(
       end
       void'(write_addr_queue.pop_front());
       write_resp_queue.push_back('{id: burst.id, resp: resp,
-                                 due: ready_at + 64'(pick_latency(wr_lat_min_q, wr_lat_max_q))});
+                                 due: ready_at + 64'(pick_latency(wr_lat_min_q, wr_lat_max_q)),
+                                 held: burst.held});
     end
   endfunction
 
@@ -619,6 +690,10 @@ module cnk_axi_mem #(
       stream_id_r = -1;
       reads_in_flight = 0;
       writes_in_flight = 0;
+      read_hold_countdown = 0;
+      write_hold_countdown = 0;
+      read_bursts_held = 0;
+      write_bursts_held = 0;
       ar_waiting_r = 1'b0;
       aw_waiting_r = 1'b0;
       w_waiting_r = 1'b0;
@@ -659,7 +734,18 @@ module cnk_axi_mem #(
 
       // Address and data handshakes
       if (i_arvalid && o_arready) begin
+        bit held;
         check_address("AR", i_araddr, i_arlen, i_arsize, i_arburst);
+        held = 1'b0;
+        if (read_hold_countdown != 0 && read_hold_ids[i_arid]) begin
+          read_hold_countdown--;
+          held = read_hold_countdown == 0;
+        end
+        if (held) begin
+          read_bursts_held++;
+          $display("cnk_axi_mem cycle %0d: R data of the read burst at 0x%08x, ID %0d, held",
+                   cycle, i_araddr, i_arid);
+        end
         damage_at_read(i_arid, 64'(i_araddr));
         if (damage_guarded_ids[i_arid] && damage_pending()) begin
           violation(
@@ -667,14 +753,26 @@ module cnk_axi_mem #(
               "AR ID %0d at 0x%08x before the write responses that precede it", i_arid, i_araddr));
         end
         read_queue[i_arid].push_back('{addr: i_araddr, beats: int'(i_arlen) + 1, sent: 0,
-                                     due: cycle + 64'(pick_latency(rd_lat_min_q, rd_lat_max_q))});
+                                     due: cycle + 64'(pick_latency(rd_lat_min_q, rd_lat_max_q)),
+                                     held: held});
         read_bursts++;
         reads_in_flight++;
       end
       if (i_awvalid && o_awready) begin
+        bit held;
         check_address("AW", i_awaddr, i_awlen, i_awsize, i_awburst);
+        held = 1'b0;
+        if (write_hold_countdown != 0 && write_hold_ids[i_awid]) begin
+          write_hold_countdown--;
+          held = write_hold_countdown == 0;
+        end
+        if (held) begin
+          write_bursts_held++;
+          $display("cnk_axi_mem cycle %0d: B response of the write burst at 0x%08x, ID %0d, held",
+                   cycle, i_awaddr, i_awid);
+        end
         write_addr_queue.push_back('{id: i_awid, addr: i_awaddr, beats: int'(i_awlen) + 1,
-                                   accepted: cycle, flagged: 1'b0});
+                                   accepted: cycle, flagged: 1'b0, held: held});
         write_bursts++;
         writes_in_flight++;
       end
@@ -702,7 +800,7 @@ module cnk_axi_mem #(
       bvalid_next = o_bvalid;
       if (o_bvalid && i_bready) begin
         bvalid_next = 1'b0;
-        void'(write_resp_queue.pop_front());
+        write_resp_queue.delete(resp_index_r);
         writes_in_flight--;
         count_damage_response(bid_q);
       end
@@ -712,7 +810,8 @@ module cnk_axi_mem #(
         logic [3:0] due_ids[$];
         due_ids.delete();
         for (int unsigned id = 0; id < IDS; id++) begin
-          if (read_queue[id].size() != 0 && read_queue[id][0].due <= cycle) begin
+          if (read_queue[id].size() != 0 && read_queue[id][0].due <= cycle &&
+              !read_queue[id][0].held) begin
             due_ids.push_back(4'(id));
           end
         end
@@ -748,12 +847,15 @@ module cnk_axi_mem #(
         end
       end
 
-      // Next write response, in order
+      // Next write response, in order but for a held one
       if (!bvalid_next) begin
-        if (write_resp_queue.size() != 0 && write_resp_queue[0].due <= cycle && chance()) begin
+        int index;
+        index = next_response();
+        if (index >= 0 && write_resp_queue[index].due <= cycle && chance()) begin
+          resp_index_r = index;
           bvalid_q <= 1'b1;
-          bid_q <= write_resp_queue[0].id;
-          bresp_q <= write_resp_queue[0].resp;
+          bid_q <= write_resp_queue[index].id;
+          bresp_q <= write_resp_queue[index].resp;
         end else begin
           bvalid_q <= 1'b0;
         end

@@ -2108,6 +2108,7 @@ module tb_top;
   //   writes    a write burst is outstanding and many beats are still to come
   //   traffic   reads and writes are outstanding together
   //   event     an error response, abort or watchdog expiry has happened
+  //   early     such an event has happened in its reverse or coarse pass
   //   reverse   its reverse pass has record bursts outstanding
   //   forward   its forward pass has read a record beat
   //   coarse    its coarse pass has guide bursts outstanding
@@ -2123,6 +2124,9 @@ module tb_top;
           "started": reached = 1'b1;
           "reads": reached = running.first_image_beat >= 0;
           "event": reached = job_event_cycle(running) >= 0;
+          "early":
+          reached = job_event_cycle(running) >= 0 && running.switch_cycle < 0 &&
+              (running.coarse_fine || running.eight_path && u_dut.rev);
           "reverse": reached = u_dut.rev && running.rec_bursts_written >= 2 && aw_count > b_count;
           "forward": reached = running.switch_cycle >= 0 && running.rec_beats_read > 0;
           "coarse":
@@ -2879,6 +2883,10 @@ module tb_top;
   //   wait_job <tag> <point>          see wait_job for the points
   //   wait_idle                       poll STATUS.IDLE, nothing outstanding when set
   //   hold_aw | release_aw | hold_r   hold AW, or R until the next reset
+  //   hold_rburst <ids> <n>           hold the R data of the nth read burst from
+  //                                   now with an ID in mask ids
+  //   hold_bburst <ids> <n>           hold the B response of the nth write burst
+  //   release_rburst | release_bburst let the held burst go, fails if none was held
   //   wait_wbeats <count>             W beats taken while AW is held
   //   race_learn <tag>                cycles from the last response to the push
   //   abort_race <tag> <offset> <crc_left> <crc_right> <crc_map>
@@ -3005,6 +3013,36 @@ module tb_top;
           fields = 2;
           hold_r = 1'b1;
           $display("[%0d] R channel held", cycle);
+        end
+        "hold_rburst": begin
+          fields = $fscanf(fd, "%h %d", mask, count);
+          if (fields == 2 && (mask[31:16] != 0 || mask[15:0] == 0 || count < 1)) fields = 0;
+          if (fields == 2) begin
+            u_mem.hold_read_burst(mask[15:0], count);
+            $display("[%0d] R data of read burst %0d with an ID in %h to be held", cycle, count,
+                     mask[15:0]);
+          end
+        end
+        "hold_bburst": begin
+          fields = $fscanf(fd, "%h %d", mask, count);
+          if (fields == 2 && (mask[31:16] != 0 || mask[15:0] == 0 || count < 1)) fields = 0;
+          if (fields == 2) begin
+            u_mem.hold_write_burst(mask[15:0], count);
+            $display("[%0d] B response of write burst %0d with an ID in %h to be held", cycle,
+                     count, mask[15:0]);
+          end
+        end
+        "release_rburst": begin
+          fields = 2;
+          count  = int'(u_mem.release_read_bursts());
+          $display("[%0d] %0d held read bursts released", cycle, count);
+          if (count == 0) fail($sformatf("%s: release_rburst found no read burst held", path));
+        end
+        "release_bburst": begin
+          fields = 2;
+          count  = int'(u_mem.release_write_bursts());
+          $display("[%0d] %0d held write responses released", cycle, count);
+          if (count == 0) fail($sformatf("%s: release_bburst found no write response held", path));
         end
         "wait_wbeats": begin
           fields = $fscanf(fd, "%d", count) + 1;
