@@ -1532,6 +1532,104 @@ def case_irq_fatal(plan):
                "reset_all"]
 
 
+# Drain time-outs whose held burst is answered after the DRAIN_TIMEOUT status:
+# the victim's size, range and mode, the response held (R of a read burst or B
+# of a write burst, counted from the victim's start over the IDs of the mask)
+# and the fraction of the reference length that D_WATCHDOG is set to
+IRQ_HALTED = 0x7
+STATUS_HALTED_IDLE = 0x6
+DRAIN_LATE_CASES = {
+    # The fifth read burst of any ID, early in the reverse pass
+    "eight": dict(width=16, height=1, groups=3, dmin=59, mode="eight_path", hold="r", ids=0x3F,
+                  nth=5, watchdog=(1, 4)),
+    # The first right mesh row of the reverse pass
+    "eight_mesh": dict(width=64, height=6, groups=2, dmin=78, mode="eight_path", hold="r",
+                       ids=0x08, nth=1, watchdog=(1, 4)),
+    # The sixth read burst of any ID, in the coarse pass
+    "coarse": dict(width=64, height=4, groups=3, dmin=24, mode="coarse_fine", hold="r", ids=0x3F,
+                   nth=6, watchdog=(1, 8)),
+    # The response of the second record burst, so the reverse pass cannot end
+    "eight_b": dict(width=64, height=6, groups=2, dmin=10, mode="eight_path", hold="b", ids=0x02,
+                    nth=2, watchdog=(3, 4)),
+    # The response of the first guide burst, so the coarse pass cannot end
+    "coarse_b": dict(width=64, height=4, groups=3, dmin=24, mode="coarse_fine", hold="b",
+                     ids=0x01, nth=1, watchdog=(3, 4)),
+}
+
+
+def case_drain_late(plan, variant):
+    """A watchdog expiry while the memory holds one response of the job, so
+    the drain times out and the engine halts. The held response then arrives,
+    which AXI allows at any latency. In the halted state every ECC counter
+    must stay zero because no RAM bit was flipped, IRQ_STATUS must keep
+    exactly DONE, ERROR and FATAL, and descriptors queued before and pushed
+    after the late response must be removed with NOT_STARTED. After a reset
+    of the engine with its memory the same job runs bit-exact."""
+    if variant not in DRAIN_LATE_CASES:
+        raise SystemExit(f"unknown drain_late variant {variant}")
+    spec = DRAIN_LATE_CASES[variant]
+    mode = {spec["mode"]: 1}
+    reference = plan.job(0x40, spec["width"], spec["height"], groups=spec["groups"],
+                         dmin=spec["dmin"], **mode)
+    victim = plan.clone(reference, 0x41)
+    queued = plan.job(0x42, 64, 4, groups=3, dmin=4, **mode)
+    late = plan.job(0x43, 64, 4, groups=1)
+    again = plan.clone(reference, 0x44)
+
+    # The reference gives the job length, and its status stays at the head
+    # of the queue while D_WATCHDOG is taken from its S_CYCLES
+    plan.push(reference)
+    plan.started(reference, model.CAUSE_OK, "ok")
+    word = status_word(reference.tag, model.CAUSE_OK, eight=top.is_eight(reference),
+                       coarse=top.is_coarse(reference))
+    plan.script.append(f"status {word:08x} 00000000")
+    plan.script.append(f"crc {reference.tag}")
+    plan.script.append(f"hold_{spec['hold']}burst {spec['ids']:02x} {spec['nth']}")
+    for address, value in sorted(model.desc_registers(victim).items()):
+        if address != 0x094:
+            plan.script.append(f"w {address:03x} {value:08x}")
+    numerator, denominator = spec["watchdog"]
+    plan.script.append(f"w_cycles 094 {numerator} {denominator} 0")
+    plan.script.append("w 0a0 00000001")
+    plan.push(queued)
+    plan.script.append("w 118 00000001")
+    plan.script.append("w 014 0000001f")
+    plan.script.append(f"wait_job {victim.tag:02x} early")
+
+    # Time-out with the response still held: halted, the bus not idle
+    plan.started(victim, model.CAUSE_DRAIN_TIMEOUT)
+    plan.status(victim, model.CAUSE_DRAIN_TIMEOUT, log=False)
+    plan.script.append(f"r 010 {STATUS_BUSY_IDLE_HALTED:08x} {STATUS_HALTED:08x}")
+    plan.script.append(f"r 014 0000001f {IRQ_HALTED:08x}")
+    plan.script.append("ecc_check")
+    plan.checks.append(("status", queued.tag, model.CAUSE_NOT_STARTED))
+    plan.status(queued, model.CAUSE_NOT_STARTED, log=False)
+
+    # The late response, then a few hundred cycles for anything it disturbs
+    plan.script.append(f"release_{spec['hold']}burst")
+    plan.script.append("wait_idle")
+    plan.script.append("wait 200")
+    plan.script.append("ecc_check")
+    plan.script.append(f"r 014 0000001f {IRQ_HALTED:08x}")
+    plan.script.append(f"r 010 00000777 {STATUS_HALTED_IDLE:08x}")
+    plan.push(late)
+    plan.checks.append(("status", late.tag, model.CAUSE_NOT_STARTED))
+    plan.status(late, model.CAUSE_NOT_STARTED, log=False)
+    plan.script.append("wait 100")
+    plan.script.append(f"r 010 00000777 {STATUS_HALTED_IDLE:08x}")
+    plan.script.append(f"r 014 0000001f {IRQ_HALTED:08x}")
+    log_word = 1 << 31 | victim.tag << 8 | model.CAUSE_DRAIN_TIMEOUT
+    plan.script.append(f"r 020 ffffffff {log_word:08x}")
+    plan.script.append("ecc_check")
+
+    # Reset with the memory, then the same job of the same mode
+    plan.script.append("reset_all")
+    plan.push(again)
+    plan.started(again, model.CAUSE_OK, "ok")
+    plan.status(again, model.CAUSE_OK, check_crc=True)
+    plan.script.append("ecc_check")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--case", required=True)
@@ -1590,6 +1688,8 @@ def main():
         {"bus": case_coarse_bus, "watchdog": case_coarse_watchdog, "abort": case_coarse_abort,
          "switch": case_coarse_switch, "switch_read": case_coarse_switch_read,
          "bad_desc": case_coarse_bad_desc}[argument](plan)
+    elif case == "drain_late":
+        case_drain_late(plan, argument)
     elif case == "phase":
         {"bus": case_phase_bus, "bus_queued": lambda plan: case_phase_bus(plan, queued=True),
          "watchdog": case_phase_watchdog, "abort": case_phase_abort}[argument](plan)
