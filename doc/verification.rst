@@ -51,8 +51,10 @@ component                      role
 ``cnk_axi_mem``                AXI4 memory with 0 to 850 cycles of latency, random backpressure on every
                                channel from a fixed seed, SLVERR and DECERR by address range, W beats
                                before their AW, damage of the scratch region between the passes or of
-                               one beat as one read ID receives it, and protocol checks (stable valid
-                               and payload, burst length, 4 KB and 256-byte crossings, WLAST)
+                               one beat as one read ID receives it, the R data of one chosen read burst
+                               or the B response of one chosen write burst held until the test releases
+                               it, and protocol checks (stable valid and payload, burst length, 4 KB and
+                               256-byte crossings, WLAST)
 ``cnk_axi_burst_monitor``      gap-free W bursts and peak outstanding bursts (AXI burst rules)
 ``cnk_apb_host``               APB4 requester that runs the C test sequences on the sw/ driver (DPI-C)
 ``cnk_ram_1p``, ``cnk_ram_2p`` RAM models with random power-up contents and a ``flip_bit`` task
@@ -359,7 +361,9 @@ SLVERR and DECERR, first failing address  err_rd_*, err_wr_*, err_phase_bus, err
 WATCHDOG and its event cycle              err_watchdog, err_watchdog_sweep (limits from a reference job's S_CYCLES),
                                           err_phase_watchdog, csr_watchdog
 ABORT, DRAIN_TIMEOUT, halt, NOT_STARTED   err_abort, err_abort_aw_hold, err_drain_timeout, csr_abort,
-                                          csr_drain_timeout
+                                          csr_drain_timeout, err8_drain_late*, err384_drain_late*
+halted engine, response after the         err8_drain_late, err8_drain_late_mesh, err8_drain_late_b,
+drain time-out                            err384_drain_late, err384_drain_late_b (Late responses)
 kill in mid-row, then narrower and wider  err_abort_mid_row, err_watchdog_mid_row
 first event sets the cause                csr_irq_errlog, csr_watchdog, csr_abort, err_abort
 CORRUPT on a double error, job goes on    err_ecc_*, csr_irq_errlog
@@ -407,6 +411,47 @@ the start net, one after the pop, counts as written while the job runs. Up to
 the take the abort must be ignored and the job end OK with the model's
 results, and after it the job must end with ``ABORT`` and ``ABORTED`` within
 the drain limit. The test fails unless offsets -1, 0 and +1 are each reached.
+
+Late responses
+~~~~~~~~~~~~~~
+
+AXI sets no bound on response latency, so a response can arrive after a drain
+time-out has halted the engine. The ``drain_late`` cases of ``gen_err.py``
+have ``cnk_axi_mem`` hold one response of the job: the R data of a read burst
+or the B response of a write burst, picked by its count among the address
+handshakes of a set of IDs. Later bursts of the same ID wait behind it and the
+other IDs go on, as AXI ordering allows. A reference copy of the job gives its
+length, and ``D_WATCHDOG`` is set to a fraction of it, so the job expires in
+its reverse or coarse pass while it waits for the held response. The test
+fails if the event lands anywhere else (``wait_job`` point ``early``).
+
+After the ``DRAIN_TIMEOUT`` status we check ``HALTED`` with ``IDLE`` clear,
+``IRQ_STATUS`` at exactly ``DONE``, ``ERROR`` and ``FATAL``, and every ECC
+counter at zero. The response is then released, and once ``IDLE`` rises and a
+few hundred cycles have passed the same registers are read again, together
+with the ``NOT_STARTED`` status of a job queued behind the victim and of one
+pushed after the release, and the error log. A reset of the engine with its
+memory follows, and the same job runs bit-exact with the counters still at
+zero. No RAM bit is flipped, so a counter above zero means that a RAM word was
+read before the job wrote it (the RAM models start with random words).
+
+===================== ==================================== =====================================
+test                  job                                  held response
+===================== ==================================== =====================================
+err8_drain_late       eight-path 16x1, 192 levels, DMIN 59 R data of the fifth read burst
+err8_drain_late_mesh  eight-path 64x6, 128 levels, DMIN 78 R data of the first right mesh burst
+err8_drain_late_b     eight-path 64x6, 128 levels, DMIN 10 B response of the second record burst
+err384_drain_late     384-level 64x4, DMIN 24              R data of the sixth read burst
+err384_drain_late_b   384-level 64x4, DMIN 24              B response of the first guide burst
+===================== ==================================== =====================================
+
+With the pass flags cleared at the time-out, as cnk_safe did before they were
+made to hold until the reset, every one of these tests stops on a
+pass-stability assertion in the edge after the ``DRAIN_TIMEOUT`` status. Run
+past the assertions (``+verilator+error+limit``), ``err8_drain_late_mesh``
+also reads nonzero ``ECC_CORR_2`` and ``ECC_UNCORR_2`` and a set
+``IRQ_STATUS.ECC`` after the late mesh data, on each of the seven simulator
+seeds tried.
 
 AXI burst rules
 ~~~~~~~~~~~~~~~
