@@ -363,7 +363,8 @@ WATCHDOG and its event cycle              err_watchdog, err_watchdog_sweep (limi
 ABORT, DRAIN_TIMEOUT, halt, NOT_STARTED   err_abort, err_abort_aw_hold, err_drain_timeout, csr_abort,
                                           csr_drain_timeout, err8_drain_late*, err384_drain_late*
 halted engine, response after the         err8_drain_late, err8_drain_late_mesh, err8_drain_late_b,
-drain time-out                            err384_drain_late, err384_drain_late_b (Late responses)
+drain time-out                            err384_drain_late, err384_drain_late_b (Late responses),
+                                          csr_drain_timeout_two_pass
 kill in mid-row, then narrower and wider  err_abort_mid_row, err_watchdog_mid_row
 first event sets the cause                csr_irq_errlog, csr_watchdog, csr_abort, err_abort
 CORRUPT on a double error, job goes on    err_ecc_*, csr_irq_errlog
@@ -445,13 +446,10 @@ err384_drain_late     384-level 64x4, DMIN 24              R data of the sixth r
 err384_drain_late_b   384-level 64x4, DMIN 24              B response of the first guide burst
 ===================== ==================================== =====================================
 
-With the pass flags cleared at the time-out, as cnk_safe did before they were
-made to hold until the reset, every one of these tests stops on a
-pass-stability assertion in the edge after the ``DRAIN_TIMEOUT`` status. Run
-past the assertions (``+verilator+error+limit``), ``err8_drain_late_mesh``
-also reads nonzero ``ECC_CORR_2`` and ``ECC_UNCORR_2`` and a set
-``IRQ_STATUS.ECC`` after the late mesh data, on each of the seven simulator
-seeds tried.
+The ``cnk_csr`` bench has the same case at unit level
+(``csr_drain_timeout_two_pass``). An eight-path and a 384-level job are stuck
+at the switch of their passes until the drain limit, and the bench fails the
+test if ``o_rev`` or ``o_coarse`` moves before the reset.
 
 AXI burst rules
 ~~~~~~~~~~~~~~~
