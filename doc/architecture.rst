@@ -1025,7 +1025,7 @@ rect         cnk_rect                    2      62,377 40 fakeram7_256x32       
 rect_decim   cnk_rect_decim              2      22,627 none                                   5,529 at 55%   routed
 dsi_window   cnk_dsi_window at 64 levels 2      39,715 none                                   13,630 at 40%  routed
 post_fill    cnk_post_fill               2      6,984  12 fakeregfile_128x64                  10,722 at 40%  routed
-safe         cnk_safe                    1      31,612 none                                   8,098 at 55%   routed
+safe         cnk_safe                    1      31,102 none                                   8,002 at 55%   routed
 sgm_pbuf     cnk_sgm_pbuf                3      28,000 18 fakeram7_256x256, 2 fakeram7_256x32 136,347 at 40% detailed route out of memory
 sgm_bank     cnk_ecc_ram, one group bank 9      10,735 6 fakeram7_256x256                     36,280 at 50%  routed
 sgm_path     cnk_sgm_path                4      28,824 none                                   7,256 at 55%   routed
@@ -1056,7 +1056,7 @@ csr          -272.2         +72.9          ``i_rst_n`` to ``o_abort_req``
 cost_lane    -473.2         +123.8         ``i_height`` to a row register of a fetch
 wdma         -210.4         +214.1         ``i_rst_n`` to ``o_awvalid``
 post_emit    +148.7         +148.7         flop to ``o_read``
-safe         -473.7         +267.8         ``i_abort_tag`` to ``o_stat_entry``
+safe         -473.7         +269.3         ``i_abort_tag`` to ``o_stat_entry``
 cost_linebuf -367.5         +353.6         ``i_row_limit`` to ``o_pix_ready``
 post_fill    -199.2         +465.1         ``i_width`` to a row register
 dsi_window                  +681.2         at 64 levels

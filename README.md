@@ -132,11 +132,11 @@ layout).
 | worst setup slack, cnk_rect, cnk_mesh | 0 or more | +751.3 ps, +856.9 ps | `make timing-rect`, `make timing-mesh` |
 | worst setup slack, cnk_rdma, cnk_wdma | 0 or more | +884.4 ps, +706.3 ps | `make timing-rdma`, `make timing-wdma` |
 | standard cells and flops of cnk_wdma | | 63,074 cells and 11,075 flops (109,930 and 20,097 with the record slots) | `make timing-wdma` |
-| worst setup slack, cnk_csr, cnk_safe | 0 or more | +368.3 ps, +668.0 ps | `make timing-csr`, `make timing-safe` |
+| worst setup slack, cnk_csr, cnk_safe | 0 or more | +368.3 ps, +732.6 ps | `make timing-csr`, `make timing-safe` |
 | worst setup slack of the whole engine, RAMs on macros | 0 or more | +181.3 ps inside cnk_sgm (into a path-buffer macro), +223.1 ps port to port (`o_apb_prdata`) | `make synth` |
-| standard cells and area of the whole engine | | 1,457,157 cells, 888,662 um2, of which cnk_dsi 602,675 cells and cnk_post 31,877 | `make synth` |
+| standard cells and area of the whole engine | | 1,457,121 cells, 888,663 um2, of which cnk_dsi 602,675 cells and cnk_post 31,877 | `make synth` |
 | macros | | 340 (199 fakeram7_2048x39, 60 fakeram7_256x32, 30 fakeram7_64x21, 12 fakeram7_64x28, 36 fakeregfile_128x64, 3 fakeregfile_64x64), 700,933 um2 | `make synth` |
-| wall time and peak memory of `make synth` (3 units at once, on a machine shared with `make timing` and a CI run) | | 21 min 3 s, 4.4 GB | `make synth` |
+| wall time and peak memory of `make synth` (3 units at once, on a machine shared with a layout) | | 14 min 41 s, 4.4 GB | `make synth` |
 | whole synthesized netlist (1,457,157 cells, 340 macros) reset from X in Icarus | every control output known after reset | every control port known from the end of reset | `make gls` |
 | the same netlist running the smallest four-path job (16x1) | the job passes | bit-exact in 502 cycles, as on the RTL | `make gls` |
 | the same netlist running the smallest eight-path job (16x2, both passes) | the job passes | bit-exact in 968 cycles, as on the RTL | `make gls` |
@@ -192,7 +192,7 @@ layout).
 | `rect` (cnk_rect with its decimator, whose row RAM is in flops at this width) | 60,546 | 40 fakeram7_256x32 | 44,273 | 51.3% | +195.4 ps | +58.7 ps | +656.0 ps | +18.9 ps | 0, no unrouted net | 65 min on 2 and 8 cores, in two parts | 22.5 GB | `make pnr BLOCK=rect PNR_CORES=8` |
 | `rect_decim` (the decimator of cnk_rect, its row RAM in flops at this width) | 21,513 | none | 5,529 | 56.1% | +379.7 ps | +48.7 ps | +781.5 ps | +14.7 ps | 0, no unrouted net | 47 min on 2 cores | 6.3 GB | `make pnr BLOCK=rect_decim PNR_CORES=2` |
 | `dsi_window` (one cnk_dsi lane window at 64 levels) | 45,764 | none | 13,630 | 45.2% | +181.9 ps | +76.7 ps | +642.4 ps | +21.6 ps | 0, no unrouted net | 64 min on 4 cores, detailed route restarted | 14.8 GB | `make pnr BLOCK=dsi_window` |
-| `safe` (cnk_safe) | 33,489 | none | 8,098 | 58.5% | +69.5 ps | +37.2 ps | +432.1 ps | +8.3 ps | 0, no unrouted net | 40 min on 3 cores | 9.3 GB | `make pnr BLOCK=safe PNR_CORES=3` |
+| `safe` (cnk_safe) | 32,909 | none | 8,002 | 58.5% | +30.0 ps | +39.2 ps | +409.5 ps | +9.0 ps | 0, no unrouted net | 48 min on 3 cores | 9.2 GB | `make pnr BLOCK=safe PNR_CORES=3` |
 | `csr` (cnk_csr) | 41,316 | none | 10,099 | 56.5% | +8.5 ps | +36.8 ps | +241.3 ps | +6.8 ps | 0, no unrouted net | 78 min on 2 and 3 cores, in two parts | 11.7 GB | `make pnr BLOCK=csr PNR_CORES=3` |
 | `rdma` (cnk_rdma) | 31,981 | none | 8,011 | 56.2% | +275.6 ps | +22.4 ps | +351.1 ps | +11.0 ps | 0, no unrouted net | 50 min on 2 and 3 cores, in two parts | 9.0 GB | `make pnr BLOCK=rdma PNR_CORES=3` |
 | `cost_lane` (one cnk_cost lane) | 28,847 | none | 7,151 | 58.2% | +24.6 ps | +46.5 ps | +478.2 ps | +17.7 ps | 0, no unrouted net | 38 min on 3 cores | 8.2 GB | `make pnr BLOCK=cost_lane PNR_CORES=3` |
@@ -340,7 +340,7 @@ layout):
   on the read of the running job's tag from `i_run_tag` to `o_prdata`, a
   port of the even split through the APB read mux to a port of the SoC.
 - `csr`, `safe` and `cost_linebuf` pass fast-corner hold by only 6.8 ps,
-  8.3 ps and 3.8 ps. They have no hold repair margin.
+  9.0 ps and 3.8 ps. They have no hold repair margin.
 - Ports whose other end is a register of the neighbouring unit get a 400 ps
   budget in the block SDC (Chinook-SGM architecture, Port delays), which
   brought the floorplans of `cost_lane`, `safe`, `cost_linebuf`, `wdma` and
