@@ -143,14 +143,14 @@ layout).
 | the same netlist running the smallest 384-level job (32x2, both passes) | the job passes | bit-exact in 994 cycles, as on the RTL | `make gls` |
 | every unit netlist reset from X on its own | every control output known after reset | known in all twelve units: nine in the `make gls` run, which failed on the checks of cnk_sgm and cnk_dsi because of a bug in the test (Known issues), and cnk_sel, cnk_sgm and cnk_dsi in a separate run of their checks with the valid bits of their bundles (Verification, Gate-level simulation) | `make gls` (nine units), the three checks run again on their own outside `make gls` (three units) |
 | Icarus build of the whole netlist, the eight-path and 384-level jobs on it, on a machine shared with layouts | | 3 min 50 s and 17.4 GB, 21 min 54 s, 18 min 57 s (6.9 GB each run) | `make gls GLS_MEM_KB=19000000` |
-| `make test` | every test passes | 57 passed at the layout width and 716 passed at 1920 (the model self-checks among them), 1 known failure (`top8_outstanding_850`, Known issues) | `make test` |
+| `make test` | every test passes | 57 passed at the layout width and 722 passed at 1920 (the model self-checks among them), 1 known failure (`top8_outstanding_850`, Known issues) | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 96 rows: 74 killed, 17 equivalent, 2 waived, 3 survivors (rows 71, 94 and 97, Known issues) | `make mutants` |
 | `make formal` | every proof passes | 19 full proofs pass, among them the path-cost bound of an upper path and of the left path (also with the neighbour terms of any window starts), the record order of eight-path jobs and the guide order of 384-level jobs (no read while a write waits for its response), and the path buffer banks of cnk_sgm with free window starts | `make formal` |
 | RTL lines hit, after the exclusions of dv/coverage/exclusions.tsv | at least 90% | 99.3% (2097 of 2111) | `make coverage` |
 | RTL branches hit, after the exclusions | at least 90% | 99.1% (2329 of 2349) | `make coverage` |
 | test plan cover points hit | every point | 114 of 117, 3 excluded as unreachable, among them 22 of eight-path mode and 27 of 384-level mode | `make coverage` |
-| wall time of the CI command in a clean clone with an empty HOME, pinned to 2 cores | half an hour aimed at, 120 minutes at most | 3934 s (65.6 min, of which tests 1,570 s, mutants 1,460 s and formal 151 s), with `make gls`, `make timing`, `make perf`, `make accuracy`, three layouts and floorplans on the other six cores, on an earlier tree (bcdab0e), whose files read by CI differ from this tree's by the test `top_reset_one_cycle` and the reset guards of 24 assertions | `.ci/run` (`make lint test elab mutants coverage formal`) |
-| the same on all 8 cores, this tree, with `make synth` and `make timing` beside it | half an hour aimed at, 120 minutes at most | 2042 s (34.0 min, of which mutants 542 s and formal 149 s), the same mutant, coverage and proof results as the 2-core run and one test more | `.ci/run` (`make lint test elab mutants coverage formal`) |
+| wall time of the CI command in a clean clone with an empty HOME, pinned to 2 cores | half an hour aimed at, 120 minutes at most | 3934 s (65.6 min, of which tests 1,570 s, mutants 1,460 s and formal 151 s), with `make gls`, `make timing`, `make perf`, `make accuracy`, three layouts and floorplans on the other six cores, on an earlier tree (bcdab0e), whose files read by CI differ from this tree's by the tests `top_reset_one_cycle`, `csr_drain_timeout_two_pass` and the five `drain_late` tests, the held responses of the memory model, the reset guards of 24 assertions and the pass flags of cnk_safe held through a drain time-out | `.ci/run` (`make lint test elab mutants coverage formal`) |
+| the same on all 8 cores, this tree, with `make gls` beside it | half an hour aimed at, 120 minutes at most | 1917 s (32.0 min, of which mutants 594 s and formal 180 s), the same mutant, coverage and proof results as the 2-core run and seven tests more | `.ci/run` (`make lint test elab mutants coverage formal`) |
 
 Neither the requirements nor the specification give a figure for the
 rectifier rate or the read rate of one stream. The two tests fail below 1.8
@@ -558,6 +558,10 @@ Verification, detailed in the section of Verification that each item names:
   names give, because their scripts wait for traffic after the pass is
   reached. A reset inside the reverse pass and inside the coarse pass is
   tested only as the one-cycle resets of `top_reset_one_cycle`.
+- That a response arriving after a drain time-out leads no unit to read a
+  RAM word that its job did not write is checked only through the ECC
+  counters. The RAM models start with random words, so such a read would
+  almost always be counted as an error (Late responses).
 - The outputs during reset are checked only while the reset has been low for
   two rising edges, so a one-cycle reset gets no check of its outputs in
   reset. The one-cycle reset at power-up in `top_reset_one_cycle` starts from
@@ -578,9 +582,9 @@ Verification, detailed in the section of Verification that each item names:
 - `.ci/run` expects Verilator, `verilator_coverage`, slang, Yosys, sby and
   bitwuzla in the machine image and fails when one is missing, but does not
   install them (CI run).
-- Pinned to 2 cores the CI command took 65.6 minutes on this tree, above the
-  half hour that the requirements aim at for CI, and 27.5 minutes on all 8
-  cores (CI run).
+- The CI command took 32.0 minutes on all 8 cores, and 65.6 minutes pinned
+  to 2 cores on an earlier tree, both above the half hour that the
+  requirements aim at (CI run).
 - `planes_n8_warp_192` misses the 4% limit with 4.57%, mostly near depth
   edges, and no cost blend or P2 table that was tried reaches it (Accuracy).
 - The reference model gives 7.6% on a slanted plane with a textureless
