@@ -1570,11 +1570,7 @@ whole-netlist run shows, and it does not reach control that depends on RAM
 data. The README (Measured results) gives the results of the ``make gls`` run
 on the netlists of this tree. The control outputs of cnk_sel, cnk_sgm and
 cnk_dsi are the valid bits of their bundles, which ``run.sh`` names as the top
-bit of each lane's struct (``o_rwin/2``), taken from the port width. In that
-run it still named them by fixed bit numbers, which the wider bundles of the
-384-level mode had moved, so the checks of cnk_sgm and cnk_dsi failed on data
-bits and that of cnk_sel passed on data bits. The three checks were run again
-with the valid bits, outside the ``make gls`` run, on the same netlists.
+bit of each lane's struct (``o_rwin/2``), taken from the port width.
 
 Icarus is used because Verilator 5.052 simulates the flop model with a race.
 Three ``DFFHQx4`` in a chain, instantiated last to first, all take the new input

@@ -40,10 +40,9 @@ searches three of six 64-level groups around its guide. It is bit-exact with
 the reference model in every 384-level test of `make test`. Four-path and
 eight-path jobs stay bit-exact with the reference model and within their rate
 limits. Release 1.2 will be stated once `sel_rwin` and `wdma`, the two blocks
-whose RTL changed for the mode and which have not passed layout, pass it and
-`make gls` has passed as a whole on this tree (Known issues). Every figure
-below is of this tree unless a row says otherwise, and Known issues lists
-every miss, waiver and weakness still open.
+whose RTL changed for the mode and which have not passed layout, pass it
+(Known issues). Every figure below is of this tree unless a row says
+otherwise, and Known issues lists every miss, waiver and weakness still open.
 
 ## Features
 
@@ -137,12 +136,12 @@ layout).
 | standard cells and area of the whole engine | | 1,457,121 cells, 888,663 um2, of which cnk_dsi 602,675 cells and cnk_post 31,877 | `make synth` |
 | macros | | 340 (199 fakeram7_2048x39, 60 fakeram7_256x32, 30 fakeram7_64x21, 12 fakeram7_64x28, 36 fakeregfile_128x64, 3 fakeregfile_64x64), 700,933 um2 | `make synth` |
 | wall time and peak memory of `make synth` (3 units at once, on a machine shared with a layout) | | 14 min 41 s, 4.4 GB | `make synth` |
-| whole synthesized netlist (1,457,157 cells, 340 macros) reset from X in Icarus | every control output known after reset | every control port known from the end of reset | `make gls` |
+| whole synthesized netlist (1,457,121 cells, 340 macros) reset from X in Icarus | every control output known after reset | every control port known from the end of reset | `make gls` |
 | the same netlist running the smallest four-path job (16x1) | the job passes | bit-exact in 502 cycles, as on the RTL | `make gls` |
 | the same netlist running the smallest eight-path job (16x2, both passes) | the job passes | bit-exact in 968 cycles, as on the RTL | `make gls` |
 | the same netlist running the smallest 384-level job (32x2, both passes) | the job passes | bit-exact in 994 cycles, as on the RTL | `make gls` |
-| every unit netlist reset from X on its own | every control output known after reset | known in all twelve units: nine in the `make gls` run, which failed on the checks of cnk_sgm and cnk_dsi because of a bug in the test (Known issues), and cnk_sel, cnk_sgm and cnk_dsi in a separate run of their checks with the valid bits of their bundles (Verification, Gate-level simulation) | `make gls` (nine units), the three checks run again on their own outside `make gls` (three units) |
-| Icarus build of the whole netlist, the eight-path and 384-level jobs on it, on a machine shared with layouts | | 3 min 50 s and 17.4 GB, 21 min 54 s, 18 min 57 s (6.9 GB each run) | `make gls GLS_MEM_KB=19000000` |
+| every unit netlist reset from X on its own | every control output known after reset | known in all twelve units | `make gls` |
+| Icarus build of the whole netlist, the eight-path and 384-level jobs on it, on a machine shared with a CI run | | 4 min 3 s and 17.4 GB, 28 min 16 s, 22 min 50 s (6.9 GB each run) | `make gls GLS_MEM_KB=19000000` |
 | `make test` | every test passes | 57 passed at the layout width and 722 passed at 1920 (the model self-checks among them), 1 known failure (`top8_outstanding_850`, Known issues) | `make test` |
 | `make mutants` | every row killed, proved equivalent or waived (at most two) | 96 rows: 74 killed, 17 equivalent, 2 waived, 3 survivors (rows 71, 94 and 97, Known issues) | `make mutants` |
 | `make formal` | every proof passes | 19 full proofs pass, among them the path-cost bound of an upper path and of the left path (also with the neighbour terms of any window starts), the record order of eight-path jobs and the guide order of 384-level jobs (no read while a write waits for its response), and the path buffer banks of cnk_sgm with free window starts | `make formal` |
@@ -302,7 +301,7 @@ layout):
   384-level mode, `wdma` fails fast-corner hold by 27.9 ps from a histogram
   write register into a macro data pin, and `sel_rwin` has not been routed
   (Layout). Each needs about 20 GB in detailed route and so the build machine
-  alone. `make gls` has not passed as a whole since its test fix (below).
+  alone.
 - `sel_rwin` (71,915 cells), `wdma` (68,044), `rect` (62,377) and `csr`
   (42,231, all in the flow's synthesis) are laid out whole, although they are
   above the specification's 40,000 cells past which a design is laid out at
@@ -360,12 +359,6 @@ layout):
 - The Icarus build of the whole netlist for `make gls` needs 17.4 GB, so it
   cannot share the build machine with a layout in detailed route. No routed
   netlist has been simulated (Verification, Gate-level simulation).
-- In the `make gls` run of this tree the reset checks of cnk_sgm and cnk_dsi
-  alone failed, because `dv/gls/run.sh` named the valid bits of their bundles
-  by fixed numbers that the 384-level fields had moved onto data bits, and
-  that of cnk_sel passed on data bits. It now takes the valid bits from the
-  port widths, and the three checks pass when run again on their own, but
-  `make gls` as a whole has not been run again since.
 
 Design, detailed in Chinook-SGM architecture:
 
