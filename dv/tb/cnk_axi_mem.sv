@@ -328,6 +328,15 @@ module cnk_axi_mem #(
     return released;
   endfunction
 
+  // One address handshake of ID id against an armed hold: true for the burst
+  // the hold picks
+  function automatic bit hold_this_burst(inout int unsigned countdown, input logic [IDS-1:0] ids,
+                                         input logic [3:0] id);
+    if (countdown == 0 || !ids[id]) return 1'b0;
+    countdown--;
+    return countdown == 0;
+  endfunction
+
   // First write response that may go next: in order, except that one held
   // response keeps back only the later responses of its own ID
   function automatic int next_response();
@@ -736,11 +745,7 @@ module cnk_axi_mem #(
       if (i_arvalid && o_arready) begin
         bit held;
         check_address("AR", i_araddr, i_arlen, i_arsize, i_arburst);
-        held = 1'b0;
-        if (read_hold_countdown != 0 && read_hold_ids[i_arid]) begin
-          read_hold_countdown--;
-          held = read_hold_countdown == 0;
-        end
+        held = hold_this_burst(read_hold_countdown, read_hold_ids, i_arid);
         if (held) begin
           read_bursts_held++;
           $display("cnk_axi_mem cycle %0d: R data of the read burst at 0x%08x, ID %0d, held",
@@ -761,11 +766,7 @@ module cnk_axi_mem #(
       if (i_awvalid && o_awready) begin
         bit held;
         check_address("AW", i_awaddr, i_awlen, i_awsize, i_awburst);
-        held = 1'b0;
-        if (write_hold_countdown != 0 && write_hold_ids[i_awid]) begin
-          write_hold_countdown--;
-          held = write_hold_countdown == 0;
-        end
+        held = hold_this_burst(write_hold_countdown, write_hold_ids, i_awid);
         if (held) begin
           write_bursts_held++;
           $display("cnk_axi_mem cycle %0d: B response of the write burst at 0x%08x, ID %0d, held",
