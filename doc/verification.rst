@@ -1589,7 +1589,7 @@ and ``python3`` with apt when they are missing, and NumPy and pytest into
 ``verilator_coverage``, slang, Yosys, sby and bitwuzla are expected in the
 machine image, and the run stops when one is missing. ``.ci/run`` does not
 install them. The README gives the wall times of the command. The all-core
-run shared the machine with ``make gls``.
+run had the machine to itself.
 The 2-core run was pinned while ``make gls``, ``make timing``, ``make perf``,
 ``make accuracy``, three layouts and several floorplans used the other six
 cores. Its steps, from the file times of that run, took these times:

@@ -149,7 +149,7 @@ layout).
 | RTL branches hit, after the exclusions | at least 90% | 99.1% (2329 of 2349) | `make coverage` |
 | test plan cover points hit | every point | 114 of 117, 3 excluded as unreachable, among them 22 of eight-path mode and 27 of 384-level mode | `make coverage` |
 | wall time of the CI command in a clean clone with an empty HOME, pinned to 2 cores | half an hour aimed at, 120 minutes at most | 3934 s (65.6 min, of which tests 1,570 s, mutants 1,460 s and formal 151 s), with `make gls`, `make timing`, `make perf`, `make accuracy`, three layouts and floorplans on the other six cores, on an earlier tree (bcdab0e), whose files read by CI differ from this tree's by the tests `top_reset_one_cycle`, `csr_drain_timeout_two_pass` and the five `drain_late` tests, the held responses of the memory model, the reset guards of 24 assertions and the pass flags of cnk_safe held through a drain time-out | `.ci/run` (`make lint test elab mutants coverage formal`) |
-| the same on all 8 cores, this tree, with `make gls` beside it | half an hour aimed at, 120 minutes at most | 1917 s (32.0 min, of which mutants 594 s and formal 180 s), the same mutant, coverage and proof results as the 2-core run and seven tests more | `.ci/run` (`make lint test elab mutants coverage formal`) |
+| the same on all 8 cores, this tree, alone on the machine | half an hour aimed at, 120 minutes at most | 1793 s (29.9 min, of which mutants 524 s and formal 181 s), the same mutant, coverage and proof results as the 2-core run and seven tests more | `.ci/run` (`make lint test elab mutants coverage formal`) |
 
 Neither the requirements nor the specification give a figure for the
 rectifier rate or the read rate of one stream. The two tests fail below 1.8
@@ -575,9 +575,9 @@ Verification, detailed in the section of Verification that each item names:
 - `.ci/run` expects Verilator, `verilator_coverage`, slang, Yosys, sby and
   bitwuzla in the machine image and fails when one is missing, but does not
   install them (CI run).
-- The CI command took 32.0 minutes on all 8 cores, and 65.6 minutes pinned
-  to 2 cores on an earlier tree, both above the half hour that the
-  requirements aim at (CI run).
+- Pinned to 2 cores the CI command took 65.6 minutes on an earlier tree,
+  above the half hour that the requirements aim at. On all 8 cores it took
+  29.9 minutes on this tree (CI run).
 - `planes_n8_warp_192` misses the 4% limit with 4.57%, mostly near depth
   edges, and no cost blend or P2 table that was tried reaches it (Accuracy).
 - The reference model gives 7.6% on a slanted plane with a textureless
